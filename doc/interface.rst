@@ -1,0 +1,304 @@
+Interface
+=========
+
+The unit predicts one fetch block per cycle and hands blocks to the fetch unit through a 48-entry fetch target queue (FTQ). The back end resolves and commits the blocks by FTQ index. Everything runs on one clock ``clk_i`` (2.5 ns) with one active-low asynchronous reset ``rst_ni``. The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_ni`` rises.
+
+Payloads are packed structs of ``bkw_pkg`` and reach ``bkw_bpu`` as type parameters. Their field widths follow the one configuration struct ``BKW_CFG``. Addresses are Sv39 virtual addresses of 39 bits. Bit 0 of every address is zero.
+
+Fetch blocks
+------------
+
+A block lies inside one aligned 32-byte window. It starts at any halfword of the window (start offset 0 to 15) and ends at the first predicted-taken branch, at the end of the window, or at the second known branch when the BTB holds a third one further on. A block carries at most two predicted branches, slot 0 and slot 1 in address order. A 4-byte instruction that starts at halfword 15 belongs to the block in which it starts.
+
+Offsets on every port count halfwords from the window base. The end offset of a block is the offset of the last instruction start that belongs to it: the taken branch, slot 1 of a cut block, or 15.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - signal
+     - dir
+     - meaning
+   * - ``clk_i``
+     - in
+     - clock
+   * - ``rst_ni``
+     - in
+     - asynchronous reset, active low
+   * - ``test_en_i``
+     - in
+     - clock-gate and reset-synchronizer bypass for scan, low in operation
+   * - ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``
+     - out
+     - next FTQ entry for the fetch unit (``bkw_fetch_t``)
+   * - ``resolve_valid_i[1:0]``, ``resolve_i[1:0]``
+     - in
+     - resolved control-flow instructions (``bkw_resolve_t``), always accepted
+   * - ``commit_valid_i[1:0]``, ``commit_i[1:0]``
+     - in
+     - retired FTQ entries (``bkw_commit_t``), always accepted
+   * - ``maint_valid_i``, ``maint_ready_o``, ``maint_i``
+     - in
+     - maintenance request (``bkw_maint_req_t``)
+   * - ``maint_done_o``
+     - out
+     - one-cycle pulse when the accepted operation has finished
+   * - ``ctx_i``
+     - in
+     - boot address, privilege level and ASID (``bkw_ctx_t``)
+   * - ``pwr_req_i``, ``pwr_ack_o``
+     - in/out
+     - reduced-mode four-phase handshake
+
+Payload fields
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 8 56
+
+   * - struct
+     - field
+     - bits
+     - meaning
+   * - ``bkw_fetch_t``
+     - ``start_pc``
+     - 39
+     - first byte of the block
+   * -
+     - ``end_off``
+     - 4
+     - offset of the last instruction start in the block
+   * -
+     - ``taken_slot``
+     - 2
+     - ``SLOT_NONE``, ``SLOT_0`` or ``SLOT_1``: the slot of the predicted-taken branch at ``end_off``
+   * -
+     - ``target``
+     - 39
+     - start of the next block
+   * -
+     - ``ftq_idx``
+     - 6
+     - FTQ entry, 0 to 47
+   * - ``bkw_resolve_t``
+     - ``ftq_idx``
+     - 6
+     - entry of the instruction
+   * -
+     - ``off``
+     - 4
+     - offset of the instruction in its block
+   * -
+     - ``br_type``
+     - 3
+     - ``BR_NONE`` (not a branch: exception, interrupt, fence), ``BR_COND``, ``BR_JUMP``, ``BR_CALL``, ``BR_RET``, ``BR_IND``, ``BR_INDCALL``
+   * -
+     - ``rvc``
+     - 1
+     - the instruction is 2 bytes long
+   * -
+     - ``taken``
+     - 1
+     - the branch was taken (always set for jumps, calls and returns)
+   * -
+     - ``target``
+     - 39
+     - the correct next PC after the instruction, or the restart address for ``BR_NONE``
+   * -
+     - ``mispredict``
+     - 1
+     - the back end redirects fetch to ``target``
+   * - ``bkw_commit_t``
+     - ``ftq_idx``
+     - 6
+     - entry to retire
+   * - ``bkw_maint_req_t``
+     - ``op``
+     - 2
+     - ``MAINT_FLUSH_ALL``, ``MAINT_FLUSH_ASID``, ``MAINT_FENCE_I``
+   * -
+     - ``asid``
+     - 16
+     - operand of a flush by ASID
+   * - ``bkw_ctx_t``
+     - ``boot_addr``
+     - 39
+     - first block after reset
+   * -
+     - ``priv``
+     - 2
+     - current privilege level
+   * -
+     - ``asid``
+     - 16
+     - current address-space identifier
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - port
+     - timing
+   * - fetch
+     - Driven from flops through the FTQ read multiplexer. An entry written by the S2 stage in cycle t is offered from cycle t+1. Output delay budget 1.0 ns.
+   * - resolve
+     - Used in the cycle it arrives. Input delay at most 0.7 ns, because the checkpoint restore follows in the same cycle.
+   * - commit
+     - Used in the cycle it arrives. Input delay at most 1.2 ns.
+   * - maintenance, power
+     - Requests are registered before use. ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` come from flops. Input delay at most 1.2 ns.
+   * - context
+     - ``priv`` and ``asid`` are sampled in S0 for every block. ``boot_addr`` is sampled in the first cycle after reset. Input delay at most 1.2 ns.
+
+Every output is driven from a flop or through a multiplexer whose select comes from a flop, so the output delay budget of 1.0 ns holds for all of them.
+
+Normal operation
+----------------
+
+Fetch
+~~~~~
+
+``fetch_valid_o`` is high while the FTQ holds an entry that has not been handed to the fetch unit. An entry transfers when ``fetch_valid_o`` and ``fetch_ready_i`` are both high at a rising edge. Entries are handed out in allocation order and each exactly once. The fetch unit may hold ``fetch_ready_i`` low for any number of cycles. Once ``fetch_valid_o`` is high it stays high, with the same payload, until the transfer or until a back-end redirect discards the entry.
+
+The first block after reset starts at ``boot_addr``. Each block's ``target`` is the ``start_pc`` of the next block, so the stream of entries is a connected path until a back-end redirect.
+
+Resolve
+~~~~~~~
+
+The back end resolves every control-flow instruction that it executes, correct or not, and every resolve of an entry arrives before that entry's commit. A resolve with ``mispredict`` set redirects the predictor to ``target``. A redirect that is not a branch (exception, interrupt, fence, trap) uses ``BR_NONE``. In the cycle that the back end sends a mispredict it stops resolving everything younger, so no resolve for a squashed entry arrives in a later cycle.
+
+Port 0 and port 1 have no fixed age order. Age is decided by FTQ position (distance from the oldest uncommitted entry) and then by offset.
+
+A resolve applies to the entry it names only when that entry is live (allocated and not yet committed) and the offset lies inside the entry:
+
+* every offset up to and including the current end offset is inside, except that an entry truncated by an earlier mispredict excludes its end offset for further mispredicts;
+* an entry truncated by a ``BR_NONE`` redirect at offset o holds only the instructions before o.
+
+Any other resolve is ignored.
+
+A mispredict resolve that applies truncates its entry at the instruction. The entry's end offset becomes ``off``. Its taken flag and target become those of the resolve (a ``BR_NONE`` redirect is recorded as a trap at ``off`` and holds no taken branch). Every younger entry is discarded, the allocate and issue pointers move to the entry after it, and the next prediction starts at ``target`` in the next cycle with the speculative state restored. A resolve without ``mispredict`` records the outcome of a known slot for training. A resolve without ``mispredict`` at an offset that is neither slot is ignored.
+
+Commit
+~~~~~~
+
+A commit retires the oldest uncommitted live entry. A commit that does not name it is ignored. Commit port 0 is applied before port 1 in the same cycle, so both entries can retire together when port 1 names the entry after port 0's. A retired entry is trained later, in order, and its index is reused once it has been trained.
+
+The back end commits every entry it received from the fetch port and did not see discarded, exactly once, after its last resolve. This includes an entry truncated by a ``BR_NONE`` redirect, even when none of its instructions retired. Only the branches before the redirect offset of such an entry are trained.
+
+Maintenance
+~~~~~~~~~~~
+
+Operations run one at a time with a valid/ready handshake. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o``. It never waits for uncommitted entries. Entries allocated before the sweep ends write nothing to the swept tables, and the swept tables give no prediction during the sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - operation
+     - effect
+   * - flush all
+     - reinitializes every prediction table, the IMLI outcome history included
+   * - flush by ASID
+     - invalidates micro-BTB and BTB entries whose ASID hash matches the operand's, and clears the indirect tables
+   * - fence.i
+     - invalidates the micro-BTB and the BTB, and clears the indirect tables
+
+The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
+
+Reduced mode
+~~~~~~~~~~~~
+
+1. The power controller raises ``pwr_req_i``. At the next block boundary the unit stops reading and writing the tagged TAGE, corrector and indirect tables, drops their queued writes, parks their macros and gates their clocks, then raises ``pwr_ack_o``. The controller may then remove their power.
+2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the three groups.
+3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction, then returns to full prediction and lowers ``pwr_ack_o``.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - requests that meet
+     - outcome
+   * - two resolves of one entry in one cycle, neither a mispredict
+     - both outcomes are recorded
+   * - two mispredict resolves in one cycle
+     - the older by FTQ position and then by offset wins. The other is dropped, because it lies after the winner
+   * - a mispredict and a plain resolve in one cycle
+     - the plain resolve is recorded if it is older than the mispredict and dropped otherwise
+   * - an older branch of an entry resolves as a mispredict after a younger one
+     - the entry is truncated again at the older branch
+   * - a resolve at or beyond the current end of a truncated entry, or for an entry that is not live
+     - ignored
+   * - a commit that does not name the oldest uncommitted entry
+     - ignored
+   * - resolve and commit of one entry in one cycle
+     - the resolve applies first
+   * - back-end redirect in the same cycle as an S1 or S2 override
+     - the back-end redirect wins and the S2 block is not written
+   * - back-end redirect in the same cycle as a fetch transfer
+     - the transfer completes. The fetch unit discards entries younger than the redirect, as the back end flushes it
+   * - a forced table write and a prediction read of the same bank
+     - the write takes the bank and the stage that reads stalls one cycle. The read follows the write and sees the new value
+   * - a table write and a prediction read of the other bank of the same table
+     - both proceed in the cycle
+   * - training and a maintenance sweep
+     - training drains up to the recorded commit position first. Later entries write nothing to the swept tables
+   * - a power request during a sweep or a maintenance operation
+     - the operation finishes first, then the request is served
+   * - a maintenance request while reduced mode is active
+     - served. The parked groups are not swept and are swept at wake
+   * - the first transfer in the cycle after reset ends
+     - resolves and commits are ignored because no entry is live. ``maint_ready_o`` and ``pwr_ack_o`` are low until the post-reset sweep ends
+
+Reset
+-----
+
+The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
+
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake.
+
+Obligations of the partners
+---------------------------
+
+* The back end resolves every executed control-flow instruction before committing its entry, and stops resolving younger instructions in the cycle it sends a mispredict.
+* The back end changes privilege level or ASID only together with a redirect or a flush.
+* The back end commits in order, each entry once, including entries truncated by a trap.
+* The fetch unit keeps ``fetch_ready_i`` free of any combinational path from ``fetch_valid_o``.
+* The power controller lowers ``pwr_req_i`` only after it has seen ``pwr_ack_o`` high, and raises it again only after it has seen ``pwr_ack_o`` low.
+
+Observation points
+------------------
+
+The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They are part of this specification, so the reference model can read every table in the state the RTL read it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - net
+     - meaning
+   * - ``early_rd``
+     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base) for ``pc`` in this cycle
+   * - ``late_rd``
+     - ``bkw_rd_req_t``: S1 fires a block and reads the late tables (tagged TAGE, tagged indirect) in this cycle
+   * - ``s1_redirect``
+     - S1 fires with a prediction that differs from S0's. The block that S0 fired in the same cycle is squashed
+   * - ``s2_redirect``
+     - S2 writes a block whose prediction differs from S1's. Every younger block in flight is squashed
+   * - ``be_redirect``
+     - a back-end mispredict applied in this cycle. Every block in flight is squashed and the S2 write of this cycle, if any, does not happen
+   * - ``ftq_wr``
+     - ``bkw_ftq_wr_t``: S2 writes entry ``idx`` with the block and its metadata
+   * - ``btb_wr``, ``bim_wr``
+     - table writes as they reach the bank, one per table and cycle
+
+A block's early and late reads see every table write of earlier cycles and none of later ones. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.

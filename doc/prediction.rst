@@ -1,0 +1,236 @@
+Prediction and training
+=======================
+
+This note defines what the unit predicts for every block and what it writes into its tables. It is exact enough to write the reference model from, and it does not depend on the pipeline's timing except where the observation points of the interface specification say so. Bit ranges are inclusive. ``pc[a:b]`` is a field of a 39-bit address. ``+`` on addresses wraps at 2^39.
+
+Pipeline
+--------
+
+Prediction runs in three stages. A stage that disagrees with the one before it squashes the younger stages and restarts S0 in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - stage
+     - work
+     - cost of a disagreement
+   * - S0
+     - PC register, micro-BTB lookup, next PC, speculative state update from the micro-BTB's view, early-table read addresses
+     - none on a micro-BTB hit
+   * - S1
+     - BTB tag compare and slot selection, bimodal directions, indirect base target, return-stack top, corrector partial sums, late-table read addresses
+     - 1 bubble
+   * - S2
+     - tagged TAGE compare, provider and alternate, corrector final sum and override, tagged indirect target, FTQ write
+     - 2 bubbles
+
+Early tables (BTB, bimodal, corrector, indirect base) are read for every block when S0 fires. Late tables are read when S1 fires, and only when S1's BTB result asks for them: the tagged TAGE tables when a conditional branch lies at or after the start offset, the tagged indirect tables when an indirect jump or call does.
+
+A stage fires when the next stage can take its block. S2 fires when the FTQ has room. S0 does not fire in a cycle in which a forced write takes one of its early banks, and S1 does not fire in a cycle in which a forced write takes a late bank that its block needs. A stalled stage keeps the data it read.
+
+Two predictions of one block differ when their taken flag, taken slot, end offset, target or speculative-state operation (below) differ. S1 compares its prediction with S0's when S1 fires, and S2 compares with S1's when S2 fires. A back-end mispredict overrides everything in the pipeline and restarts S0 at the resolved target in the next cycle.
+
+Block formation
+---------------
+
+The window of a block is ``pc[38:5]`` and its start offset is ``pc[4:1]``. The address of the instruction at offset o is ``slot_pc = {pc[38:5], o, 0}``. The instruction after a slot starts at ``slot_pc + 2`` for a compressed instruction and ``slot_pc + 4`` otherwise.
+
+Given up to two slots, each with a direction, a stage forms its block as follows.
+
+1. The taken slot is the first valid slot that is not a conditional branch or whose direction is taken.
+2. With a taken slot, the block ends at that slot's offset and its target is the slot's target.
+3. Without one, a cut block ends at slot 1 and continues at the instruction after slot 1.
+4. Otherwise the block ends at offset 15 and continues at the next window, ``{pc[38:5] + 1, 5'b0}``.
+
+Speculative-state operation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block applies one operation to the speculative state:
+
+* ``taken``, with the branch address ``br_pc`` and the target, when the block ends in a taken branch;
+* ``call`` for ``BR_CALL`` and ``BR_INDCALL``, and ``ret`` for ``BR_RET``, of the taken branch, with the return address of the instruction after it;
+* ``imli_clear`` when a conditional slot up to the end of the block is predicted not taken and is backward (its target lies below its address);
+* ``imli_inc`` when the taken branch is a backward conditional branch.
+
+Main BTB
+--------
+
+The BTB has 1,024 sets of 4 ways, in two banks by set parity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - set
+     - ``pc[14:5] ^ pc[24:15]``
+   * - bank, row
+     - ``set[0]``, ``set[9:1]``
+   * - tag
+     - ``pc[32:25] ^ {2'b0, pc[38:33]}``
+   * - entry
+     - tag 8, privilege 2, ASID hash 4, offset 4, type 3 (``BR_NONE`` marks an invalid way), compressed 1, target
+   * - target field
+     - ways 0 and 1 keep ``target[12:1]``, ways 2 and 3 keep ``target[20:1]``
+   * - ASID hash
+     - XOR of the four nibbles of the ASID
+
+A way hits a block when it is valid and its tag, privilege and ASID hash equal the block's. Only hits at or after the start offset are candidates. When two candidates have the same offset, the higher way is used and the other is ignored. Slot 0 is the candidate with the lowest offset and slot 1 the next. The block is cut when a candidate with a third, higher offset exists.
+
+The target of a way with a ``k``-bit field ``T`` (k is 12 or 20) is rebuilt from the branch address ``b``::
+
+    d      = (T - b[k:1]) mod 2^k          # halfwords
+    target = b + 2 * sign_extend_k(d)
+
+A displacement fits a short way when ``(target - b) / 2`` lies in [-2048, 2047] and a long way when it lies in [-2^19, 2^19 - 1]. Every conditional branch fits a short way and every direct jump a long one. A far indirect target is kept in its low bits only.
+
+Bimodal table
+-------------
+
+The bimodal table has 8,192 entries in 512 rows of 16, one entry per halfword of the window, in two banks by row parity. Four entries (a lane) share one hysteresis bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - row
+     - ``pc[13:5] ^ pc[22:14]``
+   * - bank, row in bank
+     - ``row[0]``, ``row[8:1]``
+   * - lane, entry
+     - ``off[3:2]``, ``off[1:0]``
+   * - lane bits
+     - bit 4 hysteresis, bits 3:0 the prediction bits of entries 3 to 0
+   * - counter
+     - ``{prediction, hysteresis}``, 0 to 3. The direction is the prediction bit
+   * - initial lane
+     - ``5'b10000`` (weakly not taken)
+
+Training moves the counter of an entry up on taken and down on not taken, saturating at 3 and 0. It writes the entry's prediction bit and the lane's hysteresis bit.
+
+Micro-BTB
+---------
+
+The micro-BTB holds 32 taken blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, and the ``imli_clear`` and ``imli_inc`` bits of the block's operation. S0 hits when an entry matches the PC and the current privilege and ASID hash. A hit predicts a taken block as stored, except that a return takes the return-stack top once the return stack exists. A miss predicts a block that ends at offset 15 and falls through, with no operation.
+
+The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2, so a lookup always sees the entries as they are. When the block is taken, a matching entry is overwritten if it differs, and otherwise a new entry goes to the lowest invalid index or, with none invalid, to a victim pointer that advances after each such use. When the block is not taken, a matching entry is invalidated. S0 sees a write from the following cycle on. The micro-BTB only affects bubbles and never the block written to the FTQ.
+
+S1 and S2 predictions
+---------------------
+
+S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return-stack top and for indirect branches from the indirect base table when it hits.
+
+S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE provider (or the bimodal base without one) corrected by the statistical corrector, and an indirect slot takes the tagged indirect target when a tagged table provides. Until the tagged tables, the corrector and the indirect predictor are built, S2's direction is the bimodal direction and its targets are S1's.
+
+The block that S2 writes to the FTQ is the prediction. While the tables are swept, S1 sees no BTB way as valid and every bimodal lane at its initial value.
+
+Speculative state
+-----------------
+
+Global history
+~~~~~~~~~~~~~~
+
+The global history is a ring of 1,024 bits with a pointer ``p`` to the next free bit. A taken operation writes two bits ``{b1, b0} = ghist_bits(br_pc, target)`` of ``bkw_pkg`` as ``ring[p] = b0`` and ``ring[p+1] = b1``, then advances ``p`` by 2, modulo 1,024. The bit of age a is ``ring[p - 1 - a]``, so after an insertion ``b1`` has age 0 and ``b0`` age 1. Blocks without a taken branch leave the history alone.
+
+Path history
+~~~~~~~~~~~~
+
+The path history is 32 bits. A taken operation shifts it left by two and brings in ``br_pc[2:1] ^ br_pc[4:3]``, as ``path_next`` of ``bkw_pkg`` does.
+
+Folded histories
+~~~~~~~~~~~~~~~~
+
+Each tagged TAGE table and each tagged indirect table has an index fold and two tag folds, and each global corrector table an index fold. A fold of width W over a history length L is::
+
+    fold = XOR over a in [0, L) of ring_bit(age a) << (a mod W)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - table
+     - history lengths
+     - fold widths (index, tag 0, tag 1)
+   * - TAGE 1 to 8
+     - 4, 8, 17, 35, 73, 150, 310, 640
+     - 10, tag width, tag width - 1. Tag widths 7, 7, 8, 8, 9, 9, 10, 10
+   * - indirect 1 to 4
+     - 8, 16, 32, 64
+     - 6, 9, 8
+   * - corrector global 1 to 4
+     - 6, 12, 24, 48
+     - 8
+
+The folds are kept in registers and updated per inserted bit, oldest first: shift left by one with the bit leaving at position W brought back to position 0, XOR the new bit into position 0, and XOR the bit that reaches age L into position ``L mod W``. The two bits that leave with an insertion at pointer ``p`` are ``ring[p - L]`` (with ``b0``) and ``ring[p - L + 1]`` (with ``b1``). S0 reads them from the registered pointer, and each FTQ entry keeps the leaving bits of its own insertion, so a restore never reads the ring.
+
+IMLI counter
+~~~~~~~~~~~~
+
+The IMLI counter is 8 bits. An operation applies ``imli_clear`` first (the counter becomes 0) and then ``imli_inc`` (add one, saturating at 255).
+
+Repair
+~~~~~~
+
+Every stage keeps a snapshot of the speculative state as it was before its block's operation. S1 and S2 repair by applying their own operation to the snapshot. A back-end mispredict repairs from the FTQ entry's checkpoint and the operation of the resolved instruction, formed from:
+
+* ``imli_clear`` when a conditional slot of the entry before the resolved offset is backward, or when the resolved instruction is a not-taken backward conditional branch (a not-taken branch is backward when its BTB slot's target lies below it);
+* ``taken``, ``call``, ``ret`` and ``imli_inc`` from the resolved branch, with ``br_pc`` at the resolved offset and the resolved target.
+
+A ``BR_NONE`` redirect has no taken branch. The repaired state is registered in the cycle of the redirect and S0 starts from it in the next cycle. The reset state is all zero: ring, pointer, path, folds and IMLI counter.
+
+FTQ
+---
+
+The FTQ has four pointers, each an index of 0 to 47 with a wrap bit: allocate (S2 writes), issue (fetch port), commit and train. An entry is live from its allocation to its commit. The position of a live entry is its distance from the commit pointer. S2 stalls while 48 entries lie between the train and the allocate pointer.
+
+An entry holds the block as S2 predicted it, the context of the block, the metadata read at prediction, the checkpoint of the speculative state before the block's operation with the leaving bits of its insertion, and the outcomes recorded from resolves:
+
+* one outcome per slot (taken and target), and a mispredict flag per slot;
+* one extra outcome for a branch that the BTB did not know (offset, type, compressed, taken, target);
+* a truncated flag and a trap flag.
+
+A mispredict resolve at a slot records the slot's outcome. At any other offset it records the extra outcome, except for ``BR_NONE``, which sets the trap flag. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
+
+Training
+--------
+
+The train pointer follows the commit pointer. In each cycle at most one committed entry is trained. Its training rules form at most one write per table, each write covering one row with lane enables, and only writes that change the row are kept. An entry that keeps no write is dropped. Otherwise its writes form one record in the 16-entry training queue.
+
+Training starts from the values the entry read at prediction. Where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value read. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls while the queue is full and its oldest record still has a write waiting.
+
+Branches trained
+~~~~~~~~~~~~~~~~
+
+A branch of an entry is trained when it has a recorded outcome and lies at or before the end offset, or before the trap offset of a trapped entry.
+
+BTB training rule
+~~~~~~~~~~~~~~~~~
+
+Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped entry. Not-taken branches never allocate.
+
+1. When ``b`` is a slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way. The write is kept only if the entry changes.
+2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it.
+3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, a two-bit replacement counter of the bank picks way r (short fit) or way ``{1, r[0]}`` (long only), and the counter then advances by one.
+
+The new entry takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
+
+Bimodal training rule
+~~~~~~~~~~~~~~~~~~~~~
+
+Every trained conditional branch of the entry updates its bimodal entry while the bimodal table is the provider. That is every conditional branch until the tagged tables are built. Branches are applied in offset order to the entry's row, so two branches of one lane see each other's hysteresis update. Lanes that change are written.
+
+Update engine
+-------------
+
+Each table is split into two single-port banks. In each cycle the engine writes, per table, the oldest record that still has a write for that table. The write may use a bank only when the prediction stage that reads the table (S0 for early tables, S1 for late tables) does not hold a block that reads that bank in this cycle. A write that has waited eight cycles takes its bank anyway, and the stage stalls for that cycle.
+
+A record formed by training in cycle e can be written from cycle e+1. Every write lands in cycle e+8 at the latest. Writes to one table land in record order.
+
+Sweeps
+~~~~~~
+
+After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB and the replacement counters are cleared by reset and by any sweep of the BTB group.

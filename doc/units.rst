@@ -1,0 +1,143 @@
+Units
+=====
+
+``bkw_bpu`` only wires the units together. Every unit takes ``parameter bkw_cfg_t Cfg = BKW_CFG``, a clock ``clk_i`` and the synchronized reset ``rst_ni``. Types are those of ``bkw_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - job
+   * - ``bkw_pred_pipe``
+     - S0 to S2 valid, stall and squash, next-PC selection, redirect and override arbitration, the update source for the speculative state
+   * - ``bkw_ubtb``
+     - 32-entry fully associative micro-BTB, looked up in S0 and trained from S2
+   * - ``bkw_btb``, ``bkw_btb_train``
+     - main BTB lookup and slot selection, and its training rule
+   * - ``bkw_bimodal``, ``bkw_bim_train``
+     - bimodal table and its training rule
+   * - ``bkw_hist``
+     - global ring, path history, folds, IMLI counter, leaving bits and the one update function
+   * - ``bkw_ftq``
+     - 48 entries, fetch port, resolve and commit ports, back-end redirect, training read-out
+   * - ``bkw_update``
+     - training stage, 16-entry training queue, bank steering and forced writes
+   * - ``bkw_pm``
+     - post-reset and maintenance sweeps, clock enables, maintenance and power handshakes
+   * - ``bkw_sram_1rw``, ``bkw_rf_1r1w``, ``bkw_clock_gate``, ``bkw_reset_sync``
+     - wrappers for RAMs, clock gates and the reset synchronizer
+
+Connections
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 18 44
+
+   * - net
+     - type
+     - from, to
+     - meaning
+   * - ``s0_blk``
+     - ``bkw_rd_req_t``
+     - pipe, update
+     - S0 holds a block (valid even when it does not fire). The update engine derives the early banks in use from its PC
+   * - ``s1_blk``
+     - ``bkw_rd_req_t``
+     - pipe, update
+     - S1 holds a block that reads the late tables. The update engine derives the late banks in use from its PC
+   * - ``early_rd``
+     - ``bkw_rd_req_t``
+     - pipe, tables
+     - S0 fires and reads the early tables
+   * - ``late_rd``
+     - ``bkw_rd_req_t``
+     - pipe, tables
+     - S1 fires and reads the late tables
+   * - ``ubtb_lookup``, ``ubtb_resp``
+     - ``bkw_rd_req_t``, ``bkw_ubtb_resp_t``
+     - pipe, ubtb
+     - combinational S0 lookup
+   * - ``ubtb_train``
+     - ``bkw_ubtb_train_t``
+     - pipe, ubtb
+     - the block S2 writes, with its operation bits
+   * - ``btb_resp``
+     - ``bkw_btb_resp_t``
+     - btb, pipe
+     - slots, cut flag and metadata of the last early read, held until the next one
+   * - ``bim_row``
+     - ``bkw_bim_row_t``
+     - bimodal, pipe
+     - row of the last early read, held until the next one
+   * - ``hist_upd``
+     - ``bkw_hist_upd_t``
+     - pipe, hist
+     - base state, leaving bits and operation, applied at the clock edge
+   * - ``spec``, ``leave``
+     - ``bkw_spec_t``, ``bkw_leave_t``
+     - hist, pipe
+     - registered speculative state and the bits leaving at its pointer
+   * - ``ftq_wr``
+     - ``bkw_ftq_wr_t``
+     - pipe, ftq
+     - S2 write. ``idx`` is the FTQ's ``alloc_idx``
+   * - ``alloc_ready``, ``alloc_idx``
+     - ``logic``, ``ftq_idx_t``
+     - ftq, pipe
+     - room for one more entry, and its index
+   * - ``be_redirect``
+     - ``bkw_redirect_t``
+     - ftq, pipe
+     - the winning back-end mispredict of this cycle, with checkpoint, leaving bits and operation
+   * - ``train_valid``, ``train_entry``, ``train_ready``
+     - ``logic``, ``bkw_ftq_entry_t``, ``logic``
+     - ftq, update
+     - the entry at the train pointer once committed
+   * - ``btb_wr``, ``bim_wr``
+     - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``
+     - update, tables
+     - one write per table and cycle
+   * - ``stall_early``, ``stall_late``
+     - ``logic``
+     - update, pipe
+     - a forced write takes an early or late bank this cycle
+   * - ``sweep``
+     - ``bkw_sweep_t``
+     - pm, tables, update, pipe
+     - groups being swept and the row written in both banks this cycle
+
+Ports of each unit
+------------------
+
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``s1_redirect_o``, ``s2_redirect_o``.
+
+``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
+
+``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
+
+``bkw_btb_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_btb_wr_t [15:0]``, newest first), ``accept_i`` (the record is queued this cycle), ``wr_o``.
+
+``bkw_bimodal``: ``rd_i``, ``row_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
+
+``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [15:0]``, newest first), ``wr_o``.
+
+``bkw_hist``: ``upd_i``, ``spec_o``, ``leave_o``.
+
+``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``.
+
+``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``busy_o``.
+
+``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``group_busy_i`` (per group), ``sweep_o``, ``clk_en_o`` (per group).
+
+Wrappers
+--------
+
+``bkw_sram_1rw #(Depth, Lanes, LaneW)``: ``clk_i``, ``rst_ni``, ``ce_i``, ``we_i``, ``addr_i``, ``lane_en_i``, ``wdata_i``, ``rdata_o``, ``pwr_off_i``. A read (``ce_i`` without ``we_i``) returns data in the next cycle, and ``rdata_o`` holds it until the next read. A write changes only the lanes whose enable is set. Arrays above 4,096 bits are built from ASAP7 macros, one column of macros per lane, and smaller arrays from flops. While ``pwr_off_i`` is high the contents are lost.
+
+``bkw_rf_1r1w #(Depth, Width)``: ``clk_i``, ``rst_ni``, ``re_i``, ``raddr_i``, ``rdata_o``, ``we_i``, ``waddr_i``, ``wdata_i``.
+
+``bkw_clock_gate``: ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
+
+``bkw_reset_sync``: ``clk_i``, ``rst_ni``, ``test_en_i``, ``rst_no``.

@@ -1,0 +1,508 @@
+// Shared sizes, payload types and helper functions of the branch prediction unit.
+package bkw_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned va_bits;             // Sv39 virtual address
+    int unsigned block_bytes;         // fetch window
+    int unsigned ftq_entries;
+    int unsigned ubtb_entries;
+    int unsigned btb_sets;
+    int unsigned btb_ways;
+    int unsigned btb_tag_bits;
+    int unsigned btb_short_bits;      // target bits 12:1 in ways 0 and 1
+    int unsigned btb_long_bits;       // target bits 20:1 in ways 2 and 3
+    int unsigned bim_entries;
+    int unsigned bim_share;           // entries per hysteresis bit
+    int unsigned tage_tables;
+    int unsigned tage_entries;
+    int unsigned tage_ctr_bits;
+    logic [7:0][15:0] tage_hist_len;  // index 0 is the shortest history
+    logic [7:0][3:0] tage_tag_bits;
+    int unsigned sc_tables;           // global-history corrector tables
+    int unsigned sc_entries;
+    int unsigned sc_bias_entries;
+    int unsigned sc_ctr_bits;
+    logic [3:0][15:0] sc_hist_len;
+    int unsigned imli_bits;
+    int unsigned imli_oh_entries;
+    int unsigned ind_tables;
+    int unsigned ind_entries;
+    int unsigned ind_tag_bits;
+    int unsigned ind_region_entries;
+    logic [3:0][15:0] ind_hist_len;
+    int unsigned ghist_bits;
+    int unsigned path_bits;
+    int unsigned ras_entries;
+    int unsigned ras_spec_entries;
+    int unsigned updq_entries;
+    int unsigned force_wait;          // cycles before a queued write takes its bank
+    int unsigned ecb_entries;
+  } bkw_cfg_t;
+
+  localparam bkw_cfg_t BKW_CFG = '{
+    va_bits: 39,
+    block_bytes: 32,
+    ftq_entries: 48,
+    ubtb_entries: 32,
+    btb_sets: 1024,
+    btb_ways: 4,
+    btb_tag_bits: 8,
+    btb_short_bits: 12,
+    btb_long_bits: 20,
+    bim_entries: 8192,
+    bim_share: 4,
+    tage_tables: 8,
+    tage_entries: 2048,
+    tage_ctr_bits: 3,
+    tage_hist_len: {16'd640, 16'd310, 16'd150, 16'd73, 16'd35, 16'd17, 16'd8, 16'd4},
+    tage_tag_bits: {4'd10, 4'd10, 4'd9, 4'd9, 4'd8, 4'd8, 4'd7, 4'd7},
+    sc_tables: 4,
+    sc_entries: 256,
+    sc_bias_entries: 512,
+    sc_ctr_bits: 5,
+    sc_hist_len: {16'd48, 16'd24, 16'd12, 16'd6},
+    imli_bits: 8,
+    imli_oh_entries: 256,
+    ind_tables: 4,
+    ind_entries: 64,
+    ind_tag_bits: 9,
+    ind_region_entries: 16,
+    ind_hist_len: {16'd64, 16'd32, 16'd16, 16'd8},
+    ghist_bits: 1024,
+    path_bits: 32,
+    ras_entries: 32,
+    ras_spec_entries: 64,
+    updq_entries: 16,
+    force_wait: 8,
+    ecb_entries: 4
+  };
+
+  // DERIVED WIDTHS
+  localparam int unsigned VaW = BKW_CFG.va_bits;
+  localparam int unsigned HalfW = 1;
+  localparam int unsigned OffW = $clog2(BKW_CFG.block_bytes / 2);
+  localparam int unsigned WinLsb = OffW + HalfW;
+  localparam int unsigned FtqIdxW = $clog2(BKW_CFG.ftq_entries);
+  localparam int unsigned UbtbIdxW = $clog2(BKW_CFG.ubtb_entries);
+  localparam int unsigned BtbSetW = $clog2(BKW_CFG.btb_sets);
+  localparam int unsigned BtbRowW = BtbSetW - 1;
+  localparam int unsigned BtbWayW = $clog2(BKW_CFG.btb_ways);
+  localparam int unsigned BtbTagW = BKW_CFG.btb_tag_bits;
+  localparam int unsigned BtbShortW = BKW_CFG.btb_short_bits;
+  localparam int unsigned BtbLongW = BKW_CFG.btb_long_bits;
+  localparam int unsigned BimLanes = (BKW_CFG.block_bytes / 2) / BKW_CFG.bim_share;
+  localparam int unsigned BimLaneW = BKW_CFG.bim_share + 1;
+  localparam int unsigned BimRows = BKW_CFG.bim_entries / (BKW_CFG.block_bytes / 2);
+  localparam int unsigned BimIdxW = $clog2(BimRows);
+  localparam int unsigned BimRowW = BimIdxW - 1;
+  localparam int unsigned TageRows = BKW_CFG.tage_entries / 2;
+  localparam int unsigned TageIdxW = $clog2(TageRows);
+  localparam int unsigned TageRowW = TageIdxW - 1;
+  localparam int unsigned TageTagMaxW = 10;
+  localparam int unsigned TageCtrW = BKW_CFG.tage_ctr_bits;
+  localparam int unsigned TageProvW = $clog2(BKW_CFG.tage_tables + 1);
+  localparam int unsigned ScIdxW = $clog2(BKW_CFG.sc_entries);
+  localparam int unsigned ScCtrW = BKW_CFG.sc_ctr_bits;
+  localparam int unsigned ScSumW = 10;
+  localparam int unsigned ImliW = BKW_CFG.imli_bits;
+  localparam int unsigned ImliOhIdxW = $clog2(BKW_CFG.imli_oh_entries);
+  localparam int unsigned IndIdxW = $clog2(BKW_CFG.ind_entries);
+  localparam int unsigned IndTagW = BKW_CFG.ind_tag_bits;
+  localparam int unsigned IndRegionW = $clog2(BKW_CFG.ind_region_entries);
+  localparam int unsigned IndProvW = $clog2(BKW_CFG.ind_tables + 1);
+  localparam int unsigned GhistPtrW = $clog2(BKW_CFG.ghist_bits);
+  localparam int unsigned PathW = BKW_CFG.path_bits;
+  localparam int unsigned RasIdxW = $clog2(BKW_CFG.ras_entries);
+  localparam int unsigned RasSpecIdxW = $clog2(BKW_CFG.ras_spec_entries);
+  localparam int unsigned UpdqIdxW = $clog2(BKW_CFG.updq_entries);
+  localparam int unsigned AsidW = 16;
+  localparam int unsigned AsidHashW = 4;
+  localparam int unsigned PrivW = 2;
+  localparam int unsigned NumFolds = BKW_CFG.tage_tables + BKW_CFG.ind_tables + BKW_CFG.sc_tables;
+  localparam int unsigned SweepRowW = 9;
+
+  // SCALAR TYPES
+  typedef logic [VaW-1:0] vaddr_t;
+  typedef logic [OffW-1:0] off_t;
+  typedef logic [FtqIdxW-1:0] ftq_idx_t;
+  typedef logic [FtqIdxW:0] ftq_ptr_t;        // index plus wrap bit
+  typedef logic [GhistPtrW-1:0] ghist_ptr_t;
+  typedef logic [PathW-1:0] path_t;
+  typedef logic [ImliW-1:0] imli_t;
+  typedef logic [PrivW-1:0] priv_t;
+  typedef logic [AsidW-1:0] asid_t;
+  typedef logic [AsidHashW-1:0] asid_hash_t;
+
+  typedef enum logic [2:0] {
+    BR_NONE    = 3'd0,  // not a branch, or an invalid BTB way
+    BR_COND    = 3'd1,
+    BR_JUMP    = 3'd2,  // direct jump without link
+    BR_CALL    = 3'd3,  // direct call
+    BR_RET     = 3'd4,
+    BR_IND     = 3'd5,  // indirect jump without link
+    BR_INDCALL = 3'd6
+  } br_type_e;
+
+  typedef enum logic [1:0] {
+    SLOT_NONE = 2'd0,
+    SLOT_0    = 2'd1,
+    SLOT_1    = 2'd2
+  } taken_slot_e;
+
+  typedef enum logic [1:0] {
+    MAINT_FLUSH_ALL  = 2'd0,
+    MAINT_FLUSH_ASID = 2'd1,
+    MAINT_FENCE_I    = 2'd2
+  } maint_op_e;
+
+  // Table groups for clock enables, sweeps and the update engine
+  typedef enum logic [2:0] {
+    GRP_BTB  = 3'd0,  // micro-BTB and main BTB
+    GRP_BIM  = 3'd1,
+    GRP_TAGE = 3'd2,
+    GRP_SC   = 3'd3,  // corrector and IMLI-OH
+    GRP_IND  = 3'd4,
+    GRP_RAS  = 3'd5
+  } table_grp_e;
+  localparam int unsigned NumGroups = 6;
+
+  // PORT PAYLOADS
+  typedef struct packed {
+    vaddr_t      start_pc;
+    off_t        end_off;     // halfword of the last instruction start in the block
+    taken_slot_e taken_slot;
+    vaddr_t      target;      // start of the next block
+    ftq_idx_t    ftq_idx;
+  } bkw_fetch_t;
+
+  typedef struct packed {
+    ftq_idx_t ftq_idx;
+    off_t     off;            // halfword of the instruction in its block
+    br_type_e br_type;
+    logic     rvc;
+    logic     taken;
+    vaddr_t   target;         // next PC after the instruction
+    logic     mispredict;
+  } bkw_resolve_t;
+
+  typedef struct packed {
+    ftq_idx_t ftq_idx;
+  } bkw_commit_t;
+
+  typedef struct packed {
+    maint_op_e op;
+    asid_t     asid;
+  } bkw_maint_req_t;
+
+  typedef struct packed {
+    vaddr_t boot_addr;
+    priv_t  priv;
+    asid_t  asid;
+  } bkw_ctx_t;
+
+  // PREDICTION TYPES
+  typedef struct packed {
+    logic     valid;
+    off_t     off;
+    br_type_e br_type;
+    logic     rvc;
+    logic [BtbWayW-1:0] way;
+    vaddr_t   target;         // rebuilt full target
+  } bkw_slot_t;
+
+  typedef struct packed {
+    logic [BKW_CFG.btb_ways-1:0] way_valid;
+    logic [BKW_CFG.btb_ways-1:0] way_hit;    // tag and context match this block
+    logic [BKW_CFG.btb_ways-1:0][OffW-1:0] way_off;
+  } bkw_btb_meta_t;
+
+  typedef logic [BimLanes-1:0][BimLaneW-1:0] bkw_bim_row_t;  // per lane {hyst, pred[3:0]}
+
+  typedef struct packed {
+    vaddr_t      start_pc;
+    off_t        end_off;
+    logic        taken;
+    logic        taken_slot;  // 0 or 1 when taken
+    vaddr_t      target;
+    logic        cut;         // block ends at slot 1 because a third branch follows
+    bkw_slot_t [1:0] slot;
+    priv_t       priv;
+    asid_hash_t  asid_hash;
+  } bkw_block_t;
+
+  // Per-slot TAGE metadata, filled once the tagged tables exist
+  typedef struct packed {
+    logic [TageProvW-1:0] provider;   // 0 is the bimodal base
+    logic [TageProvW-1:0] alt;
+    logic [TageCtrW-1:0]  provider_ctr;
+    logic [TageCtrW-1:0]  alt_ctr;
+    logic [BKW_CFG.tage_tables-1:0] useful;
+    logic [BKW_CFG.tage_tables-1:0] hit;
+    logic                 alt_used;
+    logic                 tage_taken;
+  } bkw_tage_slot_meta_t;
+
+  typedef struct packed {
+    logic [BKW_CFG.tage_tables-1:0][TageIdxW-1:0]    index;
+    logic [BKW_CFG.tage_tables-1:0][TageTagMaxW-1:0] tag;
+    bkw_tage_slot_meta_t [1:0] slot;
+  } bkw_tage_meta_t;
+
+  typedef struct packed {
+    logic [BKW_CFG.sc_tables+2:0][ScCtrW-1:0] ctr;   // bias, global tables, IMLI-SIC, IMLI-OH
+    logic signed [ScSumW-1:0] sum;
+    logic sc_taken;
+    logic overridden;
+  } bkw_sc_slot_meta_t;
+
+  typedef struct packed {
+    bkw_sc_slot_meta_t [1:0] slot;
+    logic [1:0][1:0] oh_bits;       // IMLI-OH outcomes at j and j-1 per slot
+  } bkw_sc_meta_t;
+
+  typedef struct packed {
+    logic [IndProvW-1:0] provider;  // 0 is the base table
+    logic [BKW_CFG.ind_tables-1:0] useful;
+    logic [BKW_CFG.ind_tables-1:0] hit;
+    logic [1:0] provider_ctr;
+  } bkw_ind_meta_t;
+
+  typedef struct packed {
+    bkw_btb_meta_t  btb;
+    bkw_bim_row_t   bim;
+    bkw_tage_meta_t tage;
+    bkw_sc_meta_t   sc;
+    bkw_ind_meta_t  ind;
+  } bkw_meta_t;
+
+  // SPECULATIVE STATE
+  typedef struct packed {
+    logic [BKW_CFG.tage_tables-1:0][TageIdxW-1:0]    tage_idx;
+    logic [BKW_CFG.tage_tables-1:0][TageTagMaxW-1:0] tage_tag0;
+    logic [BKW_CFG.tage_tables-1:0][TageTagMaxW-1:0] tage_tag1;
+    logic [BKW_CFG.ind_tables-1:0][IndIdxW-1:0]      ind_idx;
+    logic [BKW_CFG.ind_tables-1:0][IndTagW-1:0]      ind_tag0;
+    logic [BKW_CFG.ind_tables-1:0][IndTagW-1:0]      ind_tag1;
+    logic [BKW_CFG.sc_tables-1:0][ScIdxW-1:0]        sc_idx;
+  } bkw_folds_t;
+
+  typedef logic [NumFolds-1:0][1:0] bkw_leave_t;  // bits leaving each history length
+
+  typedef struct packed {
+    logic [RasSpecIdxW-1:0] top;
+    logic [RasSpecIdxW-1:0] wr;
+    logic [RasSpecIdxW-1:0] depth;
+  } bkw_ras_ckpt_t;
+
+  typedef struct packed {
+    ghist_ptr_t    ptr;
+    path_t         path;
+    bkw_folds_t    folds;
+    imli_t         imli;
+    bkw_ras_ckpt_t ras;
+  } bkw_spec_t;
+
+  // Effect of one block on the speculative state
+  typedef struct packed {
+    logic   valid;
+    logic   taken;
+    vaddr_t br_pc;
+    vaddr_t target;
+    logic   call;
+    logic   ret;
+    vaddr_t ret_addr;
+    logic   imli_clear;
+    logic   imli_inc;
+  } bkw_spec_op_t;
+
+  // FTQ ENTRY
+  typedef struct packed {
+    logic   valid;
+    logic   taken;
+    vaddr_t target;
+  } bkw_slot_outcome_t;
+
+  typedef struct packed {
+    logic     valid;
+    off_t     off;
+    br_type_e br_type;
+    logic     rvc;
+    logic     taken;
+    vaddr_t   target;
+  } bkw_extra_outcome_t;
+
+  typedef struct packed {
+    logic                    trap;        // truncated by a non-branch redirect
+    logic                    truncated;   // end moved by a mispredict resolve
+    logic [1:0]              mispredict;  // per slot
+    bkw_slot_outcome_t [1:0] slot;
+    bkw_extra_outcome_t      extra;       // branch unknown to the BTB
+  } bkw_outcome_t;
+
+  typedef struct packed {
+    bkw_block_t   block;     // prediction, end and target corrected by resolves
+    bkw_meta_t    meta;
+    bkw_spec_t    ckpt;      // state before the block's own insertion
+    bkw_leave_t   leave;     // bits leaving at the block's insertion
+    bkw_outcome_t outcome;
+  } bkw_ftq_entry_t;
+
+  // TABLE WRITES
+  typedef struct packed {
+    logic [BtbTagW-1:0]  tag;
+    priv_t               priv;
+    asid_hash_t          asid_hash;
+    off_t                off;
+    br_type_e            br_type;
+    logic                rvc;
+    logic [BtbLongW-1:0] target;   // ways 0 and 1 keep the low BtbShortW bits
+  } bkw_btb_entry_t;
+
+  typedef struct packed {
+    logic           valid;
+    logic [BtbSetW-1:0] set;       // bank is set[0]
+    logic [BtbWayW-1:0] way;
+    bkw_btb_entry_t entry;
+  } bkw_btb_wr_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [BimIdxW-1:0]  row;      // bank is row[0]
+    logic [BimLanes-1:0] lane_en;
+    bkw_bim_row_t        data;
+  } bkw_bim_wr_t;
+
+  typedef struct packed {
+    logic [TageCtrW-1:0]    ctr;
+    logic                   useful;
+    logic [TageTagMaxW-1:0] tag;
+  } bkw_tage_entry_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [TageIdxW-1:0]    row;   // bank is row[0]
+    logic [3:0]             lane_en;   // slot 0 low, slot 0 high, slot 1 low, slot 1 high
+    bkw_tage_entry_t [1:0]  data;
+  } bkw_tage_wr_t;
+
+  // Which bank of a table a pipeline stage reads this cycle
+  typedef struct packed {
+    logic valid;
+    logic bank;
+  } bkw_bank_use_t;
+
+  typedef struct packed {
+    logic       valid;
+    vaddr_t     pc;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+  } bkw_rd_req_t;
+
+  typedef struct packed {
+    logic           valid;
+    ftq_idx_t       idx;
+    bkw_ftq_entry_t entry;
+  } bkw_ftq_wr_t;
+
+  // UNIT INTERFACES
+  typedef struct packed {
+    logic        hit;
+    logic        taken_slot;
+    off_t        end_off;
+    br_type_e    br_type;
+    logic        rvc;
+    vaddr_t      target;
+    logic        imli_clear;
+    logic        imli_inc;
+  } bkw_ubtb_resp_t;
+
+  typedef struct packed {
+    logic        valid;
+    vaddr_t      pc;
+    priv_t       priv;
+    asid_hash_t  asid_hash;
+    logic        taken;
+    logic        taken_slot;
+    off_t        end_off;
+    br_type_e    br_type;
+    logic        rvc;
+    vaddr_t      target;
+    logic        imli_clear;
+    logic        imli_inc;
+  } bkw_ubtb_train_t;
+
+  typedef struct packed {
+    logic          valid;      // the last read was a real table read
+    bkw_slot_t [1:0] slot;
+    logic          cut;
+    bkw_btb_meta_t meta;
+  } bkw_btb_resp_t;
+
+  typedef struct packed {
+    logic       valid;
+    vaddr_t     target;        // restart address
+    bkw_spec_t  ckpt;
+    bkw_leave_t leave;
+    bkw_spec_op_t op;
+  } bkw_redirect_t;
+
+  typedef struct packed {
+    logic         valid;
+    bkw_spec_t    base;
+    bkw_leave_t   leave;
+    bkw_spec_op_t op;
+  } bkw_hist_upd_t;
+
+  typedef struct packed {
+    logic [NumGroups-1:0] active;
+    logic [SweepRowW-1:0] row;
+  } bkw_sweep_t;
+
+  // HELPERS
+  function automatic asid_hash_t asid_hash(asid_t asid);
+    return asid[3:0] ^ asid[7:4] ^ asid[11:8] ^ asid[15:12];
+  endfunction
+
+  function automatic vaddr_t window_base(vaddr_t pc);
+    return {pc[VaW-1:WinLsb], {WinLsb{1'b0}}};
+  endfunction
+
+  function automatic vaddr_t next_window(vaddr_t pc);
+    return {pc[VaW-1:WinLsb] + 1'b1, {WinLsb{1'b0}}};
+  endfunction
+
+  function automatic vaddr_t slot_pc(vaddr_t start_pc, off_t off);
+    return {start_pc[VaW-1:WinLsb], off, 1'b0};
+  endfunction
+
+  function automatic vaddr_t after_insn(vaddr_t pc, logic rvc);
+    return pc + (rvc ? VaW'(2) : VaW'(4));
+  endfunction
+
+  // Two global-history bits per taken branch
+  function automatic logic [1:0] ghist_bits(vaddr_t br_pc, vaddr_t target);
+    return {br_pc[2] ^ br_pc[4] ^ br_pc[6] ^ target[3] ^ target[5],
+            br_pc[1] ^ br_pc[3] ^ br_pc[5] ^ target[2] ^ target[4]};
+  endfunction
+
+  function automatic path_t path_next(path_t path, vaddr_t br_pc);
+    return {path[PathW-3:0], br_pc[2:1] ^ br_pc[4:3]};
+  endfunction
+
+  // TABLE HASHES
+  function automatic logic [BtbSetW-1:0] btb_set(vaddr_t pc);
+    return pc[14:5] ^ pc[24:15];
+  endfunction
+
+  function automatic logic [BtbTagW-1:0] btb_tag(vaddr_t pc);
+    return pc[32:25] ^ {2'b00, pc[38:33]};
+  endfunction
+
+  function automatic logic [BimIdxW-1:0] bim_row(vaddr_t pc);
+    return pc[13:5] ^ pc[22:14];
+  endfunction
+
+  localparam logic [BimLaneW-1:0] BimLaneInit = 5'b10000;
+
+endpackage
