@@ -300,5 +300,9 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - ``bkw_ftq_wr_t``: S2 writes entry ``idx`` with the block and its metadata
    * - ``btb_wr``, ``bim_wr``
      - table writes as they reach the bank, one per table and cycle
+   * - ``train_valid``, ``train_ready``, ``train_entry``
+     - the update engine takes the entry at the train pointer when both are high
+   * - ``sweep``
+     - ``bkw_sweep_t``: groups being swept. An entry taken by training while its table's group is swept writes nothing to that table
 
 A block's early and late reads see every table write of earlier cycles and none of later ones. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.

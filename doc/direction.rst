@@ -1,0 +1,103 @@
+Direction prediction
+====================
+
+The final direction of a conditional slot comes from an eight-table TAGE over the bimodal base, corrected by a statistical corrector with IMLI components. We adopt the IMLI design of "The Inner Most Loop Iteration counter: a new dimension in branch history" (Seznec, San Miguel, Albericio), sections "IMLI-SIC component" and "IMLI-OH component", and build neither a loop predictor nor speculative local history. This note fixes the tables, hashes and rules. The tagged tables, the corrector and the IMLI outcome history are not built yet. The reference model and the RTL take these rules as they stand.
+
+Every table that prediction reads and training writes is split into two single-port banks by the low bit of its row index. Rows hold one lane per slot, so both slots of a block read one row. Counters are two's complement.
+
+TAGE
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - tables
+     - t = 1 to 8, 2,048 entries each as 1,024 rows of two slot lanes
+   * - history lengths
+     - 4, 8, 17, 35, 73, 150, 310, 640
+   * - tag widths
+     - 7, 7, 8, 8, 9, 9, 10, 10
+   * - entry
+     - counter 3 bits (-4 to 3, taken when at least 0), useful 1 bit, tag
+   * - row index
+     - ``idx_t = pc[14:5] ^ pc[24:15] ^ fold_idx_t ^ rotl10(path[9:0], t)``
+   * - bank, row in bank
+     - ``idx_t[0]``, ``idx_t[9:1]``
+   * - tag
+     - ``(pc[24:15] ^ pc[38:29] ^ fold_tag0_t ^ (fold_tag1_t << 1))`` cut to the table's tag width
+   * - columns
+     - per lane, {counter, useful, tag[3:0]} in one 8-bit column and the rest of the tag in a second column
+   * - initial entry
+     - counter 0, useful 0, tag 0
+
+Prediction
+~~~~~~~~~~
+
+For a conditional slot s, a table hits when its lane s entry's tag equals the computed tag. The provider is the hitting table with the longest history and the alternate the next one. Without a second hit the alternate is the bimodal direction, and without any hit the bimodal table is the provider. A provider counter of -1 or 0 is weak.
+
+A 4-bit signed use-alternate counter, global and starting at 0, chooses the alternate over a weak provider whose useful bit is 0 when the counter is at least 0. The TAGE direction is that choice. It is confident when the provider is a tagged table with a counter of -4, -3, 2 or 3.
+
+Tagged tables are read only for blocks whose S1 BTB result holds a conditional slot at or after the start offset. The tagged read of a block that does not hold one enables no macro.
+
+Training
+~~~~~~~~
+
+Each trained conditional branch of an entry, in slot order, applies these steps to the values read at prediction, corrected by the training queue (see the update engine rules of the prediction note).
+
+1. The provider's counter moves toward the outcome with saturation. When the provider is the bimodal table, the bimodal entry is trained instead.
+2. When the provider is weak, its useful bit is 0, and the provider and alternate directions differ, the use-alternate counter moves toward the alternate's correctness.
+3. When the provider and alternate directions differ, the provider's useful bit becomes 1 if the provider was right and 0 otherwise.
+4. When the final TAGE direction was wrong and the provider is not table 8, we allocate. The candidates are the tables above the provider whose lane entry has useful bit 0. A one-bit step of a 16-bit LFSR (polynomial x^16 + x^14 + x^13 + x^11 + 1, seeded with 1 at reset, stepped once per allocation attempt) picks the second candidate instead of the first when it is 1 and a second exists. The new entry takes the tag, a counter of 0 for taken or -1 for not taken, and useful bit 0.
+5. An allocation attempt that finds no candidate counts a failure. Every fourth failure clears the useful bit of the entry in the table just above the provider. This is the only aging, so aging writes are paced by failed allocations and count toward the tagged write rate.
+
+Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 sets a useful bit and loses one at each allocation. While it is 0, only every eighth attempt allocates. Step 4 writes nothing otherwise.
+
+A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone. These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
+
+Statistical corrector
+---------------------
+
+The corrector adds seven 5-bit counters per conditional slot, each contributing ``2c + 1``, into a sum of -217 to 217.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - table
+     - entries
+     - row index (two slot lanes per row unless stated)
+   * - bias
+     - 512
+     - 64 rows of eight lanes, ``pc[10:5] ^ pc[16:11]``. Lane ``4s + 2·tage_taken + confident``
+   * - global 1 to 4
+     - 256 each
+     - 128 rows, ``(pc[12:5] ^ fold_sc_g)[7:1]``. History lengths 6, 12, 24, 48
+   * - IMLI-SIC
+     - 256
+     - 128 rows, ``(pc[11:5] ^ imli[6:0])``
+   * - IMLI-OH
+     - 256
+     - 128 rows, ``{pc[9:5], oh_j, oh_j1}``
+
+S1 reads every corrector table with the early tables and forms, per slot, the partial sum of the global, IMLI-SIC and IMLI-OH counters. It then adds each of the four bias lanes of the slot and compares each of the four sums with the threshold. S2 selects the result that matches the TAGE direction and confidence. The corrector's direction is the sign of the sum (taken when at least 0). It overrides TAGE when it disagrees and ``|sum|`` is at least the threshold.
+
+The threshold starts at 12 and adapts through a 6-bit signed counter. When the corrector's direction differs from TAGE's, a wrong corrector direction adds one to the counter and a right one subtracts one. At 31 the threshold grows by one and at -32 it shrinks by one, within 6 to 31, and the counter returns to 0.
+
+The corrector trains a slot when its direction was wrong or ``|sum|`` was below the threshold. Every counter that contributed moves toward the outcome with saturation at -16 and 15.
+
+IMLI state
+----------
+
+The IMLI counter is part of the speculative state (prediction note, "IMLI counter"). The corrector indexes with its value at the start of the block.
+
+The outcome history has 256 one-bit entries in flops, indexed by ``(slot_pc[9:2] ^ imli)``. It is written at training with each trained conditional branch's outcome, at the index formed from the count stored in the entry's checkpoint, and is never speculative.
+
+The IMLI-OH index needs the outcome of the branch in the previous outer iteration at the same inner iteration (j) and at the one before (j-1). The bit at (PC, j) still holds the previous outer iteration's outcome when it is read, because it is only overwritten after this inner iteration commits. The bit at (PC, j-1) does not, since iteration j-1 of the current outer iteration may already have written it. We therefore keep a speculative 16-bit vector indexed by ``slot_pc[5:2]``. When a slot is predicted, the bit read at (PC, j) is stored into the vector, and the next inner iteration uses that stored bit as its j-1 outcome. The vector is part of the checkpoint and is restored with the IMLI counter. Both bits of each slot are kept in the FTQ entry, so training updates the counter that made the prediction.
+
+Early correction
+----------------
+
+A four-entry buffer holds, for each recent direction mispredict of a conditional slot, the FTQ index, the provider table (bimodal or tagged table t), row, lane and the provider counter trained with the resolved outcome. It is filled one cycle after the resolve. S1 takes a bimodal value from the buffer in place of the table value, and S2 a tagged provider counter, until the entry's training write for that table lands, its training writes nothing to that table, or the entry is squashed. The oldest entry is replaced when the buffer is full. The buffer is not built yet.
