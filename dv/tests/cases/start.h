@@ -11,7 +11,12 @@ static inline void sys_exit(long code) {
   __builtin_unreachable();
 }
 
-void _start(void) { sys_exit(run() & 0xff); }
+volatile int result_sink;
+
+void _start(void) {
+  result_sink = run();
+  sys_exit(0);
+}
 
 // Small linear congruential generator for data
 static unsigned long seed_state = 12345;

@@ -1,0 +1,18 @@
+# Branch traces of the test programs, built from source on every machine
+
+TRACE_CASES := $(basename $(notdir $(wildcard dv/tests/cases/*.c)))
+TRACE_DIR := $(BUILD)/traces
+RISCV_CC ?= riscv64-unknown-elf-gcc
+RISCV_OBJDUMP ?= riscv64-unknown-elf-objdump
+RISCV_ISS ?= qemu-riscv64
+RISCV_CFLAGS := -O2 -march=rv64gc -mabi=lp64d -ffreestanding -nostdlib -static -Wl,--no-relax-gp
+
+.PHONY: traces
+
+traces: $(addprefix $(TRACE_DIR)/,$(addsuffix .trace,$(TRACE_CASES)))
+
+$(TRACE_DIR)/%.trace: dv/tests/cases/%.c dv/tests/cases/start.h dv/scripts/make_trace.py
+	@mkdir -p $(TRACE_DIR)
+	$(RISCV_CC) $(RISCV_CFLAGS) -o $(TRACE_DIR)/$*.elf $<
+	$(RISCV_ISS) -one-insn-per-tb -d exec,nochain -D $(TRACE_DIR)/$*.log $(TRACE_DIR)/$*.elf
+	python3 dv/scripts/make_trace.py $(TRACE_DIR)/$*.elf $(TRACE_DIR)/$*.log $(RISCV_OBJDUMP) $(TRACE_DIR)/$*
