@@ -1,0 +1,317 @@
+// Speculative global, path and folded histories with the IMLI counter.
+module bkw_hist
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  bkw_hist_upd_t upd_i,
+    output bkw_spec_t     spec_o,
+    output bkw_leave_t    leave_o
+);
+
+  // SIZES
+  localparam int unsigned RingPairs = Cfg.ghist_bits / 2;
+  localparam int unsigned PairIdxW = GhistPtrW - 1;
+  localparam int unsigned IndBase = Cfg.tage_tables;
+  localparam int unsigned ScBase = Cfg.tage_tables + Cfg.ind_tables;
+  localparam int unsigned NumLens = ScBase + Cfg.sc_tables;
+  localparam imli_t ImliMax = '1;
+
+  typedef logic [PairIdxW-1:0] pair_idx_t;
+
+  function automatic int unsigned hist_len(int unsigned j);
+    if (j < IndBase) begin
+      return int'(Cfg.tage_hist_len[j]);
+    end else if (j < ScBase) begin
+      return int'(Cfg.ind_hist_len[j-IndBase]);
+    end
+    return int'(Cfg.sc_hist_len[j-ScBase]);
+  endfunction
+
+  function automatic int unsigned tage_tag_width(int unsigned t);
+    return int'(Cfg.tage_tag_bits[t]);
+  endfunction
+
+  // STATE
+  logic [RingPairs-1:0][1:0] ring_q;  // pair k holds {ring[2k+1], ring[2k]}
+  bkw_spec_t spec_q;
+  bkw_spec_t spec_d;
+
+  // UPDATE
+  bkw_spec_t base;
+  logic push;
+  logic [1:0] push_bits;
+  pair_idx_t push_pair;
+  imli_t imli_cleared;
+  bkw_folds_t folds_next;
+
+  assign base = upd_i.base;
+  assign push = upd_i.op.taken;
+  assign push_bits = ghist_bits(upd_i.op.br_pc, upd_i.op.target);
+  assign push_pair = base.ptr[GhistPtrW-1:1];
+  assign imli_cleared = upd_i.op.imli_clear ? '0 : base.imli;
+
+  always_comb begin
+    spec_d = spec_q;
+    if (upd_i.valid) begin
+      spec_d.ptr   = push ? base.ptr + ghist_ptr_t'(2) : base.ptr;
+      spec_d.path  = push ? path_next(base.path, upd_i.op.br_pc) : base.path;
+      spec_d.folds = folds_next;
+      spec_d.ras   = base.ras;
+      if (upd_i.op.imli_inc && imli_cleared != ImliMax) begin
+        spec_d.imli = imli_cleared + imli_t'(1);
+      end else begin
+        spec_d.imli = imli_cleared;
+      end
+    end
+  end
+
+  // FOLDS
+  logic [Cfg.tage_tables-1:0][TageIdxW-1:0] tage_idx_next;
+  logic [Cfg.tage_tables-1:0][TageTagMaxW-1:0] tage_tag0_next;
+  logic [Cfg.tage_tables-1:0][TageTagMaxW-1:0] tage_tag1_next;
+  logic [Cfg.ind_tables-1:0][IndIdxW-1:0] ind_idx_next;
+  logic [Cfg.ind_tables-1:0][IndTagW-1:0] ind_tag0_next;
+  logic [Cfg.ind_tables-1:0][IndTagW-1:0] ind_tag1_next;
+  logic [Cfg.sc_tables-1:0][ScIdxW-1:0] sc_idx_next;
+
+  // Each fold is pushed at its own width and zero-extended, which keeps the
+  // unused high bits of every field at zero whatever the base holds.
+  always_comb begin
+    folds_next = '0;
+    for (int unsigned t = 0; t < Cfg.tage_tables; t++) begin
+      folds_next.tage_idx[t]  = tage_idx_next[t];
+      folds_next.tage_tag0[t] = tage_tag0_next[t];
+      folds_next.tage_tag1[t] = tage_tag1_next[t];
+    end
+    for (int unsigned t = 0; t < Cfg.ind_tables; t++) begin
+      folds_next.ind_idx[t]  = ind_idx_next[t];
+      folds_next.ind_tag0[t] = ind_tag0_next[t];
+      folds_next.ind_tag1[t] = ind_tag1_next[t];
+    end
+    for (int unsigned t = 0; t < Cfg.sc_tables; t++) begin
+      folds_next.sc_idx[t] = sc_idx_next[t];
+    end
+  end
+
+  for (genvar t = 0; t < Cfg.tage_tables; t++) begin : gen_tage_fold
+    localparam int unsigned Len = hist_len(t);
+    localparam int unsigned TagW = tage_tag_width(t);
+
+    logic [TagW-1:0] tag0;
+    logic [TagW-2:0] tag1;
+
+    bkw_hist_fold #(
+        .Width(TageIdxW),
+        .Len  (Len)
+    ) u_idx (
+        .push_i (push),
+        .fold_i (base.folds.tage_idx[t]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[t]),
+        .fold_o (tage_idx_next[t])
+    );
+
+    bkw_hist_fold #(
+        .Width(TagW),
+        .Len  (Len)
+    ) u_tag0 (
+        .push_i (push),
+        .fold_i (base.folds.tage_tag0[t][TagW-1:0]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[t]),
+        .fold_o (tag0)
+    );
+
+    bkw_hist_fold #(
+        .Width(TagW - 1),
+        .Len  (Len)
+    ) u_tag1 (
+        .push_i (push),
+        .fold_i (base.folds.tage_tag1[t][TagW-2:0]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[t]),
+        .fold_o (tag1)
+    );
+
+    assign tage_tag0_next[t] = TageTagMaxW'(tag0);
+    assign tage_tag1_next[t] = TageTagMaxW'(tag1);
+  end
+
+  for (genvar t = 0; t < Cfg.ind_tables; t++) begin : gen_ind_fold
+    localparam int unsigned Len = hist_len(IndBase + t);
+
+    logic [IndTagW-2:0] tag1;
+
+    bkw_hist_fold #(
+        .Width(IndIdxW),
+        .Len  (Len)
+    ) u_idx (
+        .push_i (push),
+        .fold_i (base.folds.ind_idx[t]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[IndBase+t]),
+        .fold_o (ind_idx_next[t])
+    );
+
+    bkw_hist_fold #(
+        .Width(IndTagW),
+        .Len  (Len)
+    ) u_tag0 (
+        .push_i (push),
+        .fold_i (base.folds.ind_tag0[t]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[IndBase+t]),
+        .fold_o (ind_tag0_next[t])
+    );
+
+    bkw_hist_fold #(
+        .Width(IndTagW - 1),
+        .Len  (Len)
+    ) u_tag1 (
+        .push_i (push),
+        .fold_i (base.folds.ind_tag1[t][IndTagW-2:0]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[IndBase+t]),
+        .fold_o (tag1)
+    );
+
+    assign ind_tag1_next[t] = IndTagW'(tag1);
+  end
+
+  for (genvar t = 0; t < Cfg.sc_tables; t++) begin : gen_sc_fold
+    bkw_hist_fold #(
+        .Width(ScIdxW),
+        .Len  (hist_len(ScBase + t))
+    ) u_idx (
+        .push_i (push),
+        .fold_i (base.folds.sc_idx[t]),
+        .bits_i (push_bits),
+        .leave_i(upd_i.leave[ScBase+t]),
+        .fold_o (sc_idx_next[t])
+    );
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_q <= '0;
+    end else begin
+      spec_q <= spec_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q <= '0;
+    end else if (upd_i.valid && push) begin
+      ring_q[push_pair] <= push_bits;
+    end
+  end
+
+  assign spec_o = spec_q;
+
+  // LEAVING BITS
+  // Bits below a restored pointer stay valid only while the wrong path wrote
+  // at most 384 bits past it (ring size less the longest history), which
+  // allows 192 blocks in flight. An odd length straddles two pairs and takes
+  // the high bit of the older pair and the low bit of the newer one.
+  pair_idx_t ptr_pair;
+
+  assign ptr_pair = spec_q.ptr[GhistPtrW-1:1];
+
+  for (genvar j = 0; j < NumLens; j++) begin : gen_leave
+    localparam int unsigned Len = hist_len(j);
+
+    if (Len % 2 == 0) begin : gen_even
+      pair_idx_t pair;
+
+      assign pair = ptr_pair - pair_idx_t'(Len / 2);
+      assign leave_o[j] = ring_q[pair];
+    end else begin : gen_odd
+      pair_idx_t older;
+      pair_idx_t newer;
+
+      assign older = ptr_pair - pair_idx_t'((Len + 1) / 2);
+      assign newer = ptr_pair - pair_idx_t'((Len - 1) / 2);
+      assign leave_o[j] = {ring_q[newer][0], ring_q[older][1]};
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  function automatic bkw_folds_t used_fold_bits();
+    bkw_folds_t used = '0;
+    for (int unsigned t = 0; t < Cfg.tage_tables; t++) begin
+      used.tage_idx[t]  = '1;
+      used.tage_tag0[t] = TageTagMaxW'((1 << tage_tag_width(t)) - 1);
+      used.tage_tag1[t] = TageTagMaxW'((1 << (tage_tag_width(t) - 1)) - 1);
+    end
+    for (int unsigned t = 0; t < Cfg.ind_tables; t++) begin
+      used.ind_idx[t]  = '1;
+      used.ind_tag0[t] = '1;
+      used.ind_tag1[t] = IndTagW'((1 << (IndTagW - 1)) - 1);
+    end
+    for (int unsigned t = 0; t < Cfg.sc_tables; t++) begin
+      used.sc_idx[t] = '1;
+    end
+    return used;
+  endfunction
+
+  localparam bkw_folds_t FoldUsed = used_fold_bits();
+
+  // Closed-form fold over the last len bits of the ring
+  function automatic logic [TageTagMaxW-1:0] ring_fold(
+      logic [RingPairs-1:0][1:0] ring, ghist_ptr_t ptr, int unsigned len, int unsigned width);
+    logic [TageTagMaxW-1:0] fold = '0;
+    for (int unsigned age = 0; age < len; age++) begin
+      ghist_ptr_t pos = ptr - ghist_ptr_t'(age + 1);
+      fold[age%width] = fold[age%width] ^ ring[pos[GhistPtrW-1:1]][pos[0]];
+    end
+    return fold;
+  endfunction
+
+  bkw_folds_t folds_shadow;
+
+  always_comb begin
+    folds_shadow = '0;
+    for (int unsigned t = 0; t < Cfg.tage_tables; t++) begin
+      folds_shadow.tage_idx[t] = TageIdxW'(ring_fold(ring_q, spec_q.ptr, hist_len(t), TageIdxW));
+      folds_shadow.tage_tag0[t] = ring_fold(ring_q, spec_q.ptr, hist_len(t), tage_tag_width(t));
+      folds_shadow.tage_tag1[t] = ring_fold(ring_q, spec_q.ptr, hist_len(t), tage_tag_width(t) - 1);
+    end
+    for (int unsigned t = 0; t < Cfg.ind_tables; t++) begin
+      folds_shadow.ind_idx[t] =
+          IndIdxW'(ring_fold(ring_q, spec_q.ptr, hist_len(IndBase + t), IndIdxW));
+      folds_shadow.ind_tag0[t] =
+          IndTagW'(ring_fold(ring_q, spec_q.ptr, hist_len(IndBase + t), IndTagW));
+      folds_shadow.ind_tag1[t] =
+          IndTagW'(ring_fold(ring_q, spec_q.ptr, hist_len(IndBase + t), IndTagW - 1));
+    end
+    for (int unsigned t = 0; t < Cfg.sc_tables; t++) begin
+      folds_shadow.sc_idx[t] = ScIdxW'(ring_fold(ring_q, spec_q.ptr, hist_len(ScBase + t), ScIdxW));
+    end
+  end
+
+  a_ptr_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q.ptr[0] == 1'b0);
+
+  a_base_ptr_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_i.valid |-> upd_i.base.ptr[0] == 1'b0);
+
+  a_fold_unused_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (spec_q.folds & ~FoldUsed) == '0);
+
+  a_base_fold_unused_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_i.valid |-> (upd_i.base.folds & ~FoldUsed) == '0);
+
+  // Closed-form check of the folds, simulation only
+  a_fold_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q.folds == folds_shadow);
+`endif
+
+endmodule
