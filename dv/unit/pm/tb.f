@@ -1,0 +1,3 @@
+../../../rtl/bkw_pkg.sv
+../../../rtl/bkw_pm.sv
+tb_pm.sv

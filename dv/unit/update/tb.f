@@ -1,0 +1,5 @@
+../../../rtl/bkw_pkg.sv
+bkw_btb_train.sv
+bkw_bim_train.sv
+../../../rtl/bkw_update.sv
+tb_update.sv

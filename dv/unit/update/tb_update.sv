@@ -1,0 +1,488 @@
+// Unit testbench of the update engine against a cycle model of its queue.
+module tb_update;
+  import bkw_pkg::*;
+
+  localparam int unsigned Depth = 16;
+  localparam int unsigned Bound = 8;
+  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned WatchdogCycles = 60000;
+  localparam int unsigned PoolSize = 6;
+  localparam int unsigned MaxReports = 20;
+
+  // DUT
+  logic           clk;
+  logic           rst_n;
+  logic           train_valid;
+  bkw_ftq_entry_t train_entry;
+  logic           train_ready;
+  bkw_rd_req_t    s0_blk;
+  bkw_rd_req_t    s1_blk;
+  bkw_sweep_t     sweep;
+  logic           stall_early;
+  logic           stall_late;
+  bkw_btb_wr_t    btb_wr;
+  bkw_bim_wr_t    bim_wr;
+  logic           busy;
+
+  bkw_update dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .train_valid_i(train_valid),
+      .train_entry_i(train_entry),
+      .train_ready_o(train_ready),
+      .s0_blk_i     (s0_blk),
+      .s1_blk_i     (s1_blk),
+      .sweep_i      (sweep),
+      .stall_early_o(stall_early),
+      .stall_late_o (stall_late),
+      .btb_wr_o     (btb_wr),
+      .bim_wr_o     (bim_wr),
+      .busy_o       (busy)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // RESULTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxReports) begin
+        $display("FAIL at %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  // MODEL
+  typedef struct {
+    bkw_btb_wr_t btb;
+    bkw_bim_wr_t bim;
+    bit          btb_pending;
+    bit          bim_pending;
+    int          formed;
+  } record_t;
+
+  record_t       queue         [      $];  // index 0 is the oldest record
+
+  bit      [1:0] counter;
+  int            cycle;
+
+  // Coverage of the cases the run must reach
+  int            pushes;
+  int            evictions;
+  int            forced_stalls;
+  int            forced_free;
+  int            sweep_drops;
+  int            fwd_hits;
+
+  int            latency_hist  [Bound+1];
+
+  function automatic void model_reset();
+    queue.delete();
+    counter = '0;
+  endfunction
+
+  function automatic int oldest_btb();
+    foreach (queue[i]) if (queue[i].btb_pending) return i;
+    return -1;
+  endfunction
+
+  function automatic int oldest_bim();
+    foreach (queue[i]) if (queue[i].bim_pending) return i;
+    return -1;
+  endfunction
+
+  // Rules of the stand-ins, written from their description
+  function automatic bkw_btb_wr_t model_btb_rule(bkw_ftq_entry_t entry);
+    bkw_btb_wr_t wr = '0;
+    wr.valid = entry.outcome.slot[0].valid;
+    wr.set = btb_set(entry.block.start_pc);
+    wr.way = entry.block.slot[0].way;
+    wr.entry.tag = btb_tag(entry.block.start_pc);
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (queue[i].btb.valid && queue[i].btb.set == wr.set && queue[i].btb.way == wr.way) begin
+        wr.entry.tag = queue[i].btb.entry.tag + 1'b1;
+        break;
+      end
+    end
+    wr.entry.priv = counter;
+    wr.entry.asid_hash = entry.block.asid_hash;
+    wr.entry.off = entry.block.slot[0].off;
+    wr.entry.br_type = entry.block.slot[0].br_type;
+    wr.entry.rvc = entry.block.slot[0].rvc;
+    wr.entry.target = entry.outcome.slot[0].target[BtbLongW:1];
+    return wr;
+  endfunction
+
+  function automatic bkw_bim_wr_t model_bim_rule(bkw_ftq_entry_t entry);
+    bkw_bim_wr_t wr = '0;
+    wr.valid = entry.outcome.slot[1].valid;
+    wr.row = bim_row(entry.block.start_pc);
+    wr.lane_en = entry.block.slot[1].off;
+    wr.data = entry.meta.bim;
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (queue[i].bim.valid && queue[i].bim.row == wr.row) begin
+        wr.data = queue[i].bim.data + 1'b1;
+        break;
+      end
+    end
+    return wr;
+  endfunction
+
+  // One cycle of the model, checked against the outputs before the edge
+  function automatic void model_step();
+    bit          btb_swept = sweep.active[GRP_BTB];
+    bit          bim_swept = sweep.active[GRP_BIM];
+    bit          expect_ready;
+    int          btb_index = oldest_btb();
+    int          bim_index = oldest_bim();
+    bit          btb_issue = 0;
+    bit          bim_issue = 0;
+    bit          btb_forced = 0;
+    bit          bim_forced = 0;
+    bit          btb_collide = 0;
+    bit          bim_collide = 0;
+    bit          expect_stall;
+    bkw_btb_wr_t btb_rule;
+    bkw_bim_wr_t bim_rule;
+    bit          btb_keep;
+    bit          bim_keep;
+    bit          accept;
+
+    // Forwarding sources, newest first
+    for (int k = 0; k < Depth; k++) begin
+      bkw_btb_wr_t btb_seen = dut.u_btb_train.fwd_i[k];
+      bkw_bim_wr_t bim_seen = dut.u_bim_train.fwd_i[k];
+      if (k < queue.size()) begin
+        record_t rec = queue[queue.size()-1-k];
+        check(btb_seen.valid == rec.btb.valid && (!rec.btb.valid || btb_seen == rec.btb), $sformatf(
+              "BTB forwarding source %0d", k));
+        check(bim_seen.valid == rec.bim.valid && (!rec.bim.valid || bim_seen == rec.bim), $sformatf(
+              "bimodal forwarding source %0d", k));
+      end else begin
+        check(!btb_seen.valid && !bim_seen.valid, $sformatf("empty forwarding source %0d", k));
+      end
+    end
+
+    // Training stage
+    expect_ready = 1;
+    if (queue.size() == Depth) begin
+      expect_ready = !(queue[0].btb_pending && !btb_swept) && !(queue[0].bim_pending && !bim_swept);
+    end
+    check(train_ready == expect_ready, "train_ready");
+
+    btb_rule = model_btb_rule(train_entry);
+    bim_rule = model_bim_rule(train_entry);
+    btb_keep = btb_rule.valid && !btb_swept;
+    bim_keep = bim_rule.valid && !bim_swept;
+    accept   = train_valid && expect_ready;
+    if (accept && btb_rule.valid && btb_swept) sweep_drops++;
+    if (accept && bim_rule.valid && bim_swept) sweep_drops++;
+    if (btb_rule.entry.tag != btb_tag(train_entry.block.start_pc)) fwd_hits++;
+
+    // Write issue
+    if (btb_index >= 0) begin
+      int age = cycle - queue[btb_index].formed;
+      check(age >= 1 && age <= Bound, $sformatf("BTB write of age %0d", age));
+      btb_forced  = (age == Bound);
+      btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
+      btb_issue   = !btb_swept && (btb_forced || !btb_collide);
+    end
+    if (bim_index >= 0) begin
+      int age = cycle - queue[bim_index].formed;
+      check(age >= 1 && age <= Bound, $sformatf("bimodal write of age %0d", age));
+      bim_forced  = (age == Bound);
+      bim_collide = s0_blk.valid && bim_row(s0_blk.pc) [0] == queue[bim_index].bim.row[0];
+      bim_issue   = !bim_swept && (bim_forced || !bim_collide);
+    end
+
+    check(btb_wr.valid == btb_issue, "BTB write valid");
+    if (btb_issue && btb_wr.valid) begin
+      check(btb_wr == queue[btb_index].btb, "BTB write payload");
+    end
+    check(bim_wr.valid == bim_issue, "bimodal write valid");
+    if (bim_issue && bim_wr.valid) begin
+      check(bim_wr == queue[bim_index].bim, "bimodal write payload");
+    end
+
+    expect_stall = (btb_issue && btb_forced && btb_collide) ||
+                   (bim_issue && bim_forced && bim_collide);
+    check(stall_early == expect_stall, "stall_early");
+    check(!stall_late, "stall_late");
+    check(busy == (btb_issue || bim_issue), "busy");
+    if (expect_stall) forced_stalls++;
+    if ((btb_issue && btb_forced && !btb_collide) ||
+        (bim_issue && bim_forced && !bim_collide)) begin
+      forced_free++;
+    end
+
+    // State at the edge
+    if (btb_issue) begin
+      queue[btb_index].btb_pending = 0;
+      latency_hist[cycle-queue[btb_index].formed]++;
+    end
+    if (bim_issue) begin
+      queue[bim_index].bim_pending = 0;
+      latency_hist[cycle-queue[bim_index].formed]++;
+    end
+    foreach (queue[i]) begin
+      if (btb_swept) begin
+        queue[i].btb.valid   = 0;
+        queue[i].btb_pending = 0;
+      end
+      if (bim_swept) begin
+        queue[i].bim.valid   = 0;
+        queue[i].bim_pending = 0;
+      end
+    end
+    if (accept && (btb_keep || bim_keep)) begin
+      record_t rec;
+      if (queue.size() == Depth) begin
+        check(!queue[0].btb_pending && !queue[0].bim_pending, "eviction of a pending record");
+        void'(queue.pop_front());
+        evictions++;
+      end
+      rec.btb = btb_rule;
+      rec.btb.valid = btb_keep;
+      rec.bim = bim_rule;
+      rec.bim.valid = bim_keep;
+      rec.btb_pending = btb_keep;
+      rec.bim_pending = bim_keep;
+      rec.formed = cycle;
+      queue.push_back(rec);
+      pushes++;
+    end
+    if (btb_swept) begin
+      counter = '0;
+    end else if (accept && (btb_keep || bim_keep)) begin
+      counter++;
+    end
+  endfunction
+
+  // STIMULUS
+  typedef enum int {
+    S0_IDLE,
+    S0_RANDOM,
+    S0_HOSTILE
+  } s0_mode_e;
+
+  vaddr_t         pool          [PoolSize];
+
+  s0_mode_e       s0_mode;
+  int             train_percent;
+  int             write_percent;
+  int             sweep_left;
+  logic     [1:0] sweep_groups;
+
+  function automatic vaddr_t random_pc();
+    return vaddr_t'({$urandom(), $urandom()}) & ~vaddr_t'(1);
+  endfunction
+
+  function automatic bkw_ftq_entry_t random_entry();
+    bkw_ftq_entry_t entry = '0;
+    entry.block.start_pc = pool[$urandom_range(0, PoolSize-1)];
+    entry.block.asid_hash = asid_hash_t'($urandom());
+    entry.block.slot[0].way = BtbWayW'($urandom_range(0, 1));
+    entry.block.slot[0].off = off_t'($urandom());
+    entry.block.slot[0].br_type = br_type_e'($urandom_range(1, 6));
+    entry.block.slot[0].rvc = 1'($urandom());
+    entry.block.slot[1].off = off_t'($urandom());
+    entry.outcome.slot[0].valid = ($urandom_range(0, 99) < write_percent);
+    entry.outcome.slot[0].target = random_pc();
+    entry.outcome.slot[1].valid = ($urandom_range(0, 99) < write_percent);
+    entry.meta.bim = bkw_bim_row_t'({$urandom(), $urandom()});
+    return entry;
+  endfunction
+
+  // S0 block whose early banks meet the oldest pending writes
+  function automatic bkw_rd_req_t hostile_blk();
+    bkw_rd_req_t blk = '0;
+    int btb_index = oldest_btb();
+    int bim_index = oldest_bim();
+    logic btb_bank = (btb_index >= 0) ? queue[btb_index].btb.set[0] : 1'($urandom());
+    logic bim_bank = (bim_index >= 0) ? queue[bim_index].bim.row[0] : 1'($urandom());
+    blk.valid = 1'b1;
+    blk.pc = random_pc();
+    blk.pc[15] = blk.pc[5] ^ btb_bank;
+    blk.pc[14] = blk.pc[5] ^ bim_bank;
+    return blk;
+  endfunction
+
+  function automatic void drive_cycle();
+    if (!(train_valid && !train_ready)) begin
+      train_valid = ($urandom_range(0, 99) < train_percent);
+      train_entry = random_entry();
+    end
+
+    case (s0_mode)
+      S0_IDLE: s0_blk = '0;
+      S0_RANDOM: begin
+        s0_blk.valid = 1'($urandom());
+        s0_blk.pc = random_pc();
+      end
+      default: s0_blk = hostile_blk();
+    endcase
+    s1_blk.valid = 1'($urandom());
+    s1_blk.pc = random_pc();
+
+    if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
+      sweep_left   = $urandom_range(1, 40);
+      sweep_groups = 2'($urandom_range(1, 3));
+    end
+    sweep.active = '0;
+    if (sweep_left > 0) begin
+      sweep.active[GRP_BTB] = sweep_groups[0];
+      sweep.active[GRP_BIM] = sweep_groups[1];
+      sweep.row = sweep.row + 1'b1;
+      sweep_left--;
+    end
+  endfunction
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    train_valid = 1'b0;
+    sweep = '0;
+    s0_blk = '0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // Drive at the falling edge, check and step the model before the rising one
+  task automatic run_cycle();
+    @(negedge clk);
+    drive_cycle();
+    #4;
+    model_step();
+    cycle++;
+  endtask
+
+  // DIRECTED CASES
+  // One record under constant bank pressure lands exactly at formation plus eight.
+  task automatic directed_bound();
+    bkw_ftq_entry_t entry;
+    int landed_at = -1;
+    reset_dut(3);
+    s0_mode = S0_HOSTILE;
+    train_percent = 0;
+    write_percent = 100;
+
+    @(negedge clk);
+    entry = random_entry();
+    train_valid = 1'b1;
+    train_entry = entry;
+    s0_blk = '0;
+    sweep = '0;
+    #4;
+    model_step();
+    cycle++;
+
+    for (int step = 1; step <= 9; step++) begin
+      @(negedge clk);
+      train_valid = 1'b0;
+      s0_blk.valid = 1'b1;
+      s0_blk.pc = random_pc();
+      s0_blk.pc[15] = s0_blk.pc[5] ^ btb_set(entry.block.start_pc) [0];
+      s0_blk.pc[14] = s0_blk.pc[5] ^ bim_row(entry.block.start_pc) [0];
+      #4;
+      if (btb_wr.valid) begin
+        landed_at = step;
+        check(bim_wr.valid && stall_early, "forced writes raise stall_early");
+      end
+      model_step();
+      cycle++;
+      if (landed_at >= 0) break;
+    end
+    check(landed_at == 8, $sformatf("forced write landed %0d cycles after formation", landed_at));
+
+    // With the bank free the next record lands one cycle after formation
+    @(negedge clk);
+    train_valid = 1'b1;
+    train_entry = random_entry();
+    s0_blk = '0;
+    #4;
+    model_step();
+    cycle++;
+    @(negedge clk);
+    train_valid = 1'b0;
+    #4;
+    check(btb_wr.valid && bim_wr.valid && !stall_early, "free bank takes the write at once");
+    model_step();
+    cycle++;
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n = 1'b0;
+    train_valid = 1'b0;
+    train_entry = '0;
+    s0_blk = '0;
+    s1_blk = '0;
+    sweep = '0;
+    cycle = 0;
+    sweep_left = 0;
+    sweep_groups = '0;
+    foreach (pool[i]) pool[i] = random_pc();
+    model_reset();
+
+    directed_bound();
+
+    reset_dut(2);
+    for (int n = 0; n < RandomCycles; n++) begin
+      if (n % 250 == 0) begin
+        s0_mode = s0_mode_e'($urandom_range(0, 2));
+        train_percent = $urandom_range(20, 100);
+        write_percent = $urandom_range(10, 100);
+        if (n % 4000 == 0) begin
+          foreach (pool[i]) pool[i] = random_pc();
+        end
+        if (n != 0 && $urandom_range(0, 19) == 0) begin
+          reset_dut($urandom_range(1, 3));
+        end
+      end
+      run_cycle();
+    end
+
+    // Drain with idle banks, then every write must have landed
+    s0_mode = S0_IDLE;
+    train_percent = 0;
+    for (int n = 0; n < 2 * Bound; n++) begin
+      run_cycle();
+    end
+    check(oldest_btb() < 0 && oldest_bim() < 0, "writes left after the drain");
+
+    // Reached cases
+    check(pushes > 1000, $sformatf("%0d records formed", pushes));
+    check(evictions > 100, $sformatf("%0d records evicted", evictions));
+    check(forced_stalls > 100, $sformatf("%0d forced stalls", forced_stalls));
+    check(forced_free > 10, $sformatf("%0d forced writes to a free bank", forced_free));
+    check(sweep_drops > 10, $sformatf("%0d writes dropped by sweeps", sweep_drops));
+    check(fwd_hits > 100, $sformatf("%0d rule outputs built from forwarding", fwd_hits));
+    for (int age = 1; age <= Bound; age++) begin
+      check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
+    end
+    $display("records %0d, evictions %0d, forced stalls %0d, sweep drops %0d, forwarded %0d",
+             pushes, evictions, forced_stalls, sweep_drops, fwd_hits);
+
+    if (failed != 0) begin
+      $error("update engine mismatches");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+// Training stage, training queue and bank steering of the table writes.
+module bkw_update
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG,
+    parameter type entry_t = bkw_ftq_entry_t,
+    parameter type rd_req_t = bkw_rd_req_t,
+    parameter type sweep_t = bkw_sweep_t,
+    parameter type btb_wr_t = bkw_btb_wr_t,
+    parameter type bim_wr_t = bkw_bim_wr_t
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  logic    train_valid_i,
+    input  entry_t  train_entry_i,
+    output logic    train_ready_o,
+    input  rd_req_t s0_blk_i,
+    input  rd_req_t s1_blk_i,
+    input  sweep_t  sweep_i,
+    output logic    stall_early_o,
+    output logic    stall_late_o,
+    output btb_wr_t btb_wr_o,
+    output bim_wr_t bim_wr_o,
+    output logic    busy_o
+);
+
+  localparam int unsigned Depth = Cfg.updq_entries;
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned ForceWait = Cfg.force_wait;
+  localparam int unsigned AgeW = $clog2(ForceWait + 1);
+
+  typedef logic [IdxW-1:0] slot_t;
+  typedef logic [AgeW-1:0] age_t;
+
+  // Oldest slot from head whose bit is set, with a found flag on top
+  function automatic logic [IdxW:0] oldest_pending(logic [Depth-1:0] pending, slot_t head);
+    logic [IdxW:0] result;
+    slot_t slot;
+    result = '0;
+    for (int k = Depth - 1; k >= 0; k--) begin
+      slot = head + slot_t'(k);
+      if (pending[slot]) begin
+        result = {1'b1, slot};
+      end
+    end
+    return result;
+  endfunction
+
+  // QUEUE STATE
+  btb_wr_t [Depth-1:0] btb_q;
+  bim_wr_t [Depth-1:0] bim_q;
+  logic    [Depth-1:0] btb_pending_q;
+  logic    [Depth-1:0] bim_pending_q;
+  age_t    [Depth-1:0] age_q;
+  slot_t               tail_q;  // slot of the next record
+  logic    [   IdxW:0] count_q;
+
+  slot_t               head;
+  logic                full;
+
+  assign head = tail_q - count_q[IdxW-1:0];
+  assign full = (count_q == (IdxW + 1)'(Depth));
+
+  // SWEEPS
+  logic btb_swept;
+  logic bim_swept;
+
+  assign btb_swept = sweep_i.active[GRP_BTB];
+  assign bim_swept = sweep_i.active[GRP_BIM];
+
+  // FORWARDING SOURCES
+  btb_wr_t [Depth-1:0] btb_fwd;
+  bim_wr_t [Depth-1:0] bim_fwd;
+
+  always_comb begin
+    for (int k = 0; k < Depth; k++) begin
+      btb_fwd[k] = btb_q[tail_q-slot_t'(k+1)];
+      bim_fwd[k] = bim_q[tail_q-slot_t'(k+1)];
+    end
+  end
+
+  // TRAINING RULES
+  btb_wr_t btb_rule_wr;
+  bim_wr_t bim_rule_wr;
+  logic    accept;
+  logic    push;
+
+  bkw_btb_train #(
+      .Cfg     (Cfg),
+      .entry_t (entry_t),
+      .wr_req_t(btb_wr_t)
+  ) u_btb_train (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (btb_swept),
+      .entry_i (train_entry_i),
+      .fwd_i   (btb_fwd),
+      .accept_i(push),
+      .wr_o    (btb_rule_wr)
+  );
+
+  bkw_bim_train #(
+      .Cfg     (Cfg),
+      .entry_t (entry_t),
+      .wr_req_t(bim_wr_t)
+  ) u_bim_train (
+      .entry_i(train_entry_i),
+      .fwd_i  (bim_fwd),
+      .wr_o   (bim_rule_wr)
+  );
+
+  // RECORD FORMATION
+  logic btb_keep;
+  logic bim_keep;
+
+  // A sweep clears every pending bit of its table at the next edge, so the
+  // oldest record is masked here to keep training open through the sweep.
+  assign train_ready_o = !(full && ((btb_pending_q[head] && !btb_swept) ||
+                                    (bim_pending_q[head] && !bim_swept)));
+
+  assign accept = train_valid_i && train_ready_o;
+  assign btb_keep = btb_rule_wr.valid && !btb_swept;
+  assign bim_keep = bim_rule_wr.valid && !bim_swept;
+  assign push = accept && (btb_keep || bim_keep);
+
+  // OLDEST PENDING WRITES
+  logic  btb_found;
+  logic  bim_found;
+  slot_t btb_slot;
+  slot_t bim_slot;
+
+  assign {btb_found, btb_slot} = oldest_pending(btb_pending_q, head);
+  assign {bim_found, bim_slot} = oldest_pending(bim_pending_q, head);
+
+  // EARLY BANK STEERING
+  logic [BtbSetW-1:0] s0_set;
+  logic [BimIdxW-1:0] s0_row;
+  logic s0_btb_bank;
+  logic s0_bim_bank;
+  logic btb_collide;
+  logic bim_collide;
+  logic btb_forced;
+  logic bim_forced;
+  logic btb_issue;
+  logic bim_issue;
+
+  assign s0_set = btb_set(s0_blk_i.pc);
+  assign s0_row = bim_row(s0_blk_i.pc);
+  assign s0_btb_bank = s0_set[0];
+  assign s0_bim_bank = s0_row[0];
+
+  assign btb_collide = s0_blk_i.valid && (s0_btb_bank == btb_q[btb_slot].set[0]);
+  assign bim_collide = s0_blk_i.valid && (s0_bim_bank == bim_q[bim_slot].row[0]);
+
+  assign btb_forced = (age_q[btb_slot] == age_t'(ForceWait));
+  assign bim_forced = (age_q[bim_slot] == age_t'(ForceWait));
+
+  assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
+  assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
+
+  always_comb begin
+    btb_wr_o = btb_q[btb_slot];
+    btb_wr_o.valid = btb_issue;
+    bim_wr_o = bim_q[bim_slot];
+    bim_wr_o.valid = bim_issue;
+  end
+
+  assign stall_early_o = (btb_issue && btb_forced && btb_collide) ||
+                         (bim_issue && bim_forced && bim_collide);
+
+  // LATE BANK STEERING
+  // No late table is written by the engine yet, so s1_blk_i is only sunk and
+  // the late stage is never taken by a forced write.
+  logic late_collide;
+
+  assign late_collide = 1'b0;
+  assign stall_late_o = late_collide;
+
+  assign busy_o = btb_issue || bim_issue;
+
+  // Only the bank bits and two sweep groups are read
+  logic unused_inputs;
+  assign unused_inputs = ^{s0_blk_i, s0_set, s0_row, s1_blk_i, sweep_i};
+
+  // QUEUE UPDATE
+  slot_t push_slot;
+
+  assign push_slot = tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_q <= '0;
+      bim_q <= '0;
+      btb_pending_q <= '0;
+      bim_pending_q <= '0;
+      age_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+    end else begin
+      for (int i = 0; i < Depth; i++) begin
+        if (age_q[i] != age_t'(ForceWait)) begin
+          age_q[i] <= age_q[i] + age_t'(1);
+        end
+      end
+
+      if (btb_issue) begin
+        btb_pending_q[btb_slot] <= 1'b0;
+      end
+      if (bim_issue) begin
+        bim_pending_q[bim_slot] <= 1'b0;
+      end
+
+      if (btb_swept) begin
+        btb_pending_q <= '0;
+        for (int i = 0; i < Depth; i++) begin
+          btb_q[i].valid <= 1'b0;
+        end
+      end
+      if (bim_swept) begin
+        bim_pending_q <= '0;
+        for (int i = 0; i < Depth; i++) begin
+          bim_q[i].valid <= 1'b0;
+        end
+      end
+
+      // The new record replaces the oldest one once the queue is full.
+      if (push) begin
+        btb_q[push_slot] <= btb_rule_wr;
+        btb_q[push_slot].valid <= btb_keep;
+        bim_q[push_slot] <= bim_rule_wr;
+        bim_q[push_slot].valid <= bim_keep;
+        btb_pending_q[push_slot] <= btb_keep;
+        bim_pending_q[push_slot] <= bim_keep;
+        age_q[push_slot] <= age_t'(1);
+        tail_q <= tail_q + slot_t'(1);
+        if (!full) begin
+          count_q <= count_q + (IdxW + 1)'(1);
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (Depth != 2 ** IdxW) begin : gen_depth_check
+    $error("bkw_update needs a power-of-two queue depth");
+  end
+  if (ForceWait < 1) begin : gen_wait_check
+    $error("bkw_update needs a force wait of at least one cycle");
+  end
+
+  a_train_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_valid_i && !train_ready_o |=> train_valid_i);
+
+  entry_t entry_prev;  // entry of the previous cycle
+
+  always_ff @(posedge clk_i) begin
+    entry_prev <= train_entry_i;
+  end
+
+  a_train_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_valid_i && !train_ready_o |=> train_entry_i == entry_prev);
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   push && full |-> !btb_pending_q[head] && !bim_pending_q[head]);
+
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (IdxW + 1)'(Depth));
+
+  a_forced_lands_btb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_found && btb_forced |-> btb_issue || btb_swept);
+
+  a_forced_lands_bim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bim_found && bim_forced |-> bim_issue || bim_swept);
+
+  a_no_late_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !stall_late_o);
+
+  a_btb_bank_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_wr_o.valid && s0_blk_i.valid && s0_btb_bank == btb_wr_o.set[0]
+                   |-> btb_forced && stall_early_o);
+
+  a_bim_bank_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bim_wr_o.valid && s0_blk_i.valid && s0_bim_bank == bim_wr_o.row[0]
+                   |-> bim_forced && stall_early_o);
+
+  for (genvar i = 0; i < Depth; i++) begin : gen_slot_checks
+    // Landing bound for every pending write
+    a_bound_btb :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     btb_pending_q[i] && age_q[i] == age_t'(ForceWait) |->
+                     (btb_issue && btb_slot == slot_t'(i)) || btb_swept);
+
+    a_bound_bim :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     bim_pending_q[i] && age_q[i] == age_t'(ForceWait) |->
+                     (bim_issue && bim_slot == slot_t'(i)) || bim_swept);
+
+    // Per-table order: nothing older than the issued record is still waiting
+    a_order_btb :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     btb_issue && btb_pending_q[i] |->
+                     slot_t'(slot_t'(i) - head) >= slot_t'(btb_slot - head));
+
+    a_order_bim :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     bim_issue && bim_pending_q[i] |->
+                     slot_t'(slot_t'(i) - head) >= slot_t'(bim_slot - head));
+
+    a_pending_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(btb_pending_q[i] && !btb_q[i].valid) &&
+                     !(bim_pending_q[i] && !bim_q[i].valid));
+  end
+`endif
+
+endmodule
