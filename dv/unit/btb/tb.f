@@ -1,0 +1,6 @@
+-F ../../../rtl/macros/bkw_macros.f
+../../../rtl/bkw_pkg.sv
+../../../rtl/bkw_sram_1rw.sv
+../../../rtl/bkw_btb.sv
+../../../rtl/bkw_btb_train.sv
+tb_btb.sv

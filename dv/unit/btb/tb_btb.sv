@@ -1,0 +1,942 @@
+// Main BTB lookup and BTB training rule against a table model and hand-computed cases.
+module tb_btb;
+  import bkw_pkg::*;
+
+  localparam int RandomCycles = 20000;
+  localparam int WatchdogCycles = 60000;
+  localparam int MaxReports = 20;
+  localparam int NumSets = BKW_CFG.btb_sets;
+  localparam int NumWays = BKW_CFG.btb_ways;
+  localparam int NumFwd = BKW_CFG.updq_entries;
+  localparam int SweepRows = NumSets / 2;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  bkw_rd_req_t rd;
+  bkw_btb_resp_t resp;
+  bkw_btb_wr_t wr;
+  bkw_sweep_t sweep;
+  logic busy;
+
+  bkw_btb dut (
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .rd_i   (rd),
+      .resp_o (resp),
+      .wr_i   (wr),
+      .sweep_i(sweep),
+      .busy_o (busy)
+  );
+
+  logic train_clear;
+  bkw_ftq_entry_t train_entry;
+  bkw_btb_wr_t [NumFwd-1:0] train_fwd;
+  logic train_accept;
+  bkw_btb_wr_t train_wr;
+
+  bkw_btb_train train (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .clear_i (train_clear),
+      .entry_i (train_entry),
+      .fwd_i   (train_fwd),
+      .accept_i(train_accept),
+      .wr_o    (train_wr)
+  );
+
+  always #5 clk = ~clk;
+
+  // WATCHDOG
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  // RESULTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxReports) begin
+        $error("cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // TABLE MODEL
+  class btb_model;
+    bkw_btb_entry_t mem[NumSets][NumWays];
+
+    function new();
+      foreach (mem[s, w]) mem[s][w] = '0;
+    endfunction
+
+    static function int set_of(vaddr_t pc);
+      return int'(pc[14:5] ^ pc[24:15]);
+    endfunction
+
+    static function logic [7:0] tag_of(vaddr_t pc);
+      return pc[32:25] ^ {2'b00, pc[38:33]};
+    endfunction
+
+    static function int target_bits(int way);
+      return (way < 2) ? 12 : 20;
+    endfunction
+
+    function void write(bkw_btb_wr_t w);
+      bkw_btb_entry_t e = w.entry;
+      if (w.way < 2) e.target[19:12] = '0;
+      mem[w.set][w.way] = e;
+    endfunction
+
+    function void sweep(int row);
+      for (int w = 0; w < NumWays; w++) begin
+        mem[2*row][w]   = '0;
+        mem[2*row+1][w] = '0;
+      end
+    endfunction
+
+    // Target rebuild in full-width arithmetic
+    static function vaddr_t rebuild(vaddr_t br_pc, logic [19:0] stored, int k);
+      longint unsigned mask = (64'd1 << k) - 1;
+      longint unsigned t = longint'(stored) & mask;
+      longint unsigned low = (longint'(br_pc) >> 1) & mask;
+      longint unsigned d = (t - low) & mask;
+      longint signed   disp = longint'(d);
+      if (d >= (64'd1 << (k - 1))) disp -= longint'(64'd1 << k);
+      return vaddr_t'(longint'(br_pc) + 2 * disp);
+    endfunction
+
+    function bkw_btb_resp_t lookup(vaddr_t pc, priv_t priv, asid_hash_t ah);
+      bkw_btb_resp_t r = '0;
+      int set = set_of(pc);
+      int start = int'(pc[4:1]);
+      int order[$];
+      r.valid = 1'b1;
+      for (int w = 0; w < NumWays; w++) begin
+        bkw_btb_entry_t e = mem[set][w];
+        r.meta.way_valid[w] = e.br_type != BR_NONE;
+        r.meta.way_hit[w] = r.meta.way_valid[w] && e.tag == tag_of(pc) && e.priv == priv &&
+            e.asid_hash == ah;
+        r.meta.way_off[w] = e.off;
+      end
+      // walk offsets upward, the highest hitting way at each offset wins
+      for (int o = 0; o < 16; o++) begin
+        int pick = -1;
+        if (o < start) continue;
+        for (int w = 0; w < NumWays; w++) begin
+          if (r.meta.way_hit[w] && int'(mem[set][w].off) == o) pick = w;
+        end
+        if (pick >= 0) order.push_back(pick);
+      end
+      for (int s = 0; s < 2 && s < order.size(); s++) begin
+        bkw_btb_entry_t e = mem[set][order[s]];
+        vaddr_t br_pc = {pc[38:5], e.off, 1'b0};
+        r.slot[s].valid = 1'b1;
+        r.slot[s].off = e.off;
+        r.slot[s].br_type = e.br_type;
+        r.slot[s].rvc = e.rvc;
+        r.slot[s].way = 2'(order[s]);
+        r.slot[s].target = rebuild(br_pc, e.target, target_bits(order[s]));
+      end
+      r.cut = order.size() > 2;
+      return r;
+    endfunction
+  endclass
+
+  btb_model model = new();
+
+  function automatic void compare_resp(bkw_btb_resp_t exp, string what);
+    bit ok = resp.valid == exp.valid && resp.cut == exp.cut &&
+             resp.meta.way_valid == exp.meta.way_valid && resp.meta.way_hit == exp.meta.way_hit;
+    for (int w = 0; w < NumWays; w++) begin
+      if (exp.meta.way_valid[w] && resp.meta.way_off[w] != exp.meta.way_off[w]) ok = 0;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (resp.slot[s].valid != exp.slot[s].valid) ok = 0;
+      else if (exp.slot[s].valid && resp.slot[s] != exp.slot[s]) ok = 0;
+    end
+    if (!ok && failed < MaxReports) begin
+      $display("  got %p", resp);
+      $display("  exp %p", exp);
+    end
+    check(ok, what);
+  endfunction
+
+  // CYCLE DRIVER
+  // Inputs change at the falling edge. The response of a read is checked at the falling edge
+  // after it, and the model takes the writes of a cycle after its read was predicted.
+  bkw_btb_resp_t held_exp = '0;
+  bit read_pending = 0;
+  bkw_rd_req_t next_rd = '0;
+  bkw_btb_wr_t next_wr = '0;
+  bkw_sweep_t next_sweep = '0;
+  bit busy_prev_read = 0;
+
+  task automatic step();
+    bkw_btb_resp_t exp;
+    bit sweeping;
+    @(negedge clk);
+    rd = next_rd;
+    wr = next_wr;
+    sweep = next_sweep;
+    sweeping = sweep.active[GRP_BTB];
+    #1;
+    check(busy == (rd.valid || wr.valid || sweeping || busy_prev_read), "busy_o");
+    if (rd.valid && !sweeping) exp = model.lookup(rd.pc, rd.priv, rd.asid_hash);
+    @(posedge clk);
+    #1;
+    busy_prev_read = rd.valid;
+    if (sweeping) begin
+      model.sweep(int'(sweep.row));
+    end else if (wr.valid) begin
+      model.write(wr);
+    end
+    if (rd.valid || sweeping) begin
+      held_exp = (rd.valid && !sweeping) ? exp : '0;
+    end
+    compare_resp(held_exp, "BTB response");
+    next_rd = '0;
+    next_wr = '0;
+    next_sweep = '0;
+  endtask
+
+  task automatic full_sweep();
+    for (int row = 0; row < SweepRows; row++) begin
+      next_sweep.active[GRP_BTB] = 1'b1;
+      next_sweep.row = 9'(row);
+      step();
+    end
+  endtask
+
+  task automatic put(vaddr_t pc, int way, int off, br_type_e kind, logic rvc, vaddr_t target,
+                     priv_t priv, asid_hash_t ah);
+    next_wr = '0;
+    next_wr.valid = 1'b1;
+    next_wr.set = 10'(btb_model::set_of(pc));
+    next_wr.way = 2'(way);
+    next_wr.entry.tag = btb_model::tag_of(pc);
+    next_wr.entry.priv = priv;
+    next_wr.entry.asid_hash = ah;
+    next_wr.entry.off = 4'(off);
+    next_wr.entry.br_type = kind;
+    next_wr.entry.rvc = rvc;
+    next_wr.entry.target = target[20:1];
+    step();
+  endtask
+
+  task automatic get(vaddr_t pc, priv_t priv, asid_hash_t ah);
+    next_rd = '{valid: 1'b1, pc: pc, priv: priv, asid_hash: ah};
+    step();
+  endtask
+
+  // DIRECTED LOOKUPS
+  localparam vaddr_t WinA = 39'h12_3456_7880;
+
+  task automatic directed_lookup();
+    vaddr_t br_pc;
+    vaddr_t target;
+
+    // duplicate offsets go to the higher way
+    put(WinA, 0, 5, BR_COND, 1'b0, WinA + 39'h40, 2'd1, 4'h3);
+    put(WinA, 2, 5, BR_JUMP, 1'b1, WinA + 39'h8000, 2'd1, 4'h3);
+    get(WinA, 2'd1, 4'h3);
+    check(
+        resp.slot[0].valid && resp.slot[0].way == 2'd2 && resp.slot[0].br_type == BR_JUMP &&
+          !resp.slot[1].valid && !resp.cut,
+        "duplicate offset uses the higher way");
+
+    // three branches cut the block
+    put(WinA, 0, 3, BR_COND, 1'b0, WinA + 39'h100, 2'd1, 4'h3);
+    put(WinA, 1, 9, BR_COND, 1'b1, WinA - 39'h100, 2'd1, 4'h3);
+    put(WinA, 3, 12, BR_CALL, 1'b0, WinA + 39'h4_0000, 2'd1, 4'h3);
+    put(WinA, 2, 7, BR_IND, 1'b0, WinA + 39'h20, 2'd1, 4'h3);
+    get(WinA, 2'd1, 4'h3);
+    check(
+        resp.slot[0].off == 4'd3 && resp.slot[0].way == 2'd0 && resp.slot[1].off == 4'd7 &&
+          resp.slot[1].way == 2'd2 && resp.cut,
+        "three branches cut after slot 1");
+
+    // start offset past some ways
+    get(WinA | 39'(4 << 1), 2'd1, 4'h3);
+    check(resp.slot[0].off == 4'd7 && resp.slot[1].off == 4'd9 && resp.cut,
+          "start offset 4 drops the branch at 3");
+    get(WinA | 39'(8 << 1), 2'd1, 4'h3);
+    check(resp.slot[0].off == 4'd9 && resp.slot[1].off == 4'd12 && !resp.cut,
+          "start offset 8 leaves two slots");
+    get(WinA | 39'(13 << 1), 2'd1, 4'h3);
+    check(!resp.slot[0].valid && resp.meta.way_hit == 4'b1111, "start offset 13 has no slot");
+
+    // context mismatches
+    get(WinA, 2'd3, 4'h3);
+    check(!resp.slot[0].valid && resp.meta.way_hit == 4'b0000, "privilege mismatch");
+    get(WinA, 2'd1, 4'h4);
+    check(!resp.slot[0].valid && resp.meta.way_hit == 4'b0000, "ASID hash mismatch");
+    get(WinA ^ 39'h2_0000_0000, 2'd1, 4'h3);
+    check(!resp.slot[0].valid && resp.meta.way_valid == 4'b1111, "tag mismatch");
+
+    // short target edges, with carries and borrows into bit 13
+    br_pc  = 39'h12_3456_1FFE;
+    target = br_pc + 39'(2 * 2047);
+    put(br_pc, 0, 15, BR_COND, 1'b0, target, 2'd0, 4'h0);
+    get(window_base(br_pc), 2'd0, 4'h0);
+    check(resp.slot[0].target == target && target[13] != br_pc[13],
+          "short +2047 carries into bit 13");
+
+    br_pc  = 39'h12_3456_2000;
+    target = br_pc - 39'(2 * 2048);
+    put(br_pc, 1, 0, BR_COND, 1'b0, target, 2'd0, 4'h0);
+    get(br_pc, 2'd0, 4'h0);
+    check(resp.slot[0].target == target && resp.slot[0].way == 2'd1,
+          "short -2048 borrows from bit 13");
+
+    br_pc  = 39'h12_3456_5000;
+    target = br_pc + 39'(2 * 2047);
+    put(br_pc, 0, 0, BR_COND, 1'b0, target, 2'd0, 4'h0);
+    get(br_pc, 2'd0, 4'h0);
+    check(resp.slot[0].target == target, "short +2047 without carry");
+
+    br_pc  = 39'h12_3456_7FFE;
+    target = br_pc - 39'(2 * 2048);
+    put(br_pc, 1, 15, BR_COND, 1'b0, target, 2'd0, 4'h0);
+    get(window_base(br_pc), 2'd0, 4'h0);
+    check(resp.slot[0].target == target, "short -2048 without borrow");
+
+    // long target edges, with carries and borrows into bit 21
+    br_pc  = 39'h45_679F_FFFE;
+    target = br_pc + 39'(2 * (2 ** 19 - 1));
+    put(br_pc, 2, 15, BR_JUMP, 1'b0, target, 2'd3, 4'hF);
+    get(window_base(br_pc), 2'd3, 4'hF);
+    check(resp.slot[0].target == target && target[21] != br_pc[21],
+          "long +2^19-1 carries into bit 21");
+
+    br_pc  = 39'h45_6780_0000;
+    target = br_pc - 39'(2 * (2 ** 19));
+    put(br_pc, 3, 0, BR_CALL, 1'b1, target, 2'd3, 4'hF);
+    get(br_pc, 2'd3, 4'hF);
+    check(resp.slot[0].target == target && resp.slot[0].rvc, "long -2^19 borrows from bit 21");
+
+    // wrap at the top of the address space
+    br_pc  = 39'h7F_FFFF_FFFE;
+    target = 39'h2;
+    put(br_pc, 0, 15, BR_JUMP, 1'b0, target, 2'd0, 4'h0);
+    get(window_base(br_pc), 2'd0, 4'h0);
+    check(resp.slot[0].target == target, "target wraps past the top of the address space");
+
+    // a sweep clears its rows and voids the held response
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'(btb_model::set_of(WinA) >> 1);
+    step();
+    check(!resp.valid && resp.meta.way_valid == '0, "sweep voids the held response");
+    get(WinA, 2'd1, 4'h3);
+    check(resp.valid && resp.meta.way_valid == '0, "swept row reads empty");
+  endtask
+
+  // RANDOM TRAFFIC
+  vaddr_t pool[8];
+
+  task automatic random_traffic();
+    int two_slots = 0;
+    int cuts = 0;
+    int sweep_left = 0;
+    int sweep_row = 0;
+    foreach (pool[i]) pool[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
+    // two windows of one set with different tags
+    pool[7] = pool[6] ^ 39'h10_0000_0000;
+    for (int n = 0; n < RandomCycles; n++) begin
+      int pick = $urandom_range(0, 7);
+      priv_t priv = ($urandom_range(0, 9) == 0) ? 2'($urandom()) : 2'd1;
+      asid_hash_t ah = ($urandom_range(0, 9) == 0) ? 4'($urandom()) : 4'h5;
+      vaddr_t pc = pool[pick] | 39'($urandom_range(0, 15) << 1);
+      if (sweep_left == 0 && $urandom_range(0, 1999) == 0) begin
+        sweep_left = $urandom_range(4, 64);
+        sweep_row  = $urandom_range(0, SweepRows - 1);
+      end
+      if ($urandom_range(0, 2) != 0) begin
+        next_rd = '{valid: 1'b1, pc: pc, priv: priv, asid_hash: ah};
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        vaddr_t wpc = pool[$urandom_range(0, 7)];
+        next_wr.valid = 1'b1;
+        next_wr.set = 10'(btb_model::set_of(wpc));
+        next_wr.way = 2'($urandom());
+        next_wr.entry.tag = btb_model::tag_of(wpc);
+        next_wr.entry.priv = ($urandom_range(0, 9) == 0) ? 2'($urandom()) : 2'd1;
+        next_wr.entry.asid_hash = ($urandom_range(0, 9) == 0) ? 4'($urandom()) : 4'h5;
+        next_wr.entry.off = 4'($urandom());
+        next_wr.entry.br_type = br_type_e'($urandom_range(0, 6));
+        next_wr.entry.rvc = 1'($urandom());
+        next_wr.entry.target = 20'($urandom());
+        // a write never shares a bank with the read of its cycle
+        if (next_rd.valid && next_wr.set[0] == btb_model::set_of(next_rd.pc) % 2) begin
+          next_wr.valid = 1'b0;
+        end
+      end
+      if (sweep_left > 0) begin
+        next_sweep.active[GRP_BTB] = 1'b1;
+        next_sweep.row = 9'((sweep_row + sweep_left) % SweepRows);
+        sweep_left--;
+      end
+      step();
+      if (resp.slot[1].valid) two_slots++;
+      if (resp.cut) cuts++;
+    end
+    check(two_slots > 100 && cuts > 20, $sformatf(
+          "random lookups reached two slots (%0d) and cuts (%0d)", two_slots, cuts));
+  endtask
+
+  // TRAINING CASES
+  localparam vaddr_t TrainPc = 39'h01_2345_6700;
+
+  function automatic bkw_ftq_entry_t base_entry();
+    bkw_ftq_entry_t e = '0;
+    e.block.start_pc = TrainPc;
+    e.block.end_off = 4'd15;
+    e.block.priv = 2'd1;
+    e.block.asid_hash = 4'h9;
+    return e;
+  endfunction
+
+  // Taken slot s at offset off in way, predicted target pred, resolved target
+  function automatic bkw_ftq_entry_t slot_entry(int s, int off, int way, br_type_e kind,
+                                                vaddr_t pred, vaddr_t resolved);
+    bkw_ftq_entry_t e = base_entry();
+    e.block.taken = 1'b1;
+    e.block.taken_slot = 1'(s);
+    e.block.end_off = 4'(off);
+    e.block.target = resolved;
+    e.block.slot[s].valid = 1'b1;
+    e.block.slot[s].off = 4'(off);
+    e.block.slot[s].br_type = kind;
+    e.block.slot[s].way = 2'(way);
+    e.block.slot[s].target = pred;
+    e.meta.btb.way_valid[way] = 1'b1;
+    e.meta.btb.way_hit[way] = 1'b1;
+    e.meta.btb.way_off[way] = 4'(off);
+    e.outcome.slot[s] = '{valid: 1'b1, taken: 1'b1, target: resolved};
+    return e;
+  endfunction
+
+  // Truncated by an unknown taken branch at off
+  function automatic bkw_ftq_entry_t extra_entry(int off, br_type_e kind, vaddr_t resolved);
+    bkw_ftq_entry_t e = base_entry();
+    e.block.taken = 1'b1;
+    e.block.end_off = 4'(off);
+    e.block.target = resolved;
+    e.outcome.truncated = 1'b1;
+    e.outcome.extra = '{
+        valid: 1'b1,
+        off: 4'(off),
+        br_type: kind,
+        rvc: 1'b1,
+        taken: 1'b1,
+        target: resolved
+    };
+    return e;
+  endfunction
+
+  function automatic vaddr_t at(int off);
+    return slot_pc(TrainPc, 4'(off));
+  endfunction
+
+  task automatic expect_write(int way, vaddr_t target, br_type_e kind, string what);
+    int k = (way < 2) ? 12 : 20;
+    logic [19:0] bits = 20'(target >> 1) & 20'((1 << k) - 1);
+    #1;
+    check(train_wr.valid && train_wr.way == 2'(way) && train_wr.set == 10'(btb_model::set_of(TrainPc
+          )) && train_wr.entry.tag == btb_model::tag_of(TrainPc
+          ) && train_wr.entry.priv == 2'd1 && train_wr.entry.asid_hash == 4'h9 &&
+              train_wr.entry.br_type == kind && train_wr.entry.off == train_entry.block.end_off &&
+              train_wr.entry.target == bits,
+          what);
+    if (!train_wr.valid || train_wr.way != 2'(way)) begin
+      if (failed <= MaxReports) $display("  got valid %0b way %0d", train_wr.valid, train_wr.way);
+    end
+  endtask
+
+  task automatic expect_none(string what);
+    #1;
+    check(!train_wr.valid, what);
+  endtask
+
+  task automatic accept_pulse();
+    @(negedge clk);
+    train_accept = 1'b1;
+    @(negedge clk);
+    train_accept = 1'b0;
+  endtask
+
+  function automatic bkw_btb_wr_t record(int way, vaddr_t pc, int off, br_type_e kind,
+                                         vaddr_t target, priv_t priv, asid_hash_t ah);
+    bkw_btb_wr_t r = '0;
+    r.valid = 1'b1;
+    r.set = 10'(btb_model::set_of(pc));
+    r.way = 2'(way);
+    r.entry = '{
+        tag: btb_model::tag_of(pc),
+        priv: priv,
+        asid_hash: ah,
+        off: 4'(off),
+        br_type: kind,
+        rvc: 1'b0,
+        target: target[20:1]
+    };
+    if (way < 2) r.entry.target[19:12] = '0;
+    return r;
+  endfunction
+
+  task automatic directed_training();
+    bkw_ftq_entry_t e;
+    vaddr_t near = at(6) + 39'h100;
+    vaddr_t far = at(6) + 39'h1_0000;
+
+    @(negedge clk);
+    train_fwd = '0;
+    train_accept = 1'b0;
+    train_clear = 1'b1;
+    @(negedge clk);
+    train_clear = 1'b0;
+
+    // in-place update of a held slot
+    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
+    expect_write(1, near + 39'h20, BR_COND, "held slot with a new target is updated in place");
+    train_entry = slot_entry(0, 6, 1, BR_COND, near, near);
+    expect_none("held slot with the same target writes nothing");
+    train_entry = slot_entry(1, 6, 3, BR_JUMP, far, far);
+    expect_none("held long slot with the same target writes nothing");
+
+    // a far target does not fit the short way that holds the slot
+    train_entry = slot_entry(0, 6, 0, BR_IND, near, far);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(2, far, BR_IND, "long target leaves the short slot and fills way 2");
+    train_entry.meta.btb.way_hit[3] = 1'b1;
+    train_entry.meta.btb.way_off[3] = 4'd6;
+    expect_write(3, far, BR_IND, "long target goes to a long way that hits at the offset");
+
+    // fill into the lowest invalid allowed way
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
+    train_entry.meta.btb.way_valid = 4'b0011;
+    expect_write(2, at(9) + 39'h80, BR_JUMP, "short fit fills the lowest invalid way");
+    train_entry.meta.btb.way_valid = 4'b0010;
+    expect_write(0, at(9) + 39'h80, BR_JUMP, "short fit may use way 0");
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h8_0000);
+    train_entry.meta.btb.way_valid = 4'b0100;
+    expect_write(3, at(9) + 39'h8_0000, BR_JUMP, "long-only fill skips free short ways");
+
+    // fit limits of the short and long ways
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'(2 * 2047));
+    expect_write(0, at(9) + 39'(2 * 2047), BR_JUMP, "+2047 halfwords fits a short way");
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'(2 * 2048));
+    expect_write(2, at(9) + 39'(2 * 2048), BR_JUMP, "+2048 halfwords needs a long way");
+    train_entry = extra_entry(9, BR_JUMP, at(9) - 39'(2 * 2048));
+    expect_write(0, at(9) - 39'(2 * 2048), BR_JUMP, "-2048 halfwords fits a short way");
+    train_entry = extra_entry(9, BR_JUMP, at(9) - 39'(2 * 2049));
+    expect_write(2, at(9) - 39'(2 * 2049), BR_JUMP, "-2049 halfwords needs a long way");
+    train_entry = extra_entry(6, BR_IND, at(6) + 39'(2 * (2 ** 19 - 1)));
+    train_entry.meta.btb.way_valid = 4'b0001;
+    train_entry.meta.btb.way_hit = 4'b0001;
+    train_entry.meta.btb.way_off[0] = 4'd6;
+    expect_write(2, at(6) + 39'(2 * (2 ** 19 - 1)), BR_IND,
+                 "+2^19-1 halfwords skips the short hit");
+    train_entry = extra_entry(6, BR_IND, at(6) + 39'(2 * (2 ** 19)));
+    train_entry.meta.btb.way_valid = 4'b0101;
+    train_entry.meta.btb.way_hit = 4'b0100;
+    train_entry.meta.btb.way_off[2] = 4'd6;
+    expect_write(3, at(6) + 39'(2 * (2 ** 19)), BR_IND, "a far indirect fills a new long way");
+
+    // unknown contents of a hitting way count as a change
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    train_entry.meta.btb.way_hit = 4'b0010;
+    train_entry.meta.btb.way_off[1] = 4'd9;
+    expect_write(1, at(9) + 39'h80, BR_JUMP, "hit at the offset outside the slots is rewritten");
+
+    // replacement counter, short fit then long only
+    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(0, at(11) + 39'h40, BR_CALL, "full set uses counter value 0");
+    accept_pulse();
+    expect_write(1, at(11) + 39'h40, BR_CALL, "counter advanced to 1");
+    accept_pulse();
+    expect_write(2, at(11) + 39'h40, BR_CALL, "counter advanced to 2");
+    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h10_0000);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(2, at(11) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 2");
+    accept_pulse();
+    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "long-only victim with r 3");
+    accept_pulse();
+    expect_write(2, at(11) + 39'h10_0000, BR_CALL, "counter wraps to 0");
+    accept_pulse();
+    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "counter at 1 before the clear");
+    train_entry.block.start_pc = TrainPc ^ 39'h20;  // the other bank keeps its own counter
+    #1;
+    check(train_wr.valid && train_wr.way == 2'd2, "the other bank keeps its own counter");
+    accept_pulse();
+    #1;
+    check(train_wr.valid && train_wr.way == 2'd3, "the other bank advanced its own counter");
+    train_entry.block.start_pc = TrainPc;
+    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "an advance in the other bank leaves this one");
+    @(negedge clk);
+    train_clear = 1'b1;
+    accept_pulse();
+    train_clear = 1'b0;
+    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(0, at(11) + 39'h40, BR_CALL, "clear resets the counter and blocks the advance");
+    train_entry.meta.btb.way_valid = 4'b1110;
+    accept_pulse();
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(0, at(11) + 39'h40, BR_CALL, "a fill to a free way leaves the counter");
+
+    // forwarded records override the metadata
+    train_entry  = slot_entry(0, 6, 1, BR_COND, near, near);
+    train_fwd[3] = record(1, TrainPc, 6, BR_COND, near - 39'h40, 2'd1, 4'h9);
+    expect_write(1, near, BR_COND, "queued record with another target makes the write a change");
+    train_fwd[0] = record(1, TrainPc, 6, BR_COND, near, 2'd1, 4'h9);
+    expect_none("newest queued record equal to the new entry writes nothing");
+    train_fwd[0] = record(1, TrainPc ^ 39'h40_0000_0000, 6, BR_COND, near, 2'd1, 4'h9);
+    train_entry.meta.btb.way_valid = 4'b0011;
+    expect_write(2, near, BR_COND, "queued record with another tag evicts the slot");
+    train_fwd[5] = record(2, TrainPc, 2, BR_JUMP, near, 2'd2, 4'h9);
+    expect_write(3, near, BR_COND, "queued record fills way 2 for another context");
+    train_fwd[0] = record(1, TrainPc, 6, BR_NONE, near, 2'd1, 4'h9);
+    expect_write(1, near, BR_COND, "queued invalidation frees way 1");
+    train_fwd[0] = record(1, TrainPc ^ 39'h20, 6, BR_COND, near, 2'd1, 4'h9);
+    expect_write(1, near, BR_COND, "record for another set is ignored and the older one applies");
+    train_entry.meta.btb.way_valid = 4'b1111;
+    train_fwd[3] = record(1, TrainPc, 6, BR_COND, near, 2'd1, 4'h9);
+    expect_none("older queued record equal to the new entry writes nothing");
+    train_fwd = '0;
+
+    // nothing to train
+    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
+    train_entry.outcome.trap = 1'b1;
+    expect_none("trapped entry");
+    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
+    train_entry.block.taken = 1'b0;
+    expect_none("not-taken block");
+    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
+    train_entry.outcome.slot[0].valid = 1'b0;
+    expect_none("taken slot without an outcome");
+    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
+    train_entry.outcome.extra.taken = 1'b0;
+    train_entry.block.taken = 1'b0;
+    expect_none("not-taken extra branch never allocates");
+
+    // truncation at slot 0 after slot 1 was predicted taken
+    e = slot_entry(1, 10, 3, BR_JUMP, far, far);
+    e.block.slot[0] = '{
+        valid: 1'b1,
+        off: 4'd4,
+        br_type: BR_COND,
+        rvc: 1'b0,
+        way: 2'd0,
+        target: at(4) + 39'h60
+    };
+    e.meta.btb.way_valid[0] = 1'b1;
+    e.meta.btb.way_hit[0] = 1'b1;
+    e.meta.btb.way_off[0] = 4'd4;
+    e.block.end_off = 4'd4;
+    e.block.target = at(4) + 39'h70;
+    e.outcome.truncated = 1'b1;
+    e.outcome.slot[0] = '{valid: 1'b1, taken: 1'b1, target: at(4) + 39'h70};
+    e.outcome.mispredict[0] = 1'b1;
+    train_entry = e;
+    expect_write(0, at(4) + 39'h70, BR_COND, "truncated entry trains the slot at the end offset");
+  endtask
+
+  // TRAINING MODEL
+  typedef struct {
+    bit valid;
+    bit from_counter;
+    bkw_btb_wr_t wr;
+  } train_result_t;
+
+  function automatic bit fits(vaddr_t br_pc, vaddr_t target, int way);
+    longint signed disp = longint'(target - br_pc);
+    longint signed half;
+    if (disp >= (64'sd1 <<< 38)) disp -= (64'sd1 <<< 39);
+    half = disp / 2;
+    if (way < 2) return half >= -2048 && half <= 2047;
+    return half >= -(64'sd1 <<< 19) && half <= (64'sd1 <<< 19) - 1;
+  endfunction
+
+  function automatic train_result_t train_model(bkw_ftq_entry_t e, bkw_btb_wr_t [NumFwd-1:0] fwd,
+                                                int counter);
+    train_result_t res = '{valid: 0, from_counter: 0, wr: '0};
+    int final_slot = -1;
+    bit use_extra = 0;
+    br_type_e kind;
+    logic rvc;
+    vaddr_t target;
+    vaddr_t br_pc = slot_pc(e.block.start_pc, e.block.end_off);
+    int set = btb_model::set_of(e.block.start_pc);
+    logic [7:0] tag = btb_model::tag_of(e.block.start_pc);
+    bit valid[NumWays];
+    bit hit[NumWays];
+    int off[NumWays];
+    bit known[NumWays];
+    bkw_btb_entry_t stored[NumWays];
+    int way = -1;
+    bit in_place = 0;
+    bkw_btb_entry_t entry;
+
+    if (e.outcome.trap || !e.block.taken) return res;
+    if (e.outcome.extra.valid && e.outcome.extra.taken &&
+        e.outcome.extra.off == e.block.end_off) begin
+      use_extra = 1;
+      kind = e.outcome.extra.br_type;
+      rvc = e.outcome.extra.rvc;
+      target = e.outcome.extra.target;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (e.block.slot[s].valid && e.block.slot[s].off == e.block.end_off &&
+            e.outcome.slot[s].valid && e.outcome.slot[s].taken)
+          final_slot = s;
+      end
+      if (final_slot < 0) return res;
+      kind = e.block.slot[final_slot].br_type;
+      rvc = e.block.slot[final_slot].rvc;
+      target = e.outcome.slot[final_slot].target;
+    end
+
+    for (int w = 0; w < NumWays; w++) begin
+      int newest = -1;
+      valid[w] = e.meta.btb.way_valid[w];
+      hit[w]   = e.meta.btb.way_hit[w];
+      off[w]   = int'(e.meta.btb.way_off[w]);
+      known[w] = 0;
+      for (int s = 0; s < 2; s++) begin
+        if (e.block.slot[s].valid && int'(e.block.slot[s].way) == w) begin
+          known[w] = 1;
+          stored[w] = '{
+              tag: tag,
+              priv: e.block.priv,
+              asid_hash: e.block.asid_hash,
+              off: e.block.slot[s].off,
+              br_type: e.block.slot[s].br_type,
+              rvc: e.block.slot[s].rvc,
+              target: e.block.slot[s].target[20:1]
+          };
+        end
+      end
+      for (int k = 0; k < NumFwd; k++) begin
+        if (newest < 0 && fwd[k].valid && int'(fwd[k].set) == set && int'(fwd[k].way) == w)
+          newest = k;
+      end
+      if (newest >= 0) begin
+        known[w] = 1;
+        stored[w] = fwd[newest].entry;
+        valid[w] = stored[w].br_type != BR_NONE;
+        hit[w] = valid[w] && stored[w].tag == tag && stored[w].priv == e.block.priv &&
+                 stored[w].asid_hash == e.block.asid_hash;
+        off[w] = int'(stored[w].off);
+      end
+      if (known[w] && w < 2) stored[w].target[19:12] = '0;
+    end
+
+    if (final_slot >= 0) begin
+      int w = int'(e.block.slot[final_slot].way);
+      if (hit[w] && off[w] == int'(e.block.end_off) && fits(br_pc, target, w)) way = w;
+    end
+    if (way < 0) begin
+      for (int w = 0; w < NumWays; w++) begin
+        if (hit[w] && off[w] == int'(e.block.end_off) && fits(br_pc, target, w)) way = w;
+      end
+    end
+    in_place = way >= 0;
+    if (way < 0) begin
+      bit short_fit = fits(br_pc, target, 0);
+      for (int w = NumWays - 1; w >= 0; w--) begin
+        if (!valid[w] && (short_fit || w >= 2)) way = w;
+      end
+      if (way < 0) begin
+        res.from_counter = 1;
+        way = short_fit ? counter : 2 + (counter % 2);
+      end
+    end
+
+    entry = '{
+        tag: tag,
+        priv: e.block.priv,
+        asid_hash: e.block.asid_hash,
+        off: e.block.end_off,
+        br_type: kind,
+        rvc: rvc,
+        target: target[20:1]
+    };
+    if (way < 2) entry.target[19:12] = '0;
+    if (in_place && known[way] && stored[way] == entry) return res;
+    res.valid = 1;
+    res.wr = '{valid: 1'b1, set: 10'(set), way: 2'(way), entry: entry};
+    return res;
+  endfunction
+
+  function automatic vaddr_t random_target(vaddr_t br_pc);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return br_pc + 39'($signed(12'($urandom())) * 2);
+      1: return br_pc + 39'($signed(20'($urandom())) * 2);
+      2: return br_pc + 39'($signed(21'($urandom())) * 2);
+      default: return {$urandom(), $urandom()} & 39'h7F_FFFF_FFFE;
+    endcase
+  endfunction
+
+  task automatic random_training();
+    vaddr_t windows[4];
+    int counter[2] = '{0, 0};
+    int fills = 0;
+    int in_place = 0;
+    int quiet = 0;
+    foreach (windows[i]) windows[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
+    windows[3] = windows[2] ^ 39'h20;  // same row, other bank
+    @(negedge clk);
+    train_clear = 1'b1;
+    @(negedge clk);
+    train_clear = 1'b0;
+    for (int n = 0; n < 4000; n++) begin
+      bkw_ftq_entry_t e = '0;
+      train_result_t exp;
+      int bank;
+      int end_slot;
+      bit match;
+      e.block.start_pc = windows[$urandom_range(0, 3)];
+      e.block.priv = 2'($urandom_range(0, 1));
+      e.block.asid_hash = 4'($urandom_range(0, 1));
+      e.block.end_off = 4'($urandom());
+      e.block.taken = $urandom_range(0, 5) != 0;
+      end_slot = $urandom_range(0, 1);
+      for (int s = 0; s < 2; s++) begin
+        int off = int'(e.block.end_off);
+        if (s < end_slot) off = $urandom_range(0, 15) % (off + 1) - 1;
+        if (s > end_slot) off = (off == 15) ? -1 : $urandom_range(off + 1, 15);
+        if (off >= 0 && $urandom_range(0, 3) != 0) begin
+          vaddr_t br = slot_pc(e.block.start_pc, 4'(off));
+          e.block.slot[s] = '{
+              valid: 1'b1,
+              off: br[4:1],
+              br_type: br_type_e'($urandom_range(1, 6)),
+              rvc: 1'($urandom()),
+              way: 2'(2 * s + $urandom_range(0, 1)),
+              target: random_target(br)
+          };
+          e.outcome.slot[s] = '{
+              valid: $urandom_range(0, 7) != 0,
+              taken: $urandom_range(0, 7) != 0,
+              target: ($urandom_range(0, 1) == 0) ? e.block.slot[s].target : random_target(br)
+          };
+          e.meta.btb.way_valid[e.block.slot[s].way] = 1'b1;
+          e.meta.btb.way_hit[e.block.slot[s].way] = 1'b1;
+          e.meta.btb.way_off[e.block.slot[s].way] = br[4:1];
+        end
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        vaddr_t br = slot_pc(e.block.start_pc, e.block.end_off);
+        e.outcome.extra = '{
+            valid: 1'b1,
+            off: ($urandom_range(0, 3) != 0) ? e.block.end_off : 4'($urandom()),
+            br_type: br_type_e'($urandom_range(1, 6)),
+            rvc: 1'($urandom()),
+            taken: $urandom_range(0, 3) != 0,
+            target: random_target(br)
+        };
+      end
+      e.outcome.trap = $urandom_range(0, 9) == 0;
+      for (int w = 0; w < NumWays; w++) begin
+        if ($urandom_range(0, 3) == 0) e.meta.btb.way_valid[w] = 1'($urandom());
+        if (e.meta.btb.way_valid[w] && $urandom_range(0, 3) == 0) begin
+          e.meta.btb.way_hit[w] = 1'($urandom());
+          e.meta.btb.way_off[w] = ($urandom_range(0, 1) == 0) ? e.block.end_off : 4'($urandom());
+        end
+        if (!e.meta.btb.way_valid[w]) e.meta.btb.way_hit[w] = 1'b0;
+      end
+      for (int k = 0; k < NumFwd; k++) begin
+        train_fwd[k] = '0;
+        if ($urandom_range(0, 5) == 0) begin
+          vaddr_t pc = windows[$urandom_range(0, 3)];
+          train_fwd[k] = record(
+              $urandom_range(
+                  0, 3
+              ),
+              pc,
+              ($urandom_range(
+                  0, 1
+              ) == 0) ? int'(e.block.end_off) : $urandom_range(
+                  0, 15
+              ),
+              br_type_e'($urandom_range(
+                  0, 6
+              )),
+              random_target(
+                  slot_pc(pc, e.block.end_off)
+              ),
+              2'($urandom_range(
+                  0, 1
+              )),
+              4'($urandom_range(
+                  0, 1))
+          );
+        end
+      end
+      train_entry = e;
+      bank = btb_model::set_of(e.block.start_pc) % 2;
+      #1;
+      exp   = train_model(e, train_fwd, counter[bank]);
+      match = train_wr.valid == exp.valid && (!exp.valid || train_wr == exp.wr);
+      check(match, "random BTB training");
+      if (!match && failed <= MaxReports) begin
+        $display("  got %p", train_wr);
+        $display("  exp %p", exp.wr);
+      end
+      if (exp.valid && exp.from_counter) fills++;
+      else if (exp.valid) in_place++;
+      else quiet++;
+      train_accept = $urandom_range(0, 1);
+      @(negedge clk);
+      if (train_accept && exp.from_counter) counter[bank] = (counter[bank] + 1) % 4;
+      train_accept = 1'b0;
+    end
+    check(fills > 100 && in_place > 100 && quiet > 100, $sformatf(
+          "random training reached victims (%0d), other writes (%0d), no write (%0d)",
+          fills,
+          in_place,
+          quiet
+          ));
+  endtask
+
+  // MAIN
+  initial begin
+    rd = '0;
+    wr = '0;
+    sweep = '0;
+    train_clear = 1'b0;
+    train_entry = '0;
+    train_fwd = '0;
+    train_accept = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    full_sweep();
+    directed_lookup();
+    random_traffic();
+    directed_training();
+    random_training();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("tb_btb failed");
+    end
+    $finish;
+  end
+
+endmodule

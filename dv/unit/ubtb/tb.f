@@ -1,0 +1,3 @@
+../../../rtl/bkw_pkg.sv
+../../../rtl/bkw_ubtb.sv
+tb_ubtb.sv

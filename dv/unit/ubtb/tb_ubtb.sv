@@ -1,0 +1,290 @@
+// Micro-BTB lookups and training against an entry model and hand-written sequences.
+module tb_ubtb;
+  import bkw_pkg::*;
+
+  localparam int RandomCycles = 20000;
+  localparam int WatchdogCycles = 40000;
+  localparam int MaxReports = 20;
+  localparam int Entries = BKW_CFG.ubtb_entries;
+  localparam int PoolSize = 44;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  bkw_rd_req_t lookup;
+  bkw_ubtb_resp_t resp;
+  bkw_ubtb_train_t train;
+  logic flush;
+
+  bkw_ubtb dut (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .lookup_i(lookup),
+      .resp_o  (resp),
+      .train_i (train),
+      .flush_i (flush)
+  );
+
+  always #5 clk = ~clk;
+
+  // WATCHDOG
+  int cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  // RESULTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxReports) begin
+        $error("cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // ENTRY MODEL
+  class ubtb_model;
+    bit valid[Entries];
+    bkw_ubtb_train_t data[Entries];
+    int victim;
+
+    function new();
+      flush();
+    endfunction
+
+    function void flush();
+      foreach (valid[i]) valid[i] = 0;
+      victim = 0;
+    endfunction
+
+    function int find(vaddr_t pc, priv_t priv, asid_hash_t ah);
+      for (int i = 0; i < Entries; i++) begin
+        if (valid[i] && data[i].pc[38:1] == pc[38:1] && data[i].priv == priv &&
+            data[i].asid_hash == ah) begin
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
+    function bkw_ubtb_resp_t lookup(bkw_rd_req_t rd);
+      bkw_ubtb_resp_t r = '0;
+      int i = find(rd.pc, rd.priv, rd.asid_hash);
+      if (rd.valid && i >= 0) begin
+        r.hit = 1'b1;
+        r.taken_slot = data[i].taken_slot;
+        r.end_off = data[i].end_off;
+        r.br_type = data[i].br_type;
+        r.rvc = data[i].rvc;
+        r.target = data[i].target;
+        r.imli_clear = data[i].imli_clear;
+        r.imli_inc = data[i].imli_inc;
+      end
+      return r;
+    endfunction
+
+    function void train(bkw_ubtb_train_t t);
+      int i;
+      if (!t.valid) return;
+      i = find(t.pc, t.priv, t.asid_hash);
+      if (!t.taken) begin
+        if (i >= 0) valid[i] = 0;
+        return;
+      end
+      if (i < 0) begin
+        for (int j = Entries - 1; j >= 0; j--) begin
+          if (!valid[j]) i = j;
+        end
+        if (i < 0) begin
+          i = victim;
+          victim = (victim + 1) % Entries;
+        end
+      end
+      valid[i] = 1;
+      data[i]  = t;
+    endfunction
+  endclass
+
+  ubtb_model model = new();
+
+  // CYCLE DRIVER
+  bkw_rd_req_t next_lookup = '0;
+  bkw_ubtb_train_t next_train = '0;
+  bit next_flush = 0;
+
+  task automatic step();
+    bkw_ubtb_resp_t exp;
+    @(negedge clk);
+    lookup = next_lookup;
+    train  = next_train;
+    flush  = next_flush;
+    #1;
+    exp = model.lookup(lookup);
+    check(resp.hit == exp.hit && (!exp.hit || resp == exp), "micro-BTB response");
+    if (resp.hit != exp.hit && failed <= MaxReports) begin
+      $display("  got %p", resp);
+      $display("  exp %p", exp);
+    end
+    @(posedge clk);
+    if (flush) model.flush();
+    else model.train(train);
+    next_lookup = '0;
+    next_train  = '0;
+    next_flush  = 0;
+  endtask
+
+  // KEYS
+  vaddr_t pool[PoolSize];
+
+  function automatic bkw_ubtb_train_t block_of(int key, bit taken);
+    bkw_ubtb_train_t t;
+    t.valid = 1'b1;
+    t.pc = pool[key];
+    t.priv = 2'd0;
+    t.asid_hash = 4'h7;
+    t.taken = taken;
+    t.taken_slot = 1'($urandom());
+    t.end_off = 4'($urandom());
+    t.br_type = br_type_e'($urandom_range(1, 6));
+    t.rvc = 1'($urandom());
+    t.target = {$urandom(), $urandom()} & 39'h7F_FFFF_FFFE;
+    t.imli_clear = 1'($urandom());
+    t.imli_inc = 1'($urandom());
+    return t;
+  endfunction
+
+  function automatic bkw_rd_req_t read_of(int key);
+    return '{valid: 1'b1, pc: pool[key], priv: 2'd0, asid_hash: 4'h7};
+  endfunction
+
+  task automatic fill(int key);
+    next_train = block_of(key, 1'b1);
+    step();
+  endtask
+
+  task automatic probe(int key, bit hit, string what);
+    next_lookup = read_of(key);
+    step();
+    check(resp.hit == hit, what);
+  endtask
+
+  // DIRECTED SEQUENCES
+  task automatic directed();
+    bkw_ubtb_train_t t;
+
+    for (int k = 0; k < Entries; k++) fill(k);
+    for (int k = 0; k < Entries; k++) probe(k, 1, "filled entry hits");
+
+    // victim pointer after the table is full
+    fill(32);
+    probe(0, 0, "first victim is entry 0");
+    probe(32, 1, "new block hits");
+    fill(33);
+    probe(1, 0, "second victim is entry 1");
+
+    // not taken invalidates, the hole is reused before the victim
+    next_train = block_of(5, 1'b0);
+    step();
+    probe(5, 0, "not-taken block invalidates its entry");
+    fill(34);
+    probe(2, 1, "lowest invalid entry used before the victim");
+    fill(35);
+    probe(2, 0, "victim pointer resumes at entry 2");
+
+    // overwrite of a matching entry
+    t = block_of(7, 1'b1);
+    t.target = 39'h11_2233_4450;
+    t.end_off = 4'd9;
+    next_train = t;
+    step();
+    next_lookup = read_of(7);
+    step();
+    check(resp.hit && resp.target == 39'h11_2233_4450 && resp.end_off == 4'd9,
+          "matching entry overwritten");
+
+    // context mismatch and a halfword difference miss
+    next_lookup = read_of(7);
+    next_lookup.priv = 2'd3;
+    step();
+    check(!resp.hit, "privilege mismatch misses");
+    next_lookup = read_of(7);
+    next_lookup.asid_hash = 4'h6;
+    step();
+    check(!resp.hit, "ASID hash mismatch misses");
+    next_lookup = read_of(7);
+    next_lookup.pc = next_lookup.pc ^ 39'h2;
+    step();
+    check(!resp.hit, "pc bit 1 takes part in the match");
+    next_lookup = read_of(7);
+    next_lookup.valid = 1'b0;
+    step();
+    check(!resp.hit, "no hit without a lookup");
+
+    // a write is seen from the next cycle
+    next_train  = block_of(40, 1'b1);
+    next_lookup = read_of(40);
+    step();
+    check(!resp.hit, "training is not seen in its own cycle");
+    probe(40, 1, "training seen one cycle later");
+
+    // flush clears the entries and the victim pointer
+    next_flush = 1;
+    next_train = block_of(41, 1'b1);
+    step();
+    probe(41, 0, "training in the flush cycle is dropped");
+    for (int k = 0; k < Entries; k++) probe(k, 0, "flushed entry misses");
+    for (int k = 0; k <= Entries; k++) fill(k);
+    probe(0, 0, "victim restarts at entry 0 after a flush");
+    probe(1, 1, "entry 1 kept");
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_traffic();
+    for (int n = 0; n < RandomCycles; n++) begin
+      int key = $urandom_range(0, PoolSize - 1);
+      if ($urandom_range(0, 3) != 0) begin
+        next_lookup = read_of($urandom_range(0, PoolSize - 1));
+        if ($urandom_range(0, 15) == 0) next_lookup.priv = 2'($urandom());
+      end
+      if ($urandom_range(0, 1) == 0) begin
+        next_train = block_of(key, $urandom_range(0, 4) != 0);
+        // retrain an entry with its stored fields now and then
+        if ($urandom_range(0, 3) == 0 && model.find(pool[key], 2'd0, 4'h7) >= 0) begin
+          next_train = model.data[model.find(pool[key], 2'd0, 4'h7)];
+        end
+      end
+      next_flush = $urandom_range(0, 2999) == 0;
+      step();
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    lookup = '0;
+    train  = '0;
+    flush  = 1'b0;
+    foreach (pool[i]) pool[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFFE;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    directed();
+    random_traffic();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("tb_ubtb failed");
+    end
+    $finish;
+  end
+
+endmodule

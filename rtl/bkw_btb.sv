@@ -1,0 +1,332 @@
+// Main BTB with slot selection and target rebuild for the S1 stage.
+module bkw_btb
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG,
+    parameter type rd_req_t = bkw_rd_req_t,
+    parameter type resp_t = bkw_btb_resp_t,
+    parameter type wr_req_t = bkw_btb_wr_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  rd_req_t    rd_i,
+    output resp_t      resp_o,
+    input  wr_req_t    wr_i,
+    input  bkw_sweep_t sweep_i,
+    output logic       busy_o
+);
+
+  localparam int unsigned NumWays = Cfg.btb_ways;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned WaysPerRam = 2;
+  localparam int unsigned NumRams = NumWays / WaysPerRam;
+  localparam int unsigned BankRows = Cfg.btb_sets / NumBanks;
+  localparam int unsigned RowW = $clog2(BankRows);
+  localparam int unsigned ShortW = Cfg.btb_short_bits;
+  localparam int unsigned LongW = Cfg.btb_long_bits;
+  localparam int unsigned EntryW = $bits(bkw_btb_entry_t);
+  localparam int unsigned HeadW = EntryW - LongW;  // every field but the target
+  localparam int unsigned ShortLaneW = HeadW + ShortW;
+  localparam int unsigned LongLaneW = HeadW + LongW;
+
+  typedef logic [BtbSetW-1:0] set_t;
+  typedef logic [RowW-1:0] row_t;
+
+  // REQUEST DECODE
+  logic sweep_on;
+  logic read_en;
+  logic write_en;
+  set_t rd_set;
+  row_t rd_row;
+  row_t wr_row;
+  row_t sweep_row;
+  logic rd_bank;
+  logic wr_bank;
+
+  assign sweep_on = sweep_i.active[GRP_BTB];
+  assign read_en = rd_i.valid && !sweep_on;
+  assign write_en = wr_i.valid && !sweep_on;
+  assign rd_set = btb_set(rd_i.pc);
+  assign rd_bank = rd_set[0];
+  assign rd_row = rd_set[BtbSetW-1:1];
+  assign wr_bank = wr_i.set[0];
+  assign wr_row = wr_i.set[BtbSetW-1:1];
+  assign sweep_row = sweep_i.row[RowW-1:0];
+
+  // ARRAYS
+  bkw_btb_entry_t [NumBanks-1:0][NumWays-1:0] bank_entry;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    logic bank_read;
+    logic bank_write;
+
+    assign bank_read  = read_en && (rd_bank == 1'(bank));
+    assign bank_write = write_en && (wr_bank == 1'(bank));
+
+    for (genvar ram = 0; ram < NumRams; ram++) begin : gen_ram
+      localparam int unsigned LaneW = (ram == 0) ? ShortLaneW : LongLaneW;
+      localparam int unsigned TargetW = (ram == 0) ? ShortW : LongW;
+
+      logic ram_write;
+      logic ram_ce;
+      row_t ram_addr;
+      logic [WaysPerRam-1:0] lane_en;
+      logic [LaneW-1:0] lane_wdata;
+      logic [WaysPerRam-1:0][LaneW-1:0] wdata;
+      logic [WaysPerRam-1:0][LaneW-1:0] rdata;
+
+      assign ram_write = sweep_on || (bank_write && (wr_i.way[BtbWayW-1] == 1'(ram)));
+      assign ram_ce = bank_read || ram_write;
+      assign ram_addr = sweep_on ? sweep_row : (bank_write ? wr_row : rd_row);
+
+      always_comb begin
+        lane_en = '0;
+        lane_en[wr_i.way[0]] = 1'b1;
+        if (sweep_on) begin
+          lane_en = '1;
+        end
+      end
+
+      assign lane_wdata = sweep_on ? '0 :
+          {wr_i.entry[EntryW-1:LongW], wr_i.entry.target[TargetW-1:0]};
+      assign wdata = {WaysPerRam{lane_wdata}};
+
+      bkw_sram_1rw #(
+          .Depth(BankRows),
+          .Lanes(WaysPerRam),
+          .LaneW(LaneW)
+      ) u_sram (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .ce_i     (ram_ce),
+          .we_i     (ram_write),
+          .addr_i   (ram_addr),
+          .lane_en_i(lane_en),
+          .wdata_i  (wdata),
+          .rdata_o  (rdata),
+          .pwr_off_i(1'b0)
+      );
+
+      // Unpack, short targets zero-extended
+      for (genvar lane = 0; lane < WaysPerRam; lane++) begin : gen_unpack
+        assign bank_entry[bank][ram*WaysPerRam+lane] = {
+          rdata[lane][LaneW-1:TargetW], LongW'(rdata[lane][TargetW-1:0])
+        };
+      end
+    end
+  end
+
+  // REQUEST REGISTER
+  logic       rd_seen_q;
+  logic       resp_valid_q;
+  logic       bank_q;
+  vaddr_t     pc_q;
+  priv_t      priv_q;
+  asid_hash_t asid_hash_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_seen_q    <= 1'b0;
+      resp_valid_q <= 1'b0;
+      bank_q       <= 1'b0;
+      pc_q         <= '0;
+      priv_q       <= '0;
+      asid_hash_q  <= '0;
+    end else begin
+      rd_seen_q <= rd_i.valid;
+      // Any sweep cycle voids the held response because swept ways must not predict.
+      if (rd_i.valid || sweep_on) begin
+        resp_valid_q <= read_en;
+      end
+      if (read_en) begin
+        bank_q      <= rd_bank;
+        pc_q        <= rd_i.pc;
+        priv_q      <= rd_i.priv;
+        asid_hash_q <= rd_i.asid_hash;
+      end
+    end
+  end
+
+  assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
+
+  // WAY MATCH
+  bkw_btb_entry_t [NumWays-1:0] way_entry;
+  logic [NumWays-1:0] way_valid;
+  logic [NumWays-1:0] way_hit;
+  logic [NumWays-1:0][OffW-1:0] way_off;
+  logic [NumWays-1:0] candidate;
+  logic [NumWays-1:0] kept;
+  logic [BtbTagW-1:0] req_tag;
+  off_t start_off;
+
+  assign way_entry = bank_q ? bank_entry[1] : bank_entry[0];
+  assign req_tag   = btb_tag(pc_q);
+  assign start_off = pc_q[WinLsb-1:HalfW];
+
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      way_valid[w] = resp_valid_q && (way_entry[w].br_type != BR_NONE);
+      way_hit[w] = way_valid[w] && (way_entry[w].tag == req_tag) &&
+                   (way_entry[w].priv == priv_q) && (way_entry[w].asid_hash == asid_hash_q);
+      way_off[w] = way_entry[w].off;
+      candidate[w] = way_hit[w] && (way_off[w] >= start_off);
+    end
+  end
+
+  // Duplicate offsets go to the higher way
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      kept[w] = candidate[w];
+      for (int v = w + 1; v < NumWays; v++) begin
+        if (candidate[v] && (way_off[v] == way_off[w])) begin
+          kept[w] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // SLOT ORDER
+  logic [NumWays-1:0][BtbWayW-1:0] rank;
+  logic [NumWays-1:0] slot0_sel;
+  logic [NumWays-1:0] slot1_sel;
+  logic cut;
+
+  always_comb begin
+    cut = 1'b0;
+    for (int w = 0; w < NumWays; w++) begin
+      rank[w] = '0;
+      for (int v = 0; v < NumWays; v++) begin
+        if (v != w && kept[v] && (way_off[v] < way_off[w])) begin
+          rank[w] = rank[w] + 1'b1;
+        end
+      end
+      slot0_sel[w] = kept[w] && (rank[w] == BtbWayW'(0));
+      slot1_sel[w] = kept[w] && (rank[w] == BtbWayW'(1));
+      if (kept[w] && (rank[w] == BtbWayW'(2))) begin
+        cut = 1'b1;
+      end
+    end
+  end
+
+  // TARGET REBUILD
+  // The upper target bits are the branch's own, plus or minus one, chosen from the borrow and the
+  // sign of the stored displacement, so no full-width adder follows the RAM.
+  localparam int unsigned ShortUpW = VaW - ShortW - HalfW;
+  localparam int unsigned LongUpW = VaW - LongW - HalfW;
+
+  logic   [ShortUpW-1:0] short_up;
+  logic   [ShortUpW-1:0] short_up_inc;
+  logic   [ShortUpW-1:0] short_up_dec;
+  logic   [ LongUpW-1:0] long_up;
+  logic   [ LongUpW-1:0] long_up_inc;
+  logic   [ LongUpW-1:0] long_up_dec;
+  vaddr_t [ NumWays-1:0] way_target;
+
+  assign short_up = pc_q[VaW-1:ShortW+HalfW];
+  assign short_up_inc = short_up + 1'b1;
+  assign short_up_dec = short_up - 1'b1;
+  assign long_up = pc_q[VaW-1:LongW+HalfW];
+  assign long_up_inc = long_up + 1'b1;
+  assign long_up_dec = long_up - 1'b1;
+
+  for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild
+    if (w < WaysPerRam) begin : gen_short
+      logic [ShortW-1:0] stored;
+      logic [ShortW-1:0] branch_low;
+      logic [ShortW:0] diff;
+      logic [1:0] carry;  // {backward, below}
+
+      assign stored = way_entry[w].target[ShortW-1:0];
+      assign branch_low = {pc_q[ShortW:WinLsb], way_off[w]};
+      assign diff = {1'b0, stored} - {1'b0, branch_low};
+      assign carry = {diff[ShortW-1], diff[ShortW]};
+
+      always_comb begin
+        unique case (carry)
+          2'b01:   way_target[w] = {short_up_inc, stored, 1'b0};
+          2'b10:   way_target[w] = {short_up_dec, stored, 1'b0};
+          default: way_target[w] = {short_up, stored, 1'b0};
+        endcase
+      end
+    end else begin : gen_long
+      logic [LongW-1:0] stored;
+      logic [LongW-1:0] branch_low;
+      logic [LongW:0] diff;
+      logic [1:0] carry;  // {backward, below}
+
+      assign stored = way_entry[w].target[LongW-1:0];
+      assign branch_low = {pc_q[LongW:WinLsb], way_off[w]};
+      assign diff = {1'b0, stored} - {1'b0, branch_low};
+      assign carry = {diff[LongW-1], diff[LongW]};
+
+      always_comb begin
+        unique case (carry)
+          2'b01:   way_target[w] = {long_up_inc, stored, 1'b0};
+          2'b10:   way_target[w] = {long_up_dec, stored, 1'b0};
+          default: way_target[w] = {long_up, stored, 1'b0};
+        endcase
+      end
+    end
+  end
+
+  // RESPONSE
+  always_comb begin
+    resp_o = '0;
+    resp_o.valid = resp_valid_q;
+    resp_o.cut = cut;
+    resp_o.meta.way_valid = way_valid;
+    resp_o.meta.way_hit = way_hit;
+    resp_o.meta.way_off = way_off;
+    for (int w = 0; w < NumWays; w++) begin
+      if (slot0_sel[w]) begin
+        resp_o.slot[0].valid   = 1'b1;
+        resp_o.slot[0].off     = way_off[w];
+        resp_o.slot[0].br_type = way_entry[w].br_type;
+        resp_o.slot[0].rvc     = way_entry[w].rvc;
+        resp_o.slot[0].way     = BtbWayW'(w);
+        resp_o.slot[0].target  = way_target[w];
+      end
+      if (slot1_sel[w]) begin
+        resp_o.slot[1].valid   = 1'b1;
+        resp_o.slot[1].off     = way_off[w];
+        resp_o.slot[1].br_type = way_entry[w].br_type;
+        resp_o.slot[1].rvc     = way_entry[w].rvc;
+        resp_o.slot[1].way     = BtbWayW'(w);
+        resp_o.slot[1].target  = way_target[w];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (NumWays == NumRams * WaysPerRam && NumRams == 2)
+    else $fatal(1, "BTB expects one short and one long RAM per bank");
+    assert (BankRows == (1 << SweepRowW))
+    else $fatal(1, "BTB bank depth must match the sweep row range");
+  end
+
+  a_bank_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_i.valid && wr_i.valid) |-> (rd_bank != wr_bank))
+  else $error("BTB read and write hit the same bank");
+
+  a_slot0_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot0_sel))
+  else $error("BTB slot 0 select is not one-hot");
+
+  a_slot1_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot1_sel))
+  else $error("BTB slot 1 select is not one-hot");
+
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_o.slot[1].valid |-> resp_o.slot[0].valid && (resp_o.slot[0].off < resp_o.slot[1].off))
+  else $error("BTB slots out of order");
+
+  a_cut_needs_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_o.cut |-> resp_o.slot[1].valid)
+  else $error("BTB cut without two slots");
+`endif
+
+endmodule
