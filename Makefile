@@ -3,10 +3,39 @@ include tools/tools.mk
 
 BUILD ?= build
 UNITS := $(notdir $(wildcard dv/unit/*))
+JOBS ?= 2
+TEST_LISTS ?= dv/tests.list
 
-.PHONY: all test unit lint elab clean
+TOP := bkw_bpu
+TOP_F := rtl/bkw_bpu.f
+MACROS_F := rtl/macros/bkw_macros.f
+MACRO_MODELS := $(addprefix rtl/macros/,$(shell cat $(MACROS_F)))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+# Verilator waivers, each with its reason, are kept in rtl/lint/verilator.vlt
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt
+SLANG_LINT := $(SLANG) -q -Werror
+
+.PHONY: all test unit cov lint elab clean versions top-filelist
 
 all: lint test elab
+
+top-filelist:
+	@test -f $(TOP_F) || { echo "error: $(TOP_F) is missing, so the design cannot be linted or elaborated"; exit 1; }
+
+lint: top-filelist
+	$(VERILATOR_LINT) -F $(TOP_F) -F $(MACROS_F) --top-module $(TOP)
+	$(SLANG_LINT) -F $(TOP_F) -F $(MACROS_F) --top $(TOP)
+
+elab: top-filelist
+	@$(call elab_run,$(TOP_F),$(TOP),bkw_clock_gate,$(MACRO_MODELS),$(BUILD)/infra/elab/elab.log)
+
+test:
+	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --jobs $(JOBS) \
+	  --command '$(SIM_TEMPLATE)'
 
 unit: $(addprefix unit-,$(UNITS))
 
@@ -14,5 +43,22 @@ unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	cd $(BUILD)/unit/$* && $(call sim_run,$(CURDIR)/dv/unit/$*/tb.f,tb_$*,1,)
 
+# Line and branch coverage of a unit testbench
+VERILATOR_COV := $(VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style
+
+cov: $(addprefix cov-,$(UNITS))
+
+cov-%:
+	@mkdir -p $(BUILD)/cov/$*
+	$(VERILATOR_COV) -F $(CURDIR)/dv/unit/$*/tb.f --top-module tb_$* -Mdir $(BUILD)/cov/$*/obj -j $(JOBS)
+	cd $(BUILD)/cov/$* && ./obj/Vtb_$* +verilator+seed+1 </dev/null
+	verilator_coverage --annotate $(BUILD)/cov/$*/annotated $(BUILD)/cov/$*/coverage.dat
+
+versions:
+	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version
+
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis targets, kept last so that 'all' stays the default goal
+-include tools/synth.mk
