@@ -1,0 +1,18 @@
+bkw_pkg.sv
+bkw_reset_sync.sv
+bkw_clock_gate.sv
+bkw_sram_1rw.sv
+bkw_rf_1r1w.sv
+bkw_hist_fold.sv
+bkw_hist.sv
+bkw_ubtb.sv
+bkw_btb.sv
+bkw_btb_train.sv
+bkw_bimodal.sv
+bkw_bim_train.sv
+bkw_ftq.sv
+bkw_update.sv
+bkw_pm.sv
+bkw_pred_form.sv
+bkw_pred_pipe.sv
+bkw_bpu.sv

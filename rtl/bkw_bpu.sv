@@ -1,0 +1,260 @@
+// Branch prediction unit top level, wiring only.
+module bkw_bpu
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG,
+    parameter type fetch_t = bkw_fetch_t,
+    parameter type resolve_t = bkw_resolve_t,
+    parameter type commit_t = bkw_commit_t,
+    parameter type maint_req_t = bkw_maint_req_t,
+    parameter type ctx_t = bkw_ctx_t
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             test_en_i,
+    output logic             fetch_valid_o,
+    input  logic             fetch_ready_i,
+    output fetch_t           fetch_o,
+    input  logic       [1:0] resolve_valid_i,
+    input  resolve_t   [1:0] resolve_i,
+    input  logic       [1:0] commit_valid_i,
+    input  commit_t    [1:0] commit_i,
+    input  logic             maint_valid_i,
+    output logic             maint_ready_o,
+    input  maint_req_t       maint_i,
+    output logic             maint_done_o,
+    input  ctx_t             ctx_i,
+    input  logic             pwr_req_i,
+    output logic             pwr_ack_o
+);
+
+  // RESET AND CLOCKS
+  logic rst_n;
+  logic btb_clk;
+  logic bim_clk;
+
+  bkw_reset_sync u_reset_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (rst_n)
+  );
+
+  logic [NumGroups-1:0] clk_en;
+  logic [NumGroups-1:0] group_busy;
+
+  bkw_clock_gate u_btb_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_BTB]),
+      .test_en_i(test_en_i),
+      .clk_o    (btb_clk)
+  );
+
+  bkw_clock_gate u_bim_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_BIM]),
+      .test_en_i(test_en_i),
+      .clk_o    (bim_clk)
+  );
+
+  // PREDICTION NETS
+  bkw_rd_req_t     s0_blk;
+  bkw_rd_req_t     s1_blk;
+  bkw_rd_req_t     early_rd;
+  bkw_rd_req_t     late_rd;
+  bkw_rd_req_t     ubtb_lookup;
+  bkw_ubtb_resp_t  ubtb_resp;
+  bkw_ubtb_train_t ubtb_train;
+  bkw_btb_resp_t   btb_resp;
+  bkw_bim_row_t    bim_read_row;
+  bkw_hist_upd_t   hist_upd;
+  bkw_spec_t       spec;
+  bkw_leave_t      leave;
+  logic            s1_redirect;
+  logic            s2_redirect;
+
+  // QUEUE AND TRAINING NETS
+  bkw_ftq_wr_t     ftq_wr;
+  logic            alloc_ready;
+  ftq_idx_t        alloc_idx;
+  bkw_redirect_t   be_redirect;
+  logic            train_valid;
+  logic            train_ready;
+  bkw_ftq_entry_t  train_entry;
+  bkw_btb_wr_t     btb_wr;
+  bkw_bim_wr_t     bim_wr;
+  logic            stall_early;
+  logic            stall_late;
+  bkw_sweep_t      sweep;
+  logic            btb_busy;
+  logic            bim_busy;
+  logic            update_busy;
+
+  // PREDICTION PIPELINE
+  bkw_pred_pipe #(
+      .Cfg  (Cfg),
+      .ctx_t(ctx_t)
+  ) u_pred_pipe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .ctx_i        (ctx_i),
+      .sweep_i      (sweep),
+      .s0_blk_o     (s0_blk),
+      .s1_blk_o     (s1_blk),
+      .early_rd_o   (early_rd),
+      .late_rd_o    (late_rd),
+      .ubtb_lookup_o(ubtb_lookup),
+      .ubtb_resp_i  (ubtb_resp),
+      .ubtb_train_o (ubtb_train),
+      .btb_resp_i   (btb_resp),
+      .bim_row_i    (bim_read_row),
+      .spec_i       (spec),
+      .leave_i      (leave),
+      .hist_upd_o   (hist_upd),
+      .alloc_ready_i(alloc_ready),
+      .alloc_idx_i  (alloc_idx),
+      .ftq_wr_o     (ftq_wr),
+      .be_redirect_i(be_redirect),
+      .stall_early_i(stall_early),
+      .stall_late_i (stall_late),
+      .s1_redirect_o(s1_redirect),
+      .s2_redirect_o(s2_redirect)
+  );
+
+  bkw_ubtb #(
+      .Cfg(Cfg)
+  ) u_ubtb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .lookup_i(ubtb_lookup),
+      .resp_o  (ubtb_resp),
+      .train_i (ubtb_train),
+      .flush_i (sweep.active[GRP_BTB])
+  );
+
+  bkw_hist #(
+      .Cfg(Cfg)
+  ) u_hist (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .upd_i  (hist_upd),
+      .spec_o (spec),
+      .leave_o(leave)
+  );
+
+  // EARLY TABLES
+  bkw_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i  (btb_clk),
+      .rst_ni (rst_n),
+      .rd_i   (early_rd),
+      .resp_o (btb_resp),
+      .wr_i   (btb_wr),
+      .sweep_i(sweep),
+      .busy_o (btb_busy)
+  );
+
+  bkw_bimodal #(
+      .Cfg(Cfg)
+  ) u_bimodal (
+      .clk_i  (bim_clk),
+      .rst_ni (rst_n),
+      .rd_i   (early_rd),
+      .row_o  (bim_read_row),
+      .wr_i   (bim_wr),
+      .sweep_i(sweep),
+      .busy_o (bim_busy)
+  );
+
+  // FETCH TARGET QUEUE
+  bkw_ftq #(
+      .Cfg(Cfg)
+  ) u_ftq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .wr_i           (ftq_wr),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_idx_o    (alloc_idx),
+      .fetch_valid_o  (fetch_valid_o),
+      .fetch_ready_i  (fetch_ready_i),
+      .fetch_o        (fetch_o),
+      .resolve_valid_i(resolve_valid_i),
+      .resolve_i      (resolve_i),
+      .commit_valid_i (commit_valid_i),
+      .commit_i       (commit_i),
+      .redirect_o     (be_redirect),
+      .train_valid_o  (train_valid),
+      .train_entry_o  (train_entry),
+      .train_ready_i  (train_ready)
+  );
+
+  // TRAINING
+  bkw_update #(
+      .Cfg(Cfg)
+  ) u_update (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .train_valid_i(train_valid),
+      .train_entry_i(train_entry),
+      .train_ready_o(train_ready),
+      .s0_blk_i     (s0_blk),
+      .s1_blk_i     (s1_blk),
+      .sweep_i      (sweep),
+      .stall_early_o(stall_early),
+      .stall_late_o (stall_late),
+      .btb_wr_o     (btb_wr),
+      .bim_wr_o     (bim_wr),
+      .busy_o       (update_busy)
+  );
+
+  // SWEEPS, MAINTENANCE AND POWER
+  always_comb begin
+    group_busy          = '0;
+    group_busy[GRP_BTB] = btb_busy || update_busy;
+    group_busy[GRP_BIM] = bim_busy || update_busy;
+  end
+
+  bkw_pm #(
+      .Cfg        (Cfg),
+      .maint_req_t(maint_req_t)
+  ) u_pm (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .maint_valid_i(maint_valid_i),
+      .maint_ready_o(maint_ready_o),
+      .maint_i      (maint_i),
+      .maint_done_o (maint_done_o),
+      .pwr_req_i    (pwr_req_i),
+      .pwr_ack_o    (pwr_ack_o),
+      .group_busy_i (group_busy),
+      .sweep_o      (sweep),
+      .clk_en_o     (clk_en)
+  );
+
+  // Only the BTB and bimodal groups have tables so far. The late read and the overrides are
+  // left for the testbench to observe.
+  logic unused_nets;
+
+  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_read_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    sweep.active[GRP_BTB] || sweep.active[GRP_BIM] |-> !early_rd.valid);
+
+  a_write_at_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_n) ftq_wr.valid |-> ftq_wr.idx == alloc_idx);
+
+  a_one_override :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(
+      {be_redirect.valid, s2_redirect, s1_redirect}
+  ));
+
+  a_train_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    train_valid && !train_ready |=> train_valid);
+`endif
+
+endmodule

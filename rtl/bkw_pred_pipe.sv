@@ -1,0 +1,454 @@
+// Prediction stages S0 to S2 with their overrides and the FTQ write.
+module bkw_pred_pipe
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG,
+    parameter type ctx_t = bkw_ctx_t,
+    parameter type redirect_t = bkw_redirect_t,
+    parameter type ftq_wr_t = bkw_ftq_wr_t
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  ctx_t            ctx_i,
+    input  bkw_sweep_t      sweep_i,
+    output bkw_rd_req_t     s0_blk_o,
+    output bkw_rd_req_t     s1_blk_o,
+    output bkw_rd_req_t     early_rd_o,
+    output bkw_rd_req_t     late_rd_o,
+    output bkw_rd_req_t     ubtb_lookup_o,
+    input  bkw_ubtb_resp_t  ubtb_resp_i,
+    output bkw_ubtb_train_t ubtb_train_o,
+    input  bkw_btb_resp_t   btb_resp_i,
+    input  bkw_bim_row_t    bim_row_i,
+    input  bkw_spec_t       spec_i,
+    input  bkw_leave_t      leave_i,
+    output bkw_hist_upd_t   hist_upd_o,
+    input  logic            alloc_ready_i,
+    input  ftq_idx_t        alloc_idx_i,
+    output ftq_wr_t         ftq_wr_o,
+    input  redirect_t       be_redirect_i,
+    input  logic            stall_early_i,
+    input  logic            stall_late_i,
+    output logic            s1_redirect_o,
+    output logic            s2_redirect_o
+);
+
+  // STAGE PAYLOADS
+  typedef struct packed {
+    logic         taken;
+    logic         taken_slot;
+    off_t         end_off;
+    vaddr_t       target;
+    bkw_spec_op_t op;
+  } pred_t;
+
+  typedef struct packed {
+    vaddr_t     pc;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+    logic       read;       // the early tables were read for this block
+    pred_t      pred;       // micro-BTB view
+    br_type_e   ubtb_type;
+    bkw_spec_t  snap;
+    bkw_leave_t leave;
+  } s1_data_t;
+
+  typedef struct packed {
+    vaddr_t          pc;
+    priv_t           priv;
+    asid_hash_t      asid_hash;
+    pred_t           pred;       // S1 view
+    bkw_slot_t [1:0] slot;
+    logic            cut;
+    logic [1:0]      bim_dir;
+    bkw_btb_meta_t   btb_meta;
+    bkw_bim_row_t    bim_row;
+    bkw_spec_t       snap;
+    bkw_leave_t      leave;
+  } s2_data_t;
+
+  localparam bkw_bim_row_t BimRowInit = {BimLanes{BimLaneInit}};
+
+  // Offsets and table rows come from bkw_pkg, so a configuration must keep its geometry.
+  if (Cfg.block_bytes != BKW_CFG.block_bytes || Cfg.va_bits != BKW_CFG.va_bits) begin : g_cfg_check
+    $error("bkw_pred_pipe: block size and address width are fixed by bkw_pkg");
+  end
+
+  // STAGE CONTROL
+  logic     boot_q;  // first cycle after reset
+  vaddr_t   pc_q;
+  logic     s1_valid_q;
+  logic     s2_valid_q;
+  s1_data_t s1_q;
+  s2_data_t s2_q;
+
+  logic     s0_fire;
+  logic     s1_fire;
+  logic     s2_fire;
+  logic     s1_ready;
+  logic     s2_ready;
+  logic     s1_needs_late;
+  logic     s1_differs;
+  logic     s2_differs;
+  logic     be_valid;
+  logic     ftq_write;
+
+  assign be_valid = be_redirect_i.valid;
+
+  // The sweep row and the BTB's own read flag are meant for the tables.
+  logic unused_inputs;
+
+  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid};
+
+  assign s2_fire       = s2_valid_q && alloc_ready_i;
+  assign s2_ready      = !s2_valid_q || s2_fire;
+  assign s1_fire       = s1_valid_q && s2_ready && !(s1_needs_late && stall_late_i);
+  assign s1_ready      = !s1_valid_q || s1_fire;
+  assign s0_fire       = s1_ready && !stall_early_i;
+
+  assign ftq_write     = s2_fire && !be_valid;
+  assign s2_redirect_o = ftq_write && s2_differs;
+  assign s1_redirect_o = s1_fire && s1_differs && !be_valid && !s2_redirect_o;
+
+  // S0 LOOKUP
+  // The boot address passes straight into the lookup in the first cycle. The micro-BTB is
+  // empty then, so only the fall-through path of that cycle is a real timing path.
+  vaddr_t     s0_pc;
+  asid_hash_t s0_asid_hash;
+  logic       tables_swept;
+  pred_t      s0_pred;
+  vaddr_t     s0_fall_through;
+  vaddr_t     s0_branch_pc;
+
+  assign s0_pc = boot_q ? ctx_i.boot_addr : pc_q;
+  assign s0_asid_hash = asid_hash(ctx_i.asid);
+  assign tables_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
+
+  assign ubtb_lookup_o = '{valid: 1'b1, pc: s0_pc, priv: ctx_i.priv, asid_hash: s0_asid_hash};
+  assign s0_blk_o = ubtb_lookup_o;
+  assign early_rd_o = '{
+          valid: s0_fire && !tables_swept,
+          pc: s0_pc,
+          priv: ctx_i.priv,
+          asid_hash: s0_asid_hash
+      };
+
+  // S0 NEXT PC
+  assign s0_fall_through = next_window(s0_pc);
+  assign s0_branch_pc = slot_pc(s0_pc, ubtb_resp_i.end_off);
+
+  always_comb begin
+    s0_pred = '0;
+    if (ubtb_resp_i.hit) begin
+      s0_pred.taken = 1'b1;
+      s0_pred.taken_slot = ubtb_resp_i.taken_slot;
+      s0_pred.end_off = ubtb_resp_i.end_off;
+      s0_pred.target = ubtb_resp_i.target;
+      s0_pred.op.valid = 1'b1;
+      s0_pred.op.taken = 1'b1;
+      s0_pred.op.br_pc = s0_branch_pc;
+      s0_pred.op.target = ubtb_resp_i.target;
+      s0_pred.op.call = (ubtb_resp_i.br_type == BR_CALL) || (ubtb_resp_i.br_type == BR_INDCALL);
+      s0_pred.op.ret = ubtb_resp_i.br_type == BR_RET;
+      s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
+      s0_pred.op.imli_inc = ubtb_resp_i.imli_inc;
+      if (s0_pred.op.call) begin
+        s0_pred.op.ret_addr = after_insn(s0_branch_pc, ubtb_resp_i.rvc);
+      end
+    end else begin
+      s0_pred.end_off = '1;
+      s0_pred.target  = s0_fall_through;
+    end
+  end
+
+  // S1 SLOTS AND DIRECTIONS
+  bkw_slot_t     [1:0] s1_slot;
+  logic                s1_cut;
+  bkw_btb_meta_t       s1_btb_meta;
+  bkw_bim_row_t        s1_bim_row;
+  logic          [1:0] s1_bim_dir;
+  logic          [1:0] s1_dir;
+  logic                s1_confirmed;
+  pred_t               s1_pred;
+
+  always_comb begin
+    if (s1_q.read) begin
+      s1_slot     = btb_resp_i.slot;
+      s1_cut      = btb_resp_i.cut;
+      s1_btb_meta = btb_resp_i.meta;
+      s1_bim_row  = bim_row_i;
+    end else begin
+      s1_slot     = '0;
+      s1_cut      = 1'b0;
+      s1_btb_meta = '0;
+      s1_bim_row  = BimRowInit;
+    end
+  end
+
+  // A micro-BTB hit that the BTB confirms keeps its own directions up to its end offset, so
+  // that only S2 may overturn a correct hit.
+  always_comb begin
+    s1_confirmed = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      s1_bim_dir[s] = s1_bim_row[s1_slot[s].off[OffW-1:2]][3'(s1_slot[s].off[1:0])];
+      if (s1_q.pred.taken && s1_slot[s].valid && (s1_slot[s].off == s1_q.pred.end_off) &&
+          (s1_slot[s].br_type == s1_q.ubtb_type) && (s1_slot[s].target == s1_q.pred.target)) begin
+        s1_confirmed = 1'b1;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (s1_confirmed && (s1_slot[s].off <= s1_q.pred.end_off)) begin
+        s1_dir[s] = s1_slot[s].off == s1_q.pred.end_off;
+      end else begin
+        s1_dir[s] = s1_bim_dir[s];
+      end
+    end
+  end
+
+  bkw_pred_form u_s1_form (
+      .pc_i        (s1_q.pc),
+      .slot_i      (s1_slot),
+      .dir_i       (s1_dir),
+      .cut_i       (s1_cut),
+      .taken_o     (s1_pred.taken),
+      .taken_slot_o(s1_pred.taken_slot),
+      .end_off_o   (s1_pred.end_off),
+      .target_o    (s1_pred.target),
+      .op_o        (s1_pred.op)
+  );
+
+  assign s1_differs = s1_pred != s1_q.pred;
+
+  // S1 LATE READ
+  always_comb begin
+    s1_needs_late = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (s1_slot[s].valid && (s1_slot[s].br_type inside {BR_COND, BR_IND, BR_INDCALL})) begin
+        s1_needs_late = 1'b1;
+      end
+    end
+  end
+
+  assign s1_blk_o = '{
+          valid: s1_valid_q && s1_needs_late,
+          pc: s1_q.pc,
+          priv: s1_q.priv,
+          asid_hash: s1_q.asid_hash
+      };
+
+  always_comb begin
+    late_rd_o       = s1_blk_o;
+    late_rd_o.valid = s1_fire && s1_needs_late;
+  end
+
+  // S2 FINAL PREDICTION
+  pred_t s2_pred;
+
+  bkw_pred_form u_s2_form (
+      .pc_i        (s2_q.pc),
+      .slot_i      (s2_q.slot),
+      .dir_i       (s2_q.bim_dir),
+      .cut_i       (s2_q.cut),
+      .taken_o     (s2_pred.taken),
+      .taken_slot_o(s2_pred.taken_slot),
+      .end_off_o   (s2_pred.end_off),
+      .target_o    (s2_pred.target),
+      .op_o        (s2_pred.op)
+  );
+
+  assign s2_differs = s2_pred != s2_q.pred;
+
+  // S2 FTQ WRITE
+  br_type_e taken_type;
+  logic     taken_rvc;
+
+  assign taken_type = s2_q.slot[s2_pred.taken_slot].br_type;
+  assign taken_rvc  = s2_q.slot[s2_pred.taken_slot].rvc;
+
+  always_comb begin
+    ftq_wr_o                        = '0;
+    ftq_wr_o.valid                  = ftq_write;
+    ftq_wr_o.idx                    = alloc_idx_i;
+    ftq_wr_o.entry.block.start_pc   = s2_q.pc;
+    ftq_wr_o.entry.block.end_off    = s2_pred.end_off;
+    ftq_wr_o.entry.block.taken      = s2_pred.taken;
+    ftq_wr_o.entry.block.taken_slot = s2_pred.taken_slot;
+    ftq_wr_o.entry.block.target     = s2_pred.target;
+    ftq_wr_o.entry.block.cut        = s2_q.cut && !s2_pred.taken;
+    ftq_wr_o.entry.block.slot       = s2_q.slot;
+    ftq_wr_o.entry.block.priv       = s2_q.priv;
+    ftq_wr_o.entry.block.asid_hash  = s2_q.asid_hash;
+    ftq_wr_o.entry.meta.btb         = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
+    ftq_wr_o.entry.meta.bim         = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
+    ftq_wr_o.entry.ckpt             = s2_q.snap;
+    ftq_wr_o.entry.leave            = s2_q.leave;
+  end
+
+  assign ubtb_train_o = '{
+          valid: ftq_write,
+          pc: s2_q.pc,
+          priv: s2_q.priv,
+          asid_hash: s2_q.asid_hash,
+          taken: s2_pred.taken,
+          taken_slot: s2_pred.taken_slot,
+          end_off: s2_pred.end_off,
+          br_type: s2_pred.taken ? taken_type : BR_NONE,
+          rvc: s2_pred.taken && taken_rvc,
+          target: s2_pred.target,
+          imli_clear: s2_pred.op.imli_clear,
+          imli_inc: s2_pred.op.imli_inc
+      };
+
+  // SPECULATIVE-STATE UPDATE
+  logic [3:0] hist_source;  // back end, S2, S1, S0
+
+  assign hist_source = {
+    be_valid,
+    !be_valid && s2_redirect_o,
+    !be_valid && !s2_redirect_o && s1_redirect_o,
+    !be_valid && !s2_redirect_o && !s1_redirect_o && s0_fire
+  };
+
+  always_comb begin
+    unique case (1'b1)
+      hist_source[3]:
+      hist_upd_o = '{
+          valid: 1'b1,
+          base: be_redirect_i.ckpt,
+          leave: be_redirect_i.leave,
+          op: be_redirect_i.op
+      };
+      hist_source[2]:
+      hist_upd_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_pred.op};
+      hist_source[1]:
+      hist_upd_o = '{valid: 1'b1, base: s1_q.snap, leave: s1_q.leave, op: s1_pred.op};
+      hist_source[0]: hist_upd_o = '{valid: 1'b1, base: spec_i, leave: leave_i, op: s0_pred.op};
+      default: hist_upd_o = '0;
+    endcase
+  end
+
+  // PC REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= 1'b1;
+      pc_q   <= '0;
+    end else begin
+      boot_q <= 1'b0;
+      if (be_valid) begin
+        pc_q <= be_redirect_i.target;
+      end else if (s2_redirect_o) begin
+        pc_q <= s2_pred.target;
+      end else if (s1_redirect_o) begin
+        pc_q <= s1_pred.target;
+      end else if (s0_fire) begin
+        pc_q <= s0_pred.target;
+      end else begin
+        pc_q <= s0_pc;
+      end
+    end
+  end
+
+  // STAGE VALIDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      if (be_valid || s2_redirect_o || s1_redirect_o) begin
+        s1_valid_q <= 1'b0;
+      end else if (s0_fire) begin
+        s1_valid_q <= 1'b1;
+      end else if (s1_fire) begin
+        s1_valid_q <= 1'b0;
+      end
+
+      if (be_valid || s2_redirect_o) begin
+        s2_valid_q <= 1'b0;
+      end else if (s1_fire) begin
+        s2_valid_q <= 1'b1;
+      end else if (s2_fire) begin
+        s2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // STAGE DATA
+  // Payloads load only when their stage takes a block and need no reset.
+  always_ff @(posedge clk_i) begin
+    if (s0_fire) begin
+      s1_q <= '{
+          pc: s0_pc,
+          priv: ctx_i.priv,
+          asid_hash: s0_asid_hash,
+          read: !tables_swept,
+          pred: s0_pred,
+          ubtb_type: ubtb_resp_i.hit ? ubtb_resp_i.br_type : BR_NONE,
+          snap: spec_i,
+          leave: leave_i
+      };
+    end
+    if (s1_fire) begin
+      s2_q <= '{
+          pc: s1_q.pc,
+          priv: s1_q.priv,
+          asid_hash: s1_q.asid_hash,
+          pred: s1_pred,
+          slot: s1_slot,
+          cut: s1_cut,
+          bim_dir: s1_bim_dir,
+          btb_meta: s1_btb_meta,
+          bim_row: s1_bim_row,
+          snap: s1_q.snap,
+          leave: s1_q.leave
+      };
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ftq_write_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_wr_o.valid |-> alloc_ready_i);
+
+  a_be_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_valid |=> s0_blk_o.pc == $past(
+      be_redirect_i.target
+  ));
+
+  a_hist_source_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hist_source));
+
+  a_s1_fire_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_fire |-> s1_valid_q);
+
+  a_s2_write_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_wr_o.valid |-> s2_valid_q);
+
+  a_early_read_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early_rd_o.valid |-> s0_fire);
+
+  a_late_read_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_rd_o.valid |-> s1_fire);
+
+  a_s1_redirect_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_redirect_o |-> s1_fire);
+
+  a_s1_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q && !s1_fire && !be_valid && !s2_redirect_o |=> s1_valid_q && $stable(
+      s1_q
+  ));
+
+  a_s2_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && !s2_fire && !be_valid |=> s2_valid_q && $stable(
+      s2_q
+  ));
+
+  a_s0_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !boot_q && !s0_fire && !be_valid && !s2_redirect_o && !s1_redirect_o |=> $stable(
+      pc_q
+  ));
+`endif
+
+endmodule
