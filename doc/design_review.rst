@@ -1,0 +1,120 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench. A finding in a unit that is not built yet is covered by the specification alone, and the table says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Slot 0 at offset 3 and slot 1 at offset 10 of one entry both mispredict, in one cycle or offset 10 first. The FTQ truncates at 10 and loses the redirect from offset 3
+     - high
+     - Mispredicts are ordered by FTQ position and then offset. A later mispredict before the current end truncates again, one at or beyond it is ignored
+     - ``unit-ftq``, ``top_r1``
+   * - R2
+     - Entry 7 mispredicts, entry 8 is reallocated three cycles later, and a late wrong-path resolve of the old entry 8 truncates the new one
+     - high
+     - The back end stops resolving younger entries in the cycle it sends a mispredict. Same-cycle younger resolves lose the age compare
+     - ``unit-ftq``, ``top_r2``
+   * - R3
+     - A call commits and frees its speculative return-stack entry, 64 pushes lap it, and every return above it mispredicts
+     - high
+     - Checkpoints hold the stack depth. A top older than the oldest live entry is read from the committed array, and links are followed only between live entries
+     - specification only, the return stack is not built
+   * - R4
+     - IMLI updated only by taken branches: a micro-BTB hit on a block whose slot 0 is a not-taken backward branch costs a bubble every iteration
+     - high
+     - The IMLI counter counts the branches the prediction knows plus the resolved branch. Micro-BTB entries carry the clear and increment bits
+     - ``unit-hist``, ``unit-ubtb``, top-level random tests through the reference model
+   * - R5
+     - The IMLI-OH bits were read at the same edge as the counter they select, and training recomputed them after the branch's own commit had changed them
+     - high
+     - The outcome history is read in S0 from flops, and each slot's two bits are stored in the FTQ entry
+     - specification only, the corrector is not built
+   * - R6
+     - A taken indirect call that misses the micro-BTB had no target before S2, and a slot-1 indirect behind a taken slot 0 had none at all
+     - high
+     - The indirect base table is read with the early tables and the tagged tables whenever a slot is indirect
+     - specification only, the indirect predictor is not built
+   * - R7
+     - Twenty committed ASID-5 entries wait for training when a flush by ASID 5 sweeps, then fill the BTB with ASID-5 targets
+     - high
+     - An operation waits until every entry committed before it is trained and written, and entries allocated before the sweep ends write nothing to swept tables
+     - specification only, maintenance is not built
+   * - R8
+     - A user jump commits, an ecall switches to supervisor, and the fill lands with the kernel's privilege and ASID hash
+     - high
+     - The FTQ entry keeps the privilege and ASID hash of its prediction, and fills use them
+     - ``unit-btb`` (training rule), ``top_r8``
+   * - R9
+     - After a lone reset the back end commits an entry the empty FTQ never held, and training copies stale metadata
+     - high
+     - A lone reset voids every FTQ index and resolves or commits for entries that are not live are ignored. The acknowledge is low in reset
+     - ``unit-ftq``, ``top_r9``, ``top_reset_mid``
+   * - R10
+     - Storage of 55.8 KB against about 45 KB
+     - high
+     - Short-target BTB ways, narrower TAGE tags and corrector counters, smaller indirect tables with a region table. 47.9 KB
+     - storage table in the README
+   * - R11
+     - Resolve port to restored history took 4.5 ns through a 48-to-1 checkpoint multiplexer and a 1,024-to-1 ring read
+     - high
+     - Every FTQ entry keeps the leaving bits of its own insertion, and each resolve port has its own checkpoint multiplexer in parallel with the age compare
+     - ``top_r11`` (restore in the next cycle), ``unit-hist``, synthesis timing report
+   * - R12
+     - Each TAGE entry spanned two macros, and the random trace gave about 2.75 tagged enables per conditional branch
+     - high
+     - Counter, useful bit and low tag bits share one column. Allocation is throttled and aging paced. The forced-write path is in the update engine now
+     - ``unit-update``, ``top_r12`` (forced writes). The write-rate figure waits for the tagged tables
+   * - R13
+     - A one-block loop mispredicts at cycle r and its next instances read the same entry before the write lands near r+12
+     - high
+     - A four-entry early-correction buffer from mispredict resolves, and training from the newest queued value
+     - queued-value forwarding in ``unit-update`` and ``unit-btb``. The early-correction buffer is not built
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A load at offset 0 of entry 12 traps, entry 12 is truncated and stays live, and a back end that commits only retired instructions never commits it, so the FTQ fills and prediction stops
+     - high
+     - The back end commits an entry truncated by a ``BR_NONE`` redirect exactly once, and only branches before the redirect offset are trained
+     - ``unit-ftq``, ``top_trap``
+   * - S2
+     - A mispredict after the enclosing call has committed restores the committed top of the checkpoint, and the return reads the caller's own return address
+     - high
+     - Checkpoints hold the speculative depth instead of the committed top. The committed array is indexed by depth modulo 32
+     - specification only, the return stack is not built
+   * - S3
+     - The outcome bit at (PC, j-1) is overwritten by the current outer iteration before j is predicted, so IMLI-OH reads the wrong iteration depending on commit timing
+     - medium
+     - A speculative 16-bit vector keeps the bit read at j for the next inner iteration, checkpointed with the IMLI counter
+     - specification only, the corrector is not built
+   * - S4
+     - A one-block loop misses the BTB twice before the first fill lands. The second training no longer sees the first fill and fills a second way, and counters lose updates the same way
+     - high
+     - Training queue records stay as forwarding sources after they land, so training always sees the 16 newest records. Older writes can still be missed when more than 16 records are formed while an entry is in flight, and that remainder is listed as a known weakness
+     - ``unit-update`` (retention), ``unit-btb`` (forwarded fills), ``top_tight_loop``
+   * - S5
+     - A micro-BTB hit that TAGE predicts taken against a not-taken bimodal entry is squashed by S1 and restored by S2, two bubbles for a correct hit
+     - medium
+     - When the BTB confirms the micro-BTB's branch and target, S1 keeps the micro-BTB's directions and only S2 may change them
+     - ``unit-bpu_smoke``, bubble measurement of the top-level tests. The TAGE half of the case waits for the tagged tables
