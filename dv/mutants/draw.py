@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table.
+
+Every candidate line gets the first operator of OPERATORS that applies to it.
+Control and data lines are shuffled apart with shuf from a fixed seed, and half
+of the rows come from each. Rows already in the table are kept, so a later draw
+only adds rows.
+"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+# OPERATORS
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=!])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("le-to-lt", r"(?<!<)<=(?!=)", "<"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("drop-not", r"!(?!=)", ""),
+]
+
+# LINE CLASSES
+CONTROL_WORDS = re.compile(
+    r"(?<![A-Za-z0-9])((if|else|case)(?![A-Za-z0-9_])|valid|ready|ptr|pointer|fire|stall|"
+    r"redirect|squash|state|count|full|empty|pending|hit|live|taken|commit|train|wrap|"
+    r"sweep|busy|force)", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|"
+                  r"assert|assume|cover|property|\$|input|output|logic\s*\[?.*;\s*$)")
+
+# Flipping the reset test breaks the flop template rather than the logic
+RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
+
+# A statement that starts with an lvalue and then <= is a nonblocking assignment
+ASSIGN_PREFIX = re.compile(r"\s*(?:(?:end\s+)?else\s+)?(?:if\s*\(.*\)\s*)?(?:begin\s+)?"
+                           r"[A-Za-z_{][\w.\[\]:'+\-*{},\s]*")
+
+# Test of each unit, with None for the top-level test
+UNIT_TESTS = {
+    "bkw_ftq": "unit-ftq",
+    "bkw_hist": "unit-hist",
+    "bkw_hist_fold": "unit-hist",
+    "bkw_btb": "unit-btb",
+    "bkw_btb_train": "unit-btb",
+    "bkw_ubtb": "unit-ubtb",
+    "bkw_bimodal": "unit-bimodal",
+    "bkw_bim_train": "unit-bimodal",
+    "bkw_update": "unit-update",
+    "bkw_pm": "unit-pm",
+    "bkw_sram_1rw": "unit-sram",
+    "bkw_rf_1r1w": "unit-wrappers",
+    "bkw_reset_sync": "unit-wrappers",
+    "bkw_pred_pipe": None,
+    "bkw_pred_form": None,
+}
+
+HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree under "
+          "build/mutants and never to the design itself.\n"
+          "id\tfile\tline\tkind\toperator\ttest\twaiver\told\tnew\n")
+
+
+def assignment_spans(code):
+    spans = []
+    for match in re.finditer(r"<=", code):
+        if ASSIGN_PREFIX.fullmatch(code[:match.start()]):
+            spans.append((match.start(), match.end()))
+            break
+    return spans
+
+
+def mutate(code):
+    skipped = assignment_spans(code)
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            if any(start <= match.start() < end for start, end in skipped):
+                continue
+            return name, code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def candidates(path):
+    rows = []
+    in_assertions = False
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if "ASSERTIONS" in line or "ifndef SYNTHESIS" in line:
+                in_assertions = True
+            if in_assertions:
+                continue
+            code = line.rstrip("\n").split("//")[0]
+            if not code.strip() or SKIP.match(code) or RESET_TEST.search(code):
+                continue
+            fault = mutate(code)
+            if fault is None:
+                continue
+            name, new = fault
+            comment = line.rstrip("\n")[len(code):]
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((path, number, name, line.strip(), (new + comment).strip(), kind))
+    return rows
+
+
+def shuffled(lines, seed):
+    source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
+                             "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
+                            capture_output=True, check=True).stdout
+    with tempfile.NamedTemporaryFile(prefix="bkw_mutant_seed") as seed_file:
+        seed_file.write(source)
+        seed_file.flush()
+        result = subprocess.run(["shuf", f"--random-source={seed_file.name}"],
+                                input="\n".join(lines) + "\n", capture_output=True,
+                                text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def top_test(top_list):
+    if os.path.exists(top_list):
+        with open(top_list) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    return fields[0]
+    return "unit-bpu_smoke"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--seed", default="bakewell")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--top-list", default="dv/tests/top.list")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    for path in args.files:
+        if os.path.splitext(os.path.basename(path))[0] not in UNIT_TESTS:
+            sys.exit(f"{path}: no test is known for this unit")
+
+    # Rows already drawn
+    existing = set()
+    next_id = 1
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            for line in handle:
+                if re.match(r"M\d+\t", line):
+                    fields = line.rstrip("\n").split("\t")
+                    existing.add((fields[1], fields[2]))
+                    next_id = max(next_id, int(fields[0][1:]) + 1)
+
+    pool = {"control": [], "data": []}
+    for path in args.files:
+        for row in candidates(path):
+            if (row[0], str(row[1])) not in existing:
+                pool[row[5]].append(row)
+
+    # Draw each half
+    keys = {kind: [f"{r[0]}:{r[1]}" for r in rows] for kind, rows in pool.items()}
+    index = {kind: {f"{r[0]}:{r[1]}": r for r in rows} for kind, rows in pool.items()}
+    half = args.count // 2
+    picked = []
+    for kind, want in (("control", half), ("data", args.count - half)):
+        order = shuffled(keys[kind], args.seed + kind)
+        if len(order) < want:
+            sys.exit(f"only {len(order)} {kind} lines to draw from")
+        picked += [index[kind][key] for key in order[:want]]
+
+    top = top_test(args.top_list)
+    new_file = not os.path.exists(args.table)
+    with open(args.table, "a") as out:
+        if new_file:
+            out.write(HEADER)
+        for path, number, name, old, new, kind in picked:
+            if "\t" in old:
+                sys.exit(f"{path}:{number}: a tab in the line cannot be kept in the table")
+            test = UNIT_TESTS[os.path.splitext(os.path.basename(path))[0]] or top
+            out.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{name}\t{test}\t-\t{old}\t{new}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
