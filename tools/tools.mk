@@ -14,6 +14,7 @@ sim_run_random = $(SIM) sim -F $(1) --top $(2) --seed $(3) --two-state=random:$(
 
 # SIM_TEMPLATE: sim_run with placeholders that the test runner fills in
 SIM_TEMPLATE = $(call sim_run,{filelist},{top},{seed},{args})
+SIM_RANDOM_TEMPLATE = $(call sim_run_random,{filelist},{top},{seed},{args},{module})
 
 # elab_check: file list, top module, clock-gate module kept as a black box,
 # trusted model files (macros and library cells, read but not judged)
