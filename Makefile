@@ -35,7 +35,7 @@ elab: top-filelist
 
 test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --jobs $(JOBS) \
-	  --command '$(SIM_TEMPLATE)'
+	  --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
 
 unit: $(addprefix unit-,$(UNITS))
 

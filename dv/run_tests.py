@@ -22,9 +22,15 @@ def read_list(path):
         known = fields[-1] == "known"
         if known:
             fields = fields[:-1]
-        plusargs = fields[4:]
+        random_start = None
+        extra = fields[4:]
+        if extra and extra[0].startswith("random_start="):
+            random_start = extra[0].split("=", 1)[1]
+            extra = extra[1:]
+        plusargs = extra
         if len(fields) < 4 or any(not word.startswith("+") for word in plusargs):
-            sys.exit(f"{path}:{number}: expected 'name filelist top seed [+plusarg..] [known]'")
+            sys.exit(f"{path}:{number}: expected "
+                     "'name filelist top seed [random_start=MODULE] [+plusarg..] [known]'")
         name, filelist, top, seed = fields[:4]
         tests.append({
             "name": name,
@@ -32,12 +38,13 @@ def read_list(path):
             "top": top,
             "seed": seed,
             "plusargs": plusargs,
+            "random_start": random_start,
             "known": known,
         })
     return tests
 
 
-def run_test(test, command, build, timeout):
+def run_test(test, command, random_command, build, timeout):
     workdir = build / test["name"]
     workdir.mkdir(parents=True, exist_ok=True)
     log = workdir / "sim.log"
@@ -46,11 +53,19 @@ def run_test(test, command, build, timeout):
         return "error", f"file list {test['filelist']} not found", 0.0
 
     # The template holds placeholders only, so every value is quoted here
-    line = command.format(
+    template = command
+    module = ""
+    if test["random_start"]:
+        if not random_command:
+            return "error", "random start asked for, but no --random-command given", 0.0
+        template = random_command
+        module = test["random_start"]
+    line = template.format(
         filelist=shlex.quote(str(filelist)),
         top=shlex.quote(test["top"]),
         seed=shlex.quote(test["seed"]),
         args=" ".join(shlex.quote(word) for word in test["plusargs"]),
+        module=shlex.quote(module),
     )
     start = time.monotonic()
     try:
@@ -90,6 +105,8 @@ def main():
     parser.add_argument("--build", required=True, help="folder for logs")
     parser.add_argument("--command", required=True,
                         help="simulator command with {filelist}, {top}, {seed} and {args}")
+    parser.add_argument("--random-command", default="",
+                        help="as --command, starting the registers of {module} from random values")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     parser.add_argument("--only", nargs="*", help="run only these tests")
@@ -111,7 +128,8 @@ def main():
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        jobs = [(test, pool.submit(run_test, test, options.command, build, options.timeout))
+        jobs = [(test, pool.submit(run_test, test, options.command, options.random_command, build,
+                                 options.timeout))
                 for test in tests]
         for test, job in jobs:
             status, detail, elapsed = job.result()
