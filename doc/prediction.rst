@@ -84,7 +84,7 @@ The target of a way with a ``k``-bit field ``T`` (k is 12 or 20) is rebuilt from
     d      = (T - b[k:1]) mod 2^k          # halfwords
     target = b + 2 * sign_extend_k(d)
 
-A displacement fits a short way when ``(target - b) / 2`` lies in [-2048, 2047] and a long way when it lies in [-2^19, 2^19 - 1]. Every conditional branch fits a short way and every direct jump a long one. A far indirect target is kept in its low bits only.
+A target fits a short way when ``(target - b) / 2`` lies in [-2048, 2047]. Every target fits a long way. Every conditional branch fits a short way, and every direct jump is rebuilt exactly from a long way because its displacement lies in [-2^19, 2^19 - 1]. A farther indirect target keeps its low 20 bits only and is rebuilt wrongly until the indirect predictor provides it.
 
 Bimodal table
 -------------

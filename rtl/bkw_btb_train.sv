@@ -25,7 +25,6 @@ module bkw_btb_train
   localparam int unsigned LongW = Cfg.btb_long_bits;
   localparam int unsigned ShortWays = NumWays / 2;
   localparam int unsigned ShortSign = ShortW + HalfW - 1;  // sign bit of a short displacement
-  localparam int unsigned LongSign = LongW + HalfW - 1;
 
   typedef logic [BtbWayW-1:0] way_t;
   typedef logic [BtbSetW-1:0] set_t;
@@ -101,11 +100,11 @@ module bkw_btb_train
   vaddr_t distance;  // only the sign-extension bits are checked
   // verilator lint_on UNUSEDSIGNAL
   logic   fits_short;
-  logic   fits_long;
+  logic   fits_long;  // a far indirect target keeps its low bits in a long way
 
   assign distance   = branch_target - branch_pc;
   assign fits_short = (&distance[VaW-1:ShortSign]) || !(|distance[VaW-1:ShortSign]);
-  assign fits_long  = (&distance[VaW-1:LongSign]) || !(|distance[VaW-1:LongSign]);
+  assign fits_long  = 1'b1;
 
   // WAY STATE AFTER QUEUED RECORDS
   logic [NumWays-1:0] way_valid;
