@@ -1,0 +1,1343 @@
+// Fields of every width go through one 1024-bit compare, and helpers take whole
+// structs to read a few fields, so width and unused-bit warnings are off here.
+// The helper classes share the package file.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
+package bkw_ref_pkg;
+  import bkw_pkg::*;
+
+  // TRACE RECORD
+  // One record per committed control-flow instruction, in program order. The
+  // target is the next PC when taken and is ignored otherwise. insns counts the
+  // instructions retired since the previous record, this one included, so the
+  // sum over a trace is its instruction count.
+  typedef struct {
+    vaddr_t      pc;
+    bit          rvc;
+    br_type_e    br_type;
+    bit          taken;
+    vaddr_t      target;
+    int unsigned insns;
+  } bkw_trace_rec_t;
+
+  typedef struct {
+    longint unsigned misp;    // conditional-branch mispredictions
+    longint unsigned insns;
+    longint unsigned blocks;
+  } bkw_accuracy_t;
+
+  function automatic real mpki(bkw_accuracy_t result);
+    if (result.insns == 0) return 0.0;
+    return 1000.0 * real'(result.misp) / real'(result.insns);
+  endfunction
+
+  typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] btb_set_t;
+
+  // Early read as the block saw the tables
+  typedef struct {
+    bkw_rd_req_t  rd;
+    btb_set_t     btb;
+    bkw_bim_row_t bim;
+    bit           btb_swept;
+    bit           bim_swept;
+    longint       cycle;
+  } read_snap_t;
+
+  typedef struct {
+    bit          valid;
+    bkw_btb_wr_t btb;
+    bkw_bim_wr_t bim;
+  } record_t;
+
+  typedef struct {
+    bkw_btb_wr_t wr;
+    longint      cycle;
+    int unsigned ftq_idx;
+    vaddr_t      start_pc;
+  } exp_btb_t;
+
+  typedef struct {
+    bkw_bim_wr_t wr;
+    longint      cycle;
+    int unsigned ftq_idx;
+    vaddr_t      start_pc;
+  } exp_bim_t;
+
+  typedef struct {
+    bkw_ftq_entry_t  entry;
+    longint          alloc_cycle;
+    longint unsigned commit_seq;
+  } ftq_slot_t;
+
+  // HELPERS
+  function automatic bit is_indirect(br_type_e t);
+    return t == BR_IND || t == BR_INDCALL || t == BR_RET;
+  endfunction
+
+  function automatic bit is_call(br_type_e t);
+    return t == BR_CALL || t == BR_INDCALL;
+  endfunction
+
+  function automatic longint halfword_disp(vaddr_t from, vaddr_t to);
+    logic signed [VaW-1:0] diff;
+    longint disp;
+    diff = $signed(to - from);
+    disp = diff;
+    return disp >>> 1;
+  endfunction
+
+  function automatic bit fits_short(vaddr_t br_pc, vaddr_t target);
+    longint disp = halfword_disp(br_pc, target);
+    return disp >= -2048 && disp <= 2047;
+  endfunction
+
+  function automatic bit fits_long_range(vaddr_t br_pc, vaddr_t target);
+    longint disp = halfword_disp(br_pc, target);
+    return disp >= -(longint'(1) << 19) && disp <= (longint'(1) << 19) - 1;
+  endfunction
+
+  // A far indirect target keeps its low bits, so indirect types always fit a long way
+  function automatic bit fits_way(br_type_e t, vaddr_t br_pc, vaddr_t target, int unsigned way);
+    if (way < 2) return fits_short(br_pc, target);
+    return is_indirect(t) || fits_long_range(br_pc, target);
+  endfunction
+
+  function automatic vaddr_t rebuild_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
+                                            bit long_way);
+    logic [BtbLongW-1:0] disp;
+    vaddr_t ext;
+    disp = field - br_pc[BtbLongW:1];
+    if (long_way) ext = {{(VaW - BtbLongW) {disp[BtbLongW-1]}}, disp};
+    else ext = {{(VaW - BtbShortW) {disp[BtbShortW-1]}}, disp[BtbShortW-1:0]};
+    return br_pc + (ext << 1);
+  endfunction
+
+  function automatic logic [BtbLongW-1:0] target_field(vaddr_t target, bit long_way);
+    if (long_way) return target[BtbLongW:1];
+    return BtbLongW'(target[BtbShortW:1]);
+  endfunction
+
+  function automatic bit bim_dir(bkw_bim_row_t row, off_t off);
+    return row[off[3:2]][off[1:0]];
+  endfunction
+
+  function automatic bkw_bim_row_t bim_row_init();
+    bkw_bim_row_t row;
+    for (int lane = 0; lane < BimLanes; lane++) row[lane] = BimLaneInit;
+    return row;
+  endfunction
+
+  function automatic bit btb_entry_valid(bkw_btb_entry_t entry);
+    return entry.br_type != BR_NONE;
+  endfunction
+
+  function automatic bit backward(vaddr_t br_pc, vaddr_t target);
+    return target < br_pc;
+  endfunction
+
+  // BTB LOOKUP
+  function automatic bkw_btb_resp_t btb_lookup(vaddr_t pc, priv_t priv, asid_hash_t hash,
+                                               btb_set_t set, bit swept);
+    bkw_btb_resp_t resp;
+    int way_at[16];
+    int count;
+    resp = '0;
+    resp.valid = !swept;
+    foreach (way_at[o]) way_at[o] = -1;
+
+    for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
+      bkw_btb_entry_t entry = set[way];
+      bit valid = !swept && btb_entry_valid(entry);
+      resp.meta.way_valid[way] = valid;
+      resp.meta.way_off[way] = valid ? entry.off : '0;
+      resp.meta.way_hit[way] = valid && entry.tag == btb_tag(pc) && entry.priv == priv &&
+          entry.asid_hash == hash;
+      if (resp.meta.way_hit[way] && entry.off >= pc[WinLsb-1:1]) way_at[entry.off] = way;
+    end
+
+    // Slots in offset order, higher way wins a shared offset
+    count = 0;
+    for (int o = 0; o < 16; o++) begin
+      if (way_at[o] >= 0) begin
+        if (count < 2) begin
+          bkw_btb_entry_t entry = set[way_at[o]];
+          vaddr_t br_pc = slot_pc(pc, off_t'(o));
+          resp.slot[count].valid = 1'b1;
+          resp.slot[count].off = off_t'(o);
+          resp.slot[count].br_type = entry.br_type;
+          resp.slot[count].rvc = entry.rvc;
+          resp.slot[count].way = BtbWayW'(way_at[o]);
+          resp.slot[count].target = rebuild_target(br_pc, entry.target, way_at[o] >= 2);
+        end else begin
+          resp.cut = 1'b1;
+        end
+        count++;
+      end
+    end
+    return resp;
+  endfunction
+
+  // BLOCK FORMATION
+  function automatic void form_block(vaddr_t pc, priv_t priv, asid_hash_t hash, bkw_btb_resp_t resp,
+                                     bkw_bim_row_t row, output bkw_block_t block,
+                                     output bkw_spec_op_t op);
+    bit dir[2];
+    int taken_idx;
+    block = '0;
+    op = '0;
+    block.start_pc = pc;
+    block.priv = priv;
+    block.asid_hash = hash;
+    block.slot = resp.slot;
+
+    taken_idx = -1;
+    for (int i = 0; i < 2; i++) begin
+      dir[i] = resp.slot[i].br_type != BR_COND || bim_dir(row, resp.slot[i].off);
+      if (taken_idx < 0 && resp.slot[i].valid && dir[i]) taken_idx = i;
+    end
+
+    if (taken_idx >= 0) begin
+      block.taken = 1'b1;
+      block.taken_slot = taken_idx[0];
+      block.end_off = resp.slot[taken_idx].off;
+      block.target = resp.slot[taken_idx].target;
+    end else if (resp.cut) begin
+      block.cut = 1'b1;
+      block.end_off = resp.slot[1].off;
+      block.target = after_insn(slot_pc(pc, resp.slot[1].off), resp.slot[1].rvc);
+    end else begin
+      block.end_off = '1;
+      block.target  = next_window(pc);
+    end
+
+    // Speculative-state operation
+    op.valid = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      bkw_slot_t slot = resp.slot[i];
+      bit back = backward(slot_pc(pc, slot.off), slot.target);
+      if (slot.valid && slot.br_type == BR_COND && slot.off <= block.end_off && !dir[i] && back)
+        op.imli_clear = 1'b1;
+    end
+    if (taken_idx >= 0) begin
+      bkw_slot_t slot = resp.slot[taken_idx];
+      op.taken = 1'b1;
+      op.br_pc = slot_pc(pc, slot.off);
+      op.target = slot.target;
+      op.call = is_call(slot.br_type);
+      op.ret = slot.br_type == BR_RET;
+      op.ret_addr = after_insn(op.br_pc, slot.rvc);
+      op.imli_inc = slot.br_type == BR_COND && backward(op.br_pc, slot.target);
+    end
+  endfunction
+
+  function automatic taken_slot_e fetch_slot(bkw_block_t block);
+    if (!block.taken) return SLOT_NONE;
+    return block.taken_slot ? SLOT_1 : SLOT_0;
+  endfunction
+
+  // Branch at or before the end, or before the offset of a trap
+  function automatic bit trained_off(bkw_ftq_entry_t entry, off_t off);
+    if (entry.outcome.trap) return off < entry.block.end_off;
+    return off <= entry.block.end_off;
+  endfunction
+
+  localparam int unsigned MaxHist = 640;  // longest folded history
+
+  // SPECULATIVE STATE
+  class bkw_ref_hist;
+    bit         ring [BKW_CFG.ghist_bits];
+    ghist_ptr_t ptr;
+    path_t      path;
+    imli_t      imli;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (ring[i]) ring[i] = 1'b0;
+      ptr  = '0;
+      path = '0;
+      imli = '0;
+    endfunction
+
+    function bit bit_at(int signed pos);
+      return ring[(pos%BKW_CFG.ghist_bits+BKW_CFG.ghist_bits)%BKW_CFG.ghist_bits];
+    endfunction
+
+    function void apply(bkw_spec_op_t op);
+      if (op.taken) begin
+        logic [1:0] bits = ghist_bits(op.br_pc, op.target);
+        ring[ptr] = bits[0];
+        ring[ghist_ptr_t'(ptr+1)] = bits[1];
+        ptr = ptr + 2;
+        path = path_next(path, op.br_pc);
+      end
+      if (op.imli_clear) imli = '0;
+      if (op.imli_inc && imli != '1) imli = imli + 1'b1;
+    endfunction
+
+    // Pointer, path and IMLI come back from the checkpoint. The ring is not
+    // restored because every bit above the restored pointer is rewritten before
+    // any fold can see it.
+    function void restore(bkw_spec_t ckpt);
+      ptr  = ckpt.ptr;
+      path = ckpt.path;
+      imli = ckpt.imli;
+    endfunction
+
+    // The closed form XOR of bit(a) << (a mod W) over ages a < L equals the XOR of
+    // the W-bit chunks of the age-ordered history
+    function int unsigned fold(logic [MaxHist-1:0] history, int unsigned length,
+                               int unsigned width);
+      logic [MaxHist-1:0] kept = history & ((MaxHist'(1) << length) - 1'b1);
+      int unsigned value = 0;
+      for (int unsigned lsb = 0; lsb < length; lsb += width)
+      value ^= int'(kept >> lsb) & ((1 << width) - 1);
+      return value;
+    endfunction
+
+    function logic [MaxHist-1:0] by_age();
+      logic [MaxHist-1:0] history;
+      for (int age = 0; age < MaxHist; age++) history[age] = bit_at(int'(ptr) - 1 - age);
+      return history;
+    endfunction
+
+    function bkw_folds_t folds();
+      bkw_folds_t result = '0;
+      logic [MaxHist-1:0] history = by_age();
+      for (int t = 0; t < BKW_CFG.tage_tables; t++) begin
+        int unsigned length = BKW_CFG.tage_hist_len[t];
+        int unsigned tag_width = BKW_CFG.tage_tag_bits[t];
+        result.tage_idx[t]  = TageIdxW'(fold(history, length, TageIdxW));
+        result.tage_tag0[t] = TageTagMaxW'(fold(history, length, tag_width));
+        result.tage_tag1[t] = TageTagMaxW'(fold(history, length, tag_width - 1));
+      end
+      for (int t = 0; t < BKW_CFG.ind_tables; t++) begin
+        int unsigned length = BKW_CFG.ind_hist_len[t];
+        result.ind_idx[t]  = IndIdxW'(fold(history, length, IndIdxW));
+        result.ind_tag0[t] = IndTagW'(fold(history, length, IndTagW));
+        result.ind_tag1[t] = IndTagW'(fold(history, length, IndTagW - 1));
+      end
+      for (int t = 0; t < BKW_CFG.sc_tables; t++)
+      result.sc_idx[t] = ScIdxW'(fold(history, BKW_CFG.sc_hist_len[t], ScIdxW));
+      return result;
+    endfunction
+
+    function int unsigned hist_length(int unsigned index);
+      if (index < BKW_CFG.tage_tables) return BKW_CFG.tage_hist_len[index];
+      index -= BKW_CFG.tage_tables;
+      if (index < BKW_CFG.ind_tables) return BKW_CFG.ind_hist_len[index];
+      index -= BKW_CFG.ind_tables;
+      return BKW_CFG.sc_hist_len[index];
+    endfunction
+
+    // Bits leaving at an insertion at ptr, [0] with b0 and [1] with b1
+    function bkw_leave_t leave();
+      bkw_leave_t result = '0;
+      for (int unsigned i = 0; i < NumFolds; i++) begin
+        int signed length = int'(hist_length(i));
+        result[i][0] = bit_at(int'(ptr) - length);
+        result[i][1] = bit_at(int'(ptr) - length + 1);
+      end
+      return result;
+    endfunction
+
+    function bkw_spec_t ckpt(bit with_folds = 1'b1);
+      bkw_spec_t state = '0;
+      state.ptr  = ptr;
+      state.path = path;
+      state.imli = imli;
+      if (with_folds) state.folds = folds();
+      return state;
+    endfunction
+  endclass
+
+  // SHADOW TABLES
+  class bkw_ref_tables;
+    btb_set_t           btb [BKW_CFG.btb_sets];
+    bkw_bim_row_t       bim [         BimRows];
+    logic         [1:0] repl[               2];  // per BTB bank
+
+    function new();
+      init_btb();
+      init_bim();
+    endfunction
+
+    function void init_btb();
+      foreach (btb[s]) btb[s] = '0;
+      repl[0] = '0;
+      repl[1] = '0;
+    endfunction
+
+    function void flush_btb_asid(asid_hash_t hash);
+      foreach (btb[s])
+      for (int way = 0; way < BKW_CFG.btb_ways; way++)
+      if (btb[s][way].asid_hash == hash) btb[s][way].br_type = BR_NONE;
+      repl[0] = '0;
+      repl[1] = '0;
+    endfunction
+
+    function void init_bim();
+      foreach (bim[r]) bim[r] = bim_row_init();
+    endfunction
+
+    function void write_btb(bkw_btb_wr_t wr);
+      btb[wr.set][wr.way] = wr.entry;
+    endfunction
+
+    function void write_bim(bkw_bim_wr_t wr);
+      for (int lane = 0; lane < BimLanes; lane++)
+      if (wr.lane_en[lane]) bim[wr.row][lane] = wr.data[lane];
+    endfunction
+
+    function read_snap_t snapshot(bkw_rd_req_t rd, bit btb_swept, bit bim_swept);
+      read_snap_t snap;
+      snap.rd = rd;
+      snap.btb = btb[btb_set(rd.pc)];
+      snap.bim = bim_swept ? bim_row_init() : bim[bim_row(rd.pc)];
+      snap.btb_swept = btb_swept;
+      snap.bim_swept = bim_swept;
+      snap.cycle = 0;
+      return snap;
+    endfunction
+  endclass
+
+  // BTB way as training sees it after queue forwarding
+  typedef struct {
+    bit valid;
+    bit hit;
+    off_t off;
+    bit known;
+    bkw_btb_entry_t entry;
+  } way_view_t;
+
+  // REFERENCE MODEL
+  class bkw_ref_model;
+    bkw_ref_tables tables;
+    bkw_ref_hist hist;
+
+    // FTQ mirror, pointers count allocations since reset
+    ftq_slot_t ftq[BKW_CFG.ftq_entries];
+    longint unsigned alloc_n;
+    longint unsigned issue_n;
+    longint unsigned commit_n;
+    longint unsigned train_n;
+
+    // Training queue and writes still to land
+    record_t queue[$];
+    exp_btb_t btb_expected[$];
+    exp_bim_t bim_expected[$];
+
+    // Pipeline alignment
+    read_snap_t inflight[$];
+    vaddr_t next_pc;
+    bit rd_check_pending;
+    vaddr_t rd_check_pc;
+    longint rd_check_cycle;
+    bkw_redirect_t last_redirect;
+
+    // Sweeps and maintenance
+    bit sweep_now[NumGroups];
+    longint swept_at[NumGroups];  // last cycle of any sweep of the group
+    longint last_write_cycle;
+    longint sweep_last[NumGroups];
+    bit maint_pending;
+    bkw_maint_req_t maint_req;
+    longint unsigned maint_mark;
+    bit drop_alloc_before_sweep_end = 1'b1;  // maintenance sweeps only
+
+    // Results
+    longint cycle;
+    int unsigned predictions;
+    int unsigned writes;
+    int unsigned trains;
+    int unsigned redirects;
+    int unsigned mismatches;
+    int unsigned print_limit = 200;
+
+    // Events seen, for coverage notes
+    int unsigned cut_blocks;
+    int unsigned taken_slot1;
+    int unsigned truncations;
+    int unsigned traps;
+    int unsigned btb_fills;
+    int unsigned btb_replacements;
+    int unsigned forwarded;
+    int unsigned dropped_by_sweep;
+
+    function new();
+      tables = new();
+      hist = new();
+      predictions = 0;
+      writes = 0;
+      trains = 0;
+      redirects = 0;
+      mismatches = 0;
+      cut_blocks = 0;
+      taken_slot1 = 0;
+      truncations = 0;
+      traps = 0;
+      btb_fills = 0;
+      btb_replacements = 0;
+      forwarded = 0;
+      dropped_by_sweep = 0;
+      cycle = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      tables.init_btb();
+      tables.init_bim();
+      hist.reset();
+      foreach (ftq[i]) ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0};
+      alloc_n  = 0;
+      issue_n  = 0;
+      commit_n = 0;
+      train_n  = 0;
+      queue.delete();
+      btb_expected.delete();
+      bim_expected.delete();
+      inflight.delete();
+      rd_check_pending = 1'b0;
+      foreach (sweep_now[g]) begin
+        sweep_now[g]  = 1'b0;
+        sweep_last[g] = -1;
+        swept_at[g]   = -100;
+      end
+      last_write_cycle = cycle;
+      maint_pending = 1'b0;
+    endfunction
+
+    // REPORTING
+    function void mismatch(string field, int ftq_idx, vaddr_t pc, logic [1023:0] expected,
+                           logic [1023:0] seen);
+      mismatches++;
+      if (mismatches <= print_limit)
+        $error(
+            "ref: cycle %0d ftq %0d pc %h %s: expected %0h seen %0h",
+            cycle,
+            ftq_idx,
+            pc,
+            field,
+            expected,
+            seen
+        );
+      else if (mismatches == print_limit + 1)
+        $error("ref: more than %0d mismatches, further ones are counted only", print_limit);
+    endfunction
+
+    function void check(string field, int ftq_idx, vaddr_t pc, logic [1023:0] expected,
+                        logic [1023:0] seen);
+      if (expected !== seen) mismatch(field, ftq_idx, pc, expected, seen);
+    endfunction
+
+    function void report();
+      $display("ref: %0d predictions, %0d writes, %0d trained entries, %0d redirects compared",
+               predictions, writes, trains, redirects);
+      $display("ref: %0d mismatches", mismatches);
+      $display("ref: %0d cut blocks, %0d taken at slot 1, %0d truncations, %0d traps", cut_blocks,
+               taken_slot1, truncations, traps);
+      $display("ref: %0d BTB fills, %0d replacements, %0d forwarded, %0d dropped by a sweep",
+               btb_fills, btb_replacements, forwarded, dropped_by_sweep);
+    endfunction
+
+    // FTQ GEOMETRY
+    function int unsigned slot_of(longint unsigned n);
+      return int'(n % BKW_CFG.ftq_entries);
+    endfunction
+
+    function bit live(int unsigned idx, output int unsigned position);
+      position = (idx + BKW_CFG.ftq_entries - slot_of(commit_n)) % BKW_CFG.ftq_entries;
+      return idx < BKW_CFG.ftq_entries && position < alloc_n - commit_n;
+    endfunction
+
+    // COMPARISONS
+    function void compare_block(string where, int idx, bkw_block_t expected, bkw_block_t seen,
+                                bit with_slot_index);
+      vaddr_t pc = expected.start_pc;
+      check({where, ".start_pc"}, idx, pc, expected.start_pc, seen.start_pc);
+      check({where, ".end_off"}, idx, pc, expected.end_off, seen.end_off);
+      check({where, ".taken"}, idx, pc, expected.taken, seen.taken);
+      if (with_slot_index && expected.taken)
+        check({where, ".taken_slot"}, idx, pc, expected.taken_slot, seen.taken_slot);
+      check({where, ".target"}, idx, pc, expected.target, seen.target);
+      check({where, ".cut"}, idx, pc, expected.cut, seen.cut);
+      for (int i = 0; i < 2; i++) begin
+        string name = $sformatf("%s.slot[%0d]", where, i);
+        check({name, ".valid"}, idx, pc, expected.slot[i].valid, seen.slot[i].valid);
+        if (expected.slot[i].valid) begin
+          check({name, ".off"}, idx, pc, expected.slot[i].off, seen.slot[i].off);
+          check({name, ".br_type"}, idx, pc, expected.slot[i].br_type, seen.slot[i].br_type);
+          check({name, ".rvc"}, idx, pc, expected.slot[i].rvc, seen.slot[i].rvc);
+          check({name, ".way"}, idx, pc, expected.slot[i].way, seen.slot[i].way);
+          check({name, ".target"}, idx, pc, expected.slot[i].target, seen.slot[i].target);
+        end
+      end
+      check({where, ".priv"}, idx, pc, expected.priv, seen.priv);
+      check({where, ".asid_hash"}, idx, pc, expected.asid_hash, seen.asid_hash);
+    endfunction
+
+    function void compare_meta(string where, int idx, vaddr_t pc, bkw_meta_t expected,
+                               bkw_meta_t seen);
+      check({where, ".btb.way_valid"}, idx, pc, expected.btb.way_valid, seen.btb.way_valid);
+      check({where, ".btb.way_hit"}, idx, pc, expected.btb.way_hit, seen.btb.way_hit);
+      for (int way = 0; way < BKW_CFG.btb_ways; way++)
+      if (expected.btb.way_valid[way])
+        check($sformatf("%s.btb.way_off[%0d]", where, way), idx, pc, expected.btb.way_off[way],
+              seen.btb.way_off[way]);
+      check({where, ".bim"}, idx, pc, expected.bim, seen.bim);
+    endfunction
+
+    // The return-stack checkpoint is not compared until the return stack exists
+    function void compare_ckpt(string where, int idx, vaddr_t pc, bkw_spec_t expected,
+                               bkw_spec_t seen, bkw_leave_t expected_leave, bkw_leave_t seen_leave);
+      check({where, ".ckpt.ptr"}, idx, pc, expected.ptr, seen.ptr);
+      check({where, ".ckpt.path"}, idx, pc, expected.path, seen.path);
+      check({where, ".ckpt.folds"}, idx, pc, expected.folds, seen.folds);
+      check({where, ".ckpt.imli"}, idx, pc, expected.imli, seen.imli);
+      check({where, ".leave"}, idx, pc, expected_leave, seen_leave);
+    endfunction
+
+    function void compare_outcome(int idx, vaddr_t pc, bkw_outcome_t expected, bkw_outcome_t seen);
+      check("train.trap", idx, pc, expected.trap, seen.trap);
+      check("train.truncated", idx, pc, expected.truncated, seen.truncated);
+      check("train.mispredict", idx, pc, expected.mispredict, seen.mispredict);
+      for (int i = 0; i < 2; i++) begin
+        check($sformatf("train.outcome.slot[%0d].valid", i), idx, pc, expected.slot[i].valid,
+              seen.slot[i].valid);
+        if (expected.slot[i].valid) begin
+          check($sformatf("train.outcome.slot[%0d].taken", i), idx, pc, expected.slot[i].taken,
+                seen.slot[i].taken);
+          check($sformatf("train.outcome.slot[%0d].target", i), idx, pc, expected.slot[i].target,
+                seen.slot[i].target);
+        end
+      end
+      check("train.outcome.extra.valid", idx, pc, expected.extra.valid, seen.extra.valid);
+      if (expected.extra.valid) check("train.outcome.extra", idx, pc, expected.extra, seen.extra);
+    endfunction
+
+    // PREDICTION
+    function void predict(read_snap_t snap, output bkw_ftq_entry_t entry, output bkw_spec_op_t op);
+      bkw_btb_resp_t resp;
+      entry = '0;
+      resp  = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
+      form_block(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, resp, snap.bim, entry.block, op);
+      entry.meta.btb = resp.meta;
+      entry.meta.bim = snap.bim;
+    endfunction
+
+    // CYCLE EVENTS
+    function void early_read(bkw_rd_req_t rd);
+      read_snap_t snap;
+      if (rd_check_pending) begin
+        rd_check_pending = 1'b0;
+        check("early_rd.pc after redirect", -1, rd.pc, rd_check_pc, rd.pc);
+      end
+      snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
+      snap.cycle = cycle;
+      inflight.push_back(snap);
+    endfunction
+
+    // S0 after a back-end redirect must fire in the next cycle unless a forced write stalls it
+    function void early_read_missing(bit table_write);
+      bit sweeping = sweep_now[GRP_BTB] || sweep_now[GRP_BIM];
+      if (rd_check_pending && sweeping) rd_check_pending = 1'b0;
+      if (rd_check_pending && cycle == rd_check_cycle && !table_write) begin
+        mismatch("early_rd missing after redirect", -1, rd_check_pc, 1, 0);
+        rd_check_pending = 1'b0;
+      end
+    endfunction
+
+    // S1 of a block read just before a sweep starts already sees the tables as swept
+    function void mark_swept_reads();
+      foreach (inflight[i])
+      if (inflight[i].cycle == cycle - 1) begin
+        if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
+        if (sweep_now[GRP_BIM]) begin
+          inflight[i].bim_swept = 1'b1;
+          inflight[i].bim = bim_row_init();
+        end
+      end
+    endfunction
+
+    function void s1_squash(bit fired_now);
+      if (fired_now && inflight.size() > 0) void'(inflight.pop_back());
+    endfunction
+
+    function void squash_all();
+      inflight.delete();
+    endfunction
+
+    function void fetch_port(bit valid, bit ready, bkw_fetch_t fetch);
+      bit expected_valid = issue_n != alloc_n;
+      check("fetch_valid", -1, fetch.start_pc, expected_valid, valid);
+      if (expected_valid && valid) begin
+        bkw_ftq_entry_t entry = ftq[slot_of(issue_n)].entry;
+        int idx = slot_of(issue_n);
+        check("fetch.ftq_idx", idx, entry.block.start_pc, idx, fetch.ftq_idx);
+        check("fetch.start_pc", idx, entry.block.start_pc, entry.block.start_pc, fetch.start_pc);
+        check("fetch.end_off", idx, entry.block.start_pc, entry.block.end_off, fetch.end_off);
+        check("fetch.taken_slot", idx, entry.block.start_pc, fetch_slot(entry.block),
+              fetch.taken_slot);
+        check("fetch.target", idx, entry.block.start_pc, entry.block.target, fetch.target);
+        if (ready) issue_n++;
+      end
+    endfunction
+
+    function void ftq_write(bkw_ftq_wr_t wr);
+      read_snap_t snap;
+      bkw_ftq_entry_t entry;
+      bkw_spec_op_t op;
+      int idx = slot_of(alloc_n);
+
+      // A block fired while its early banks were being swept reads nothing and shows
+      // no early_rd. Such a block is accepted only when a sweep of the BTB or bimodal
+      // group ran since shortly before the previous S2 write.
+      if (inflight.size() > 0 && inflight[0].cycle <= cycle - 2) begin
+        snap = inflight.pop_front();
+      end else begin
+        bkw_rd_req_t rd;
+        bit btb_swept = swept_at[GRP_BTB] >= last_write_cycle - 4;
+        bit bim_swept = swept_at[GRP_BIM] >= last_write_cycle - 4;
+        if (!btb_swept && !bim_swept) begin
+          mismatch("ftq_wr without an early read", wr.idx, wr.entry.block.start_pc, 1, 0);
+          return;
+        end
+        rd = '{
+            valid: 1'b1,
+            pc: wr.entry.block.start_pc,
+            priv: wr.entry.block.priv,
+            asid_hash: wr.entry.block.asid_hash
+        };
+        snap = tables.snapshot(rd, btb_swept, bim_swept);
+        snap.cycle = cycle - 2;
+      end
+      last_write_cycle = cycle;
+      predictions++;
+
+      check("ftq_wr.idx", idx, next_pc, idx, wr.idx);
+      if (alloc_n - train_n >= BKW_CFG.ftq_entries)
+        mismatch("ftq_wr into a full FTQ", idx, next_pc, alloc_n - train_n, BKW_CFG.ftq_entries);
+      check("early_rd.pc of the written block", idx, next_pc, next_pc, snap.rd.pc);
+
+      predict(snap, entry, op);
+      entry.ckpt  = hist.ckpt();
+      entry.leave = hist.leave();
+      compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
+      compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta);
+      compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
+
+      if (entry.block.cut) cut_blocks++;
+      if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
+      ftq[idx].entry = entry;
+      ftq[idx].alloc_cycle = cycle;
+      alloc_n++;
+      hist.apply(op);
+      next_pc = entry.block.target;
+    endfunction
+
+    // RESOLVE AND COMMIT
+    function bit applies(bkw_resolve_t res, output int unsigned position);
+      bkw_ftq_entry_t entry;
+      if (!live(res.ftq_idx, position)) return 1'b0;
+      entry = ftq[res.ftq_idx].entry;
+      if (entry.outcome.trap) return res.off < entry.block.end_off;
+      if (entry.outcome.truncated && res.mispredict) return res.off < entry.block.end_off;
+      return res.off <= entry.block.end_off;
+    endfunction
+
+    function void record_plain(bkw_resolve_t res);
+      bkw_ftq_entry_t entry = ftq[res.ftq_idx].entry;
+      for (int i = 0; i < 2; i++)
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == res.off) begin
+        ftq[res.ftq_idx].entry.outcome.slot[i].valid  = 1'b1;
+        ftq[res.ftq_idx].entry.outcome.slot[i].taken  = res.taken;
+        ftq[res.ftq_idx].entry.outcome.slot[i].target = res.target;
+      end
+    endfunction
+
+    function bkw_spec_op_t resolve_op(bkw_ftq_entry_t entry, bkw_resolve_t res);
+      bkw_spec_op_t op = '0;
+      op.valid = 1'b1;
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = entry.block.slot[i];
+        vaddr_t br_pc = slot_pc(entry.block.start_pc, slot.off);
+        if (slot.valid && slot.br_type == BR_COND && backward(br_pc, slot.target)) begin
+          if (slot.off < res.off) op.imli_clear = 1'b1;
+          if (slot.off == res.off && res.br_type == BR_COND && !res.taken) op.imli_clear = 1'b1;
+        end
+      end
+      if (res.br_type != BR_NONE && res.taken) begin
+        op.taken = 1'b1;
+        op.br_pc = slot_pc(entry.block.start_pc, res.off);
+        op.target = res.target;
+        op.call = is_call(res.br_type);
+        op.ret = res.br_type == BR_RET;
+        op.ret_addr = after_insn(op.br_pc, res.rvc);
+        op.imli_inc = res.br_type == BR_COND && backward(op.br_pc, res.target);
+      end
+      return op;
+    endfunction
+
+    function void truncate(bkw_resolve_t res, int unsigned position, output bkw_spec_op_t op);
+      int unsigned idx = res.ftq_idx;
+      bit at_slot = 1'b0;
+      op = resolve_op(ftq[idx].entry, res);
+
+      if (res.br_type == BR_NONE) begin
+        ftq[idx].entry.outcome.trap = 1'b1;
+      end else begin
+        for (int i = 0; i < 2; i++)
+        if (ftq[idx].entry.block.slot[i].valid && ftq[idx].entry.block.slot[i].off == res.off) begin
+          at_slot = 1'b1;
+          ftq[idx].entry.outcome.slot[i] = '{valid: 1'b1, taken: res.taken, target: res.target};
+          ftq[idx].entry.outcome.mispredict[i] = 1'b1;
+          ftq[idx].entry.block.taken_slot = i[0];
+        end
+        if (!at_slot)
+          ftq[idx].entry.outcome.extra = '{
+              valid: 1'b1,
+              off: res.off,
+              br_type: res.br_type,
+              rvc: res.rvc,
+              taken: res.taken,
+              target: res.target
+          };
+      end
+      truncations++;
+      if (res.br_type == BR_NONE) traps++;
+      ftq[idx].entry.outcome.truncated = 1'b1;
+      ftq[idx].entry.block.end_off = res.off;
+      ftq[idx].entry.block.taken = res.br_type != BR_NONE && res.taken;
+      ftq[idx].entry.block.target = res.target;
+
+      alloc_n = commit_n + position + 1;
+      issue_n = alloc_n;
+    endfunction
+
+    // Applies the resolves of one cycle, keeps the model's own back-end redirect in
+    // last_redirect and compares it with the RTL's unless compare_seen is clear
+    function bit resolve(bit [1:0] valid, bkw_resolve_t [1:0] res, bkw_redirect_t seen,
+                         bit compare_seen = 1'b1);
+      bit ok[2];
+      int unsigned position[2];
+      int winner = -1;
+      bkw_redirect_t expected = '0;
+      last_redirect = '0;
+
+      for (int p = 0; p < 2; p++) begin
+        ok[p] = valid[p] && applies(res[p], position[p]);
+        if (ok[p] && res[p].mispredict) begin
+          if (winner < 0) winner = p;
+          else if (position[p] < position[winner] ||
+                   (position[p] == position[winner] && res[p].off < res[winner].off))
+            winner = p;
+        end
+      end
+
+      // Plain resolves older than the winner
+      for (int p = 0; p < 2; p++)
+      if (ok[p] && !res[p].mispredict) begin
+        bit older = winner < 0 || position[p] < position[winner] ||
+                      (position[p] == position[winner] && res[p].off < res[winner].off);
+        if (older) record_plain(res[p]);
+      end
+
+      if (winner >= 0) begin
+        bkw_resolve_t win = res[winner];
+        bkw_spec_op_t op;
+        int idx = win.ftq_idx;
+        vaddr_t pc = ftq[idx].entry.block.start_pc;
+        truncate(win, position[winner], op);
+        expected.valid = 1'b1;
+        expected.target = win.target;
+        expected.ckpt = ftq[idx].entry.ckpt;
+        expected.leave = ftq[idx].entry.leave;
+        expected.op = op;
+        last_redirect = expected;
+        redirects++;
+        hist.restore(expected.ckpt);
+        hist.apply(op);
+        next_pc = win.target;
+        rd_check_pending = 1'b1;
+        rd_check_pc = win.target;
+        rd_check_cycle = cycle + 1;
+        if (!compare_seen) return 1'b1;
+
+        check("be_redirect.valid", idx, pc, 1, seen.valid);
+        check("be_redirect.target", idx, pc, expected.target, seen.target);
+        compare_ckpt("be_redirect", idx, pc, expected.ckpt, seen.ckpt, expected.leave, seen.leave);
+        check("be_redirect.op.taken", idx, pc, op.taken, seen.op.taken);
+        if (op.taken) begin
+          check("be_redirect.op.br_pc", idx, pc, op.br_pc, seen.op.br_pc);
+          check("be_redirect.op.target", idx, pc, op.target, seen.op.target);
+          check("be_redirect.op.call", idx, pc, op.call, seen.op.call);
+          check("be_redirect.op.ret", idx, pc, op.ret, seen.op.ret);
+          if (op.call) check("be_redirect.op.ret_addr", idx, pc, op.ret_addr, seen.op.ret_addr);
+        end
+        check("be_redirect.op.imli_clear", idx, pc, op.imli_clear, seen.op.imli_clear);
+        check("be_redirect.op.imli_inc", idx, pc, op.imli_inc, seen.op.imli_inc);
+      end else if (compare_seen && seen.valid) begin
+        mismatch("be_redirect.valid", -1, seen.target, 0, 1);
+      end
+      return winner >= 0;
+    endfunction
+
+    function void commit(bit [1:0] valid, bkw_commit_t [1:0] req);
+      for (int p = 0; p < 2; p++)
+      if (valid[p] && alloc_n != commit_n && req[p].ftq_idx == slot_of(commit_n)) begin
+        ftq[slot_of(commit_n)].commit_seq = commit_n;
+        commit_n++;
+      end
+    endfunction
+
+    // SWEEPS AND MAINTENANCE
+    function void maint_accept(bkw_maint_req_t req);
+      maint_pending = 1'b1;
+      maint_req = req;
+      maint_mark = commit_n;
+    endfunction
+
+    function void maint_done();
+      maint_pending = 1'b0;
+    endfunction
+
+    function bit maint_covers(table_grp_e group);
+      if (!maint_pending) return 1'b0;
+      if (maint_req.op == MAINT_FLUSH_ALL) return 1'b1;
+      return group == GRP_BTB;
+    endfunction
+
+    function void sweep(bkw_sweep_t state);
+      for (int g = 0; g < NumGroups; g++) begin
+        bit active = state.active[g];
+        if (active && !sweep_now[g]) begin
+          if (g == GRP_BTB) begin
+            if (maint_pending && maint_req.op == MAINT_FLUSH_ASID)
+              tables.flush_btb_asid(asid_hash(maint_req.asid));
+            else tables.init_btb();
+          end
+          if (g == GRP_BIM) tables.init_bim();
+        end
+        if (active) begin
+          swept_at[g] = cycle;
+          if (maint_pending) sweep_last[g] = cycle;
+          foreach (queue[i]) begin
+            if (g == GRP_BTB) queue[i].btb.valid = 1'b0;
+            if (g == GRP_BIM) queue[i].bim.valid = 1'b0;
+          end
+          if (g == GRP_BTB) btb_expected.delete();
+          if (g == GRP_BIM) bim_expected.delete();
+        end
+        sweep_now[g] = active;
+      end
+      mark_swept_reads();
+    endfunction
+
+    function bit group_dropped(table_grp_e group, ftq_slot_t slot);
+      if (sweep_now[group]) return 1'b1;
+      if (drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
+          slot.alloc_cycle <= sweep_last[group])
+        return 1'b1;
+      return maint_covers(group) && slot.commit_seq >= maint_mark;
+    endfunction
+
+    // TRAINING
+    function way_view_t view_way(bkw_ftq_entry_t entry, int way, bit use_queue);
+      logic [BtbSetW-1:0] set = btb_set(entry.block.start_pc);
+      way_view_t view;
+      view.valid = entry.meta.btb.way_valid[way];
+      view.hit   = entry.meta.btb.way_hit[way];
+      view.off   = entry.meta.btb.way_off[way];
+      view.known = 1'b0;
+      view.entry = '0;
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = entry.block.slot[i];
+        if (slot.valid && slot.way == way) begin
+          view.known = 1'b1;
+          view.entry.off = slot.off;
+          view.entry.br_type = slot.br_type;
+          view.entry.rvc = slot.rvc;
+          view.entry.target = target_field(slot.target, way >= 2);
+        end
+      end
+      if (use_queue)
+        for (int q = queue.size() - 1; q >= 0; q--)
+        if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way == way) begin
+          bkw_btb_entry_t stored = queue[q].btb.entry;
+          view.valid = btb_entry_valid(stored);
+          view.hit = view.valid && stored.tag == btb_tag(entry.block.start_pc) &&
+              stored.priv == entry.block.priv && stored.asid_hash == entry.block.asid_hash;
+          view.off = stored.off;
+          view.known = 1'b1;
+          view.entry = stored;
+          forwarded++;
+          break;
+        end
+      return view;
+    endfunction
+
+    function bit entry_differs(way_view_t view, bkw_btb_entry_t next, int way);
+      if (!view.known) return 1'b1;
+      if (view.entry.br_type != next.br_type || view.entry.rvc != next.rvc) return 1'b1;
+      if (way < 2) return view.entry.target[BtbShortW-1:0] != next.target[BtbShortW-1:0];
+      return view.entry.target != next.target;
+    endfunction
+
+    function bkw_btb_wr_t train_btb(bkw_ftq_entry_t entry, bit use_queue);
+      bkw_btb_wr_t wr = '0;
+      bkw_block_t block = entry.block;
+      bit found = 1'b0;
+      bit is_slot = 1'b0;
+      int slot_idx = 0;
+      off_t off;
+      br_type_e br_type;
+      bit rvc;
+      vaddr_t target;
+      vaddr_t br_pc;
+      way_view_t view[BKW_CFG.btb_ways];
+      int way = -1;
+      bkw_btb_entry_t next;
+
+      // Final taken branch
+      if (entry.outcome.trap || !block.taken) return wr;
+      if (entry.outcome.truncated) begin
+        for (int i = 0; i < 2; i++)
+        if (block.slot[i].valid && block.slot[i].off == block.end_off &&
+              entry.outcome.slot[i].valid && entry.outcome.slot[i].taken) begin
+          found = 1'b1;
+          is_slot = 1'b1;
+          slot_idx = i;
+        end
+        if (!found && entry.outcome.extra.valid && entry.outcome.extra.taken &&
+            entry.outcome.extra.off == block.end_off) begin
+          found = 1'b1;
+          off = entry.outcome.extra.off;
+          br_type = entry.outcome.extra.br_type;
+          rvc = entry.outcome.extra.rvc;
+          target = entry.outcome.extra.target;
+        end
+      end else if (entry.outcome.slot[block.taken_slot].valid &&
+                   entry.outcome.slot[block.taken_slot].taken) begin
+        found = 1'b1;
+        is_slot = 1'b1;
+        slot_idx = block.taken_slot;
+      end
+      if (!found) return wr;
+      if (is_slot) begin
+        off = block.slot[slot_idx].off;
+        br_type = block.slot[slot_idx].br_type;
+        rvc = block.slot[slot_idx].rvc;
+        target = entry.outcome.slot[slot_idx].target;
+      end
+      br_pc = slot_pc(block.start_pc, off);
+
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) view[w] = view_way(entry, w, use_queue);
+
+      next = '0;
+      next.tag = btb_tag(block.start_pc);
+      next.priv = block.priv;
+      next.asid_hash = block.asid_hash;
+      next.off = off;
+      next.br_type = br_type;
+      next.rvc = rvc;
+
+      // Rule 1, the slot's own way
+      if (is_slot) begin
+        int w = block.slot[slot_idx].way;
+        if (view[w].hit && view[w].off == off && fits_way(br_type, br_pc, target, w)) way = w;
+      end
+
+      // Rule 2, a way hitting at the offset
+      if (way < 0)
+        for (int w = BKW_CFG.btb_ways - 1; w >= 0; w--)
+        if (way < 0 && view[w].hit && view[w].off == off && fits_way(br_type, br_pc, target, w))
+          way = w;
+
+      if (way >= 0) begin
+        next.target = target_field(target, way >= 2);
+        if (!entry_differs(view[way], next, way)) return wr;
+      end else begin
+        // Rule 3, fill
+        bit short_fit = fits_short(br_pc, target);
+        if (!short_fit && !fits_way(br_type, br_pc, target, 2)) return wr;
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (way < 0 && (short_fit || w >= 2) && !view[w].valid) way = w;
+        btb_fills++;
+        if (way < 0) begin
+          logic bank = btb_set(block.start_pc) % 2;
+          logic [1:0] r = tables.repl[bank];
+          btb_replacements++;
+          way = short_fit ? int'(r) : int'({1'b1, r[0]});
+          tables.repl[bank] = r + 1'b1;
+        end
+        next.target = target_field(target, way >= 2);
+      end
+
+      wr.valid = 1'b1;
+      wr.set   = btb_set(block.start_pc);
+      wr.way   = BtbWayW'(way);
+      wr.entry = next;
+      return wr;
+    endfunction
+
+    function bkw_bim_wr_t train_bim(bkw_ftq_entry_t entry, bit use_queue);
+      bkw_bim_wr_t wr = '0;
+      logic [BimIdxW-1:0] row = bim_row(entry.block.start_pc);
+      bkw_bim_row_t old_row = entry.meta.bim;
+      bkw_bim_row_t new_row;
+      off_t offs[$];
+      bit dirs[$];
+
+      if (use_queue)
+        for (int lane = 0; lane < BimLanes; lane++)
+        for (int q = queue.size() - 1; q >= 0; q--)
+        if (queue[q].bim.valid && queue[q].bim.row == row && queue[q].bim.lane_en[lane]) begin
+          old_row[lane] = queue[q].bim.data[lane];
+          forwarded++;
+          break;
+        end
+
+      // Trained conditional branches in offset order
+      for (int o = 0; o < 16; o++) begin
+        bit in_range = trained_off(entry, off_t'(o));
+        for (int i = 0; i < 2; i++)
+        if (entry.block.slot[i].valid && entry.block.slot[i].off == o &&
+            entry.block.slot[i].br_type == BR_COND && entry.outcome.slot[i].valid && in_range) begin
+          offs.push_back(off_t'(o));
+          dirs.push_back(entry.outcome.slot[i].taken);
+        end
+        if (entry.outcome.extra.valid && entry.outcome.extra.off == o &&
+            entry.outcome.extra.br_type == BR_COND && in_range) begin
+          offs.push_back(off_t'(o));
+          dirs.push_back(entry.outcome.extra.taken);
+        end
+      end
+
+      new_row = old_row;
+      foreach (offs[k]) begin
+        int lane = offs[k][3:2];
+        int bit_idx = offs[k][1:0];
+        logic [1:0] counter = {new_row[lane][bit_idx], new_row[lane][BimLaneW-1]};
+        if (dirs[k] && counter != 2'd3) counter++;
+        if (!dirs[k] && counter != 2'd0) counter--;
+        new_row[lane][bit_idx] = counter[1];
+        new_row[lane][BimLaneW-1] = counter[0];
+      end
+
+      for (int lane = 0; lane < BimLanes; lane++) wr.lane_en[lane] = new_row[lane] != old_row[lane];
+      if (wr.lane_en == '0) return '0;
+      wr.valid = 1'b1;
+      wr.row   = row;
+      wr.data  = new_row;
+      return wr;
+    endfunction
+
+    function void train(bkw_ftq_entry_t seen);
+      int idx = slot_of(train_n);
+      ftq_slot_t slot = ftq[idx];
+      vaddr_t pc = slot.entry.block.start_pc;
+      record_t record;
+
+      if (train_n == commit_n) begin
+        mismatch("train handshake on an uncommitted entry", idx, pc, commit_n, train_n);
+        return;
+      end
+      trains++;
+      compare_block("train.block", idx, slot.entry.block, seen.block,
+                    !slot.entry.outcome.truncated);
+      compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta);
+      compare_ckpt("train", idx, pc, slot.entry.ckpt, seen.ckpt, slot.entry.leave, seen.leave);
+      compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
+      train_n++;
+
+      record = '{valid: 1'b0, btb: '0, bim: '0};
+      if (group_dropped(GRP_BTB, slot) || group_dropped(GRP_BIM, slot)) dropped_by_sweep++;
+      if (!group_dropped(GRP_BTB, slot)) record.btb = train_btb(slot.entry, 1'b1);
+      if (!group_dropped(GRP_BIM, slot)) record.bim = train_bim(slot.entry, 1'b1);
+      if (!record.btb.valid && !record.bim.valid) return;
+
+      record.valid = 1'b1;
+      queue.push_back(record);
+      if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
+      if (record.btb.valid)
+        btb_expected.push_back('{wr: record.btb, cycle: cycle, ftq_idx: idx, start_pc: pc});
+      if (record.bim.valid)
+        bim_expected.push_back('{wr: record.bim, cycle: cycle, ftq_idx: idx, start_pc: pc});
+    endfunction
+
+    // OBSERVED TABLE WRITES
+    function void btb_write(bkw_btb_wr_t seen);
+      exp_btb_t expected;
+      if (sweep_now[GRP_BTB]) return;
+      writes++;
+      if (btb_expected.size() == 0 || btb_expected[0].cycle >= cycle) begin
+        mismatch("btb_wr not expected", -1, '0, 0, seen);
+      end else begin
+        expected = btb_expected.pop_front();
+        check("btb_wr.set", expected.ftq_idx, expected.start_pc, expected.wr.set, seen.set);
+        check("btb_wr.way", expected.ftq_idx, expected.start_pc, expected.wr.way, seen.way);
+        check("btb_wr.tag", expected.ftq_idx, expected.start_pc, expected.wr.entry.tag,
+              seen.entry.tag);
+        check("btb_wr.priv", expected.ftq_idx, expected.start_pc, expected.wr.entry.priv,
+              seen.entry.priv);
+        check("btb_wr.asid_hash", expected.ftq_idx, expected.start_pc, expected.wr.entry.asid_hash,
+              seen.entry.asid_hash);
+        check("btb_wr.off", expected.ftq_idx, expected.start_pc, expected.wr.entry.off,
+              seen.entry.off);
+        check("btb_wr.br_type", expected.ftq_idx, expected.start_pc, expected.wr.entry.br_type,
+              seen.entry.br_type);
+        check("btb_wr.rvc", expected.ftq_idx, expected.start_pc, expected.wr.entry.rvc,
+              seen.entry.rvc);
+        if (expected.wr.way < 2)
+          check("btb_wr.target", expected.ftq_idx, expected.start_pc,
+                expected.wr.entry.target[BtbShortW-1:0], seen.entry.target[BtbShortW-1:0]);
+        else
+          check("btb_wr.target", expected.ftq_idx, expected.start_pc, expected.wr.entry.target,
+                seen.entry.target);
+      end
+      tables.write_btb(seen);
+    endfunction
+
+    function void bim_write(bkw_bim_wr_t seen);
+      exp_bim_t expected;
+      if (sweep_now[GRP_BIM]) return;
+      writes++;
+      if (bim_expected.size() == 0 || bim_expected[0].cycle >= cycle) begin
+        mismatch("bim_wr not expected", -1, '0, 0, seen);
+      end else begin
+        expected = bim_expected.pop_front();
+        check("bim_wr.row", expected.ftq_idx, expected.start_pc, expected.wr.row, seen.row);
+        check("bim_wr.lane_en", expected.ftq_idx, expected.start_pc, expected.wr.lane_en,
+              seen.lane_en);
+        for (int lane = 0; lane < BimLanes; lane++)
+        if (expected.wr.lane_en[lane])
+          check($sformatf("bim_wr.data[%0d]", lane), expected.ftq_idx, expected.start_pc,
+                expected.wr.data[lane], seen.data[lane]);
+      end
+      tables.write_bim(seen);
+    endfunction
+
+    // Writes formed in cycle e land by e + force_wait
+    function void write_deadlines();
+      while (btb_expected.size() > 0 && cycle > btb_expected[0].cycle + BKW_CFG.force_wait) begin
+        exp_btb_t late = btb_expected.pop_front();
+        mismatch("btb_wr missing", late.ftq_idx, late.start_pc, late.wr, 0);
+      end
+      while (bim_expected.size() > 0 && cycle > bim_expected[0].cycle + BKW_CFG.force_wait) begin
+        exp_bim_t late = bim_expected.pop_front();
+        mismatch("bim_wr missing", late.ftq_idx, late.start_pc, late.wr, 0);
+      end
+    endfunction
+
+    // Writes still inside their bound when the test stops are not mismatches
+    function void final_check();
+      if (btb_expected.size() + bim_expected.size() > 0)
+        $display(
+            "ref: %0d BTB and %0d bimodal writes still pending at the end",
+            btb_expected.size(),
+            bim_expected.size()
+        );
+    endfunction
+
+    // IMMEDIATE TRAINING
+    function bit in_block(vaddr_t insn_pc, vaddr_t start_pc, off_t end_off);
+      return window_base(insn_pc) == window_base(start_pc) && insn_pc[WinLsb-1:1] <= end_off;
+    endfunction
+
+    // Predicts along the committed path with every table write applied at once.
+    // A block predicted taken at an offset that holds no traced branch restarts
+    // at the next halfword, because the trace does not give the length of a
+    // non-branch instruction.
+    function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc);
+      bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0};
+      vaddr_t pc = start_pc;
+      int unsigned next = 0;
+
+      reset();
+      foreach (trace[i]) result.insns += trace[i].insns;
+
+      while (next < trace.size()) begin
+        bkw_rd_req_t rd = '{valid: 1'b1, pc: pc, priv: '0, asid_hash: '0};
+        read_snap_t snap = tables.snapshot(rd, 1'b0, 1'b0);
+        bkw_ftq_entry_t entry;
+        bkw_spec_op_t op;
+        bkw_block_t block;
+        vaddr_t next_block;
+        bit ended = 1'b0;
+        bkw_btb_wr_t btb_wr;
+        bkw_bim_wr_t bim_wr;
+
+        // Resynchronize when the path has passed the next record
+        if (trace[next].pc < pc) begin
+          pc = trace[next].pc;
+          continue;
+        end
+
+        predict(snap, entry, op);
+        block = entry.block;
+        next_block = block.target;
+        result.blocks++;
+
+        while (!ended && next < trace.size()) begin
+          bkw_trace_rec_t rec = trace[next];
+          off_t off = rec.pc[WinLsb-1:1];
+          int slot_idx = -1;
+          bit predicted_taken;
+          bit wrong;
+          if (!in_block(rec.pc, pc, block.end_off)) break;
+          for (int i = 0; i < 2; i++)
+          if (block.slot[i].valid && block.slot[i].off == off) slot_idx = i;
+          predicted_taken = block.taken && off == block.end_off && slot_idx >= 0;
+          wrong = predicted_taken != rec.taken || (rec.taken && block.target != rec.target);
+          if (rec.br_type == BR_COND && predicted_taken != rec.taken) result.misp++;
+          next++;
+
+          if (slot_idx >= 0) begin
+            entry.outcome.slot[slot_idx] = '{valid: 1'b1, taken: rec.taken, target: rec.target};
+            if (wrong) entry.outcome.mispredict[slot_idx] = 1'b1;
+          end else if (wrong) begin
+            entry.outcome.extra = '{
+                valid: 1'b1,
+                off: off,
+                br_type: rec.br_type,
+                rvc: rec.rvc,
+                taken: rec.taken,
+                target: rec.target
+            };
+          end
+
+          if (wrong) begin
+            entry.outcome.truncated = 1'b1;
+            entry.block.end_off = off;
+            entry.block.taken = rec.taken;
+            entry.block.target = rec.target;
+            if (slot_idx >= 0) entry.block.taken_slot = slot_idx[0];
+            next_block = rec.taken ? rec.target : after_insn(rec.pc, rec.rvc);
+            ended = 1'b1;
+          end else if (predicted_taken) begin
+            ended = 1'b1;
+          end
+        end
+
+        // Predicted taken at an offset the path never branched from
+        if (!ended && block.taken) next_block = slot_pc(pc, block.end_off) + VaW'(2);
+
+        btb_wr = train_btb(entry, 1'b0);
+        bim_wr = train_bim(entry, 1'b0);
+        if (btb_wr.valid) tables.write_btb(btb_wr);
+        if (bim_wr.valid) tables.write_bim(bim_wr);
+        pc = next_block;
+      end
+      return result;
+    endfunction
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */

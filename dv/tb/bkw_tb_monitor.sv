@@ -1,0 +1,125 @@
+// Ports the monitor does not read yet stay so that the testbench connects every
+// DUT port. The sampling process is testbench code and uses blocking assignments.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+module bkw_tb_monitor
+  import bkw_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // DUT top-level ports
+    input  logic                 test_en_i,
+    input  logic                 fetch_valid_i,
+    input  logic                 fetch_ready_i,
+    input  bkw_fetch_t           fetch_i,
+    input  logic           [1:0] resolve_valid_i,
+    input  bkw_resolve_t   [1:0] resolve_i,
+    input  logic           [1:0] commit_valid_i,
+    input  bkw_commit_t    [1:0] commit_i,
+    input  logic                 maint_valid_i,
+    input  logic                 maint_ready_i,
+    input  bkw_maint_req_t       maint_i,
+    input  logic                 maint_done_i,
+    input  bkw_ctx_t             ctx_i,
+    input  logic                 pwr_req_i,
+    input  logic                 pwr_ack_i,
+    // Observation nets inside bkw_bpu
+    input  bkw_rd_req_t          early_rd_i,
+    input  bkw_rd_req_t          late_rd_i,
+    input  logic                 s1_redirect_i,
+    input  logic                 s2_redirect_i,
+    input  bkw_redirect_t        be_redirect_i,
+    input  bkw_ftq_wr_t          ftq_wr_i,
+    input  bkw_btb_wr_t          btb_wr_i,
+    input  bkw_bim_wr_t          bim_wr_i,
+    input  logic                 train_valid_i,
+    input  logic                 train_ready_i,
+    input  bkw_ftq_entry_t       train_entry_i,
+    input  bkw_sweep_t           sweep_i,
+    output int unsigned          mismatches_o
+);
+  import bkw_ref_pkg::*;
+
+  bkw_ref_model model;
+  int unsigned  predictions_compared;
+  int unsigned  writes_compared;
+  int unsigned  mismatches;
+  longint       cycle;
+  bit           boot_seen;
+
+  initial begin
+    model = new();
+    predictions_compared = 0;
+    writes_compared = 0;
+    mismatches = 0;
+    cycle = 0;
+  end
+
+  assign mismatches_o = mismatches;
+
+  // Inputs are sampled at the rising edge, so every net holds its value from the
+  // cycle that ends there. DUT inputs must change away from that edge.
+  always @(posedge clk_i) begin
+    cycle++;
+    model.cycle = cycle;
+
+    if (!rst_ni) begin
+      model.reset();
+      model.next_pc = ctx_i.boot_addr;
+      boot_seen = 1'b0;
+    end else begin
+      if (!boot_seen) model.next_pc = ctx_i.boot_addr;
+
+      // SWEEPS AND MAINTENANCE
+      model.sweep(sweep_i);
+      if (maint_valid_i && maint_ready_i) model.maint_accept(maint_i);
+      if (maint_done_i) model.maint_done();
+
+      // FETCH PORT
+      model.fetch_port(fetch_valid_i, fetch_ready_i, fetch_i);
+
+      // EARLY READ
+      if (early_rd_i.valid) begin
+        model.early_read(early_rd_i);
+      end else begin
+        model.early_read_missing(btb_wr_i.valid || bim_wr_i.valid);
+      end
+
+      // TABLE WRITES
+      if (btb_wr_i.valid) model.btb_write(btb_wr_i);
+      if (bim_wr_i.valid) model.bim_write(bim_wr_i);
+
+      // RESOLVE, COMMIT AND S2 WRITE
+      void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));
+      model.commit(commit_valid_i, commit_i);
+      if (be_redirect_i.valid) begin
+        model.squash_all();
+      end else begin
+        if (ftq_wr_i.valid) model.ftq_write(ftq_wr_i);
+        if (s2_redirect_i) model.squash_all();
+        else if (s1_redirect_i) model.s1_squash(early_rd_i.valid);
+      end
+
+      if (early_rd_i.valid || ftq_wr_i.valid) boot_seen = 1'b1;
+
+      // TRAINING
+      if (train_valid_i && train_ready_i) model.train(train_entry_i);
+      model.write_deadlines();
+    end
+
+    predictions_compared = model.predictions;
+    writes_compared = model.writes;
+    mismatches = model.mismatches;
+  end
+
+  function automatic void report();
+    model.final_check();
+    mismatches = model.mismatches;
+    model.report();
+  endfunction
+
+  final report();
+
+endmodule
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */

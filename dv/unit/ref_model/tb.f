@@ -1,0 +1,3 @@
+../../../rtl/bkw_pkg.sv
+../../tb/bkw_ref_pkg.sv
+tb_ref_model.sv

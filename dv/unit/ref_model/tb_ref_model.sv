@@ -1,0 +1,542 @@
+// Every expected value goes through one 1024-bit compare, and checks read a few
+// fields of whole structs, so width and unused-bit warnings are off.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_ref_model;
+  import bkw_pkg::*;
+  import bkw_ref_pkg::*;
+
+  int unsigned  passed = 0;
+  int unsigned  failed = 0;
+  bkw_ref_model model;
+
+  function automatic void expect_eq(string name, logic [1023:0] seen, logic [1023:0] expected);
+    if (seen === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: expected %0h seen %0h", name, expected, seen);
+    end
+  endfunction
+
+  // SETUP HELPERS
+  function automatic bkw_btb_entry_t way_entry(vaddr_t pc, off_t off, br_type_e br_type, bit rvc,
+                                               vaddr_t target, int way);
+    bkw_btb_entry_t entry = '0;
+    entry.tag = btb_tag(pc);
+    entry.off = off;
+    entry.br_type = br_type;
+    entry.rvc = rvc;
+    entry.target = target_field(target, way >= 2);
+    return entry;
+  endfunction
+
+  function automatic bkw_slot_t make_slot(off_t off, br_type_e br_type, int way, vaddr_t target);
+    bkw_slot_t slot = '0;
+    slot.valid = 1'b1;
+    slot.off = off;
+    slot.br_type = br_type;
+    slot.way = way;
+    slot.target = target;
+    return slot;
+  endfunction
+
+  // Places a block straight into the FTQ mirror as if written and fetched
+  function automatic void place(vaddr_t pc, bkw_slot_t slot0, bkw_slot_t slot1, off_t end_off);
+    int idx = model.slot_of(model.alloc_n);
+    bkw_ftq_entry_t entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.slot[0] = slot0;
+    entry.block.slot[1] = slot1;
+    entry.block.end_off = end_off;
+    entry.block.target = next_window(pc);
+    model.ftq[idx].entry = entry;
+    model.ftq[idx].alloc_cycle = model.cycle;
+    model.alloc_n++;
+    model.issue_n = model.alloc_n;
+  endfunction
+
+  function automatic bkw_resolve_t make_resolve(int idx, off_t off, br_type_e br_type, bit taken,
+                                                vaddr_t target, bit mispredict);
+    bkw_resolve_t res = '0;
+    res.ftq_idx = idx;
+    res.off = off;
+    res.br_type = br_type;
+    res.taken = taken;
+    res.target = target;
+    res.mispredict = mispredict;
+    return res;
+  endfunction
+
+  function automatic void resolve_pair(bit [1:0] valid, bkw_resolve_t res0, bkw_resolve_t res1);
+    bkw_resolve_t [1:0] res;
+    res[0] = res0;
+    res[1] = res1;
+    model.cycle++;
+    void'(model.resolve(valid, res, '0, 1'b0));
+  endfunction
+
+  // TARGET REBUILD
+  task automatic test_targets();
+    expect_eq("short +2047", rebuild_target(39'h1000, target_field(39'h1ffe, 0), 0), 39'h1ffe);
+    expect_eq("short -2048", rebuild_target(39'h1000, target_field(39'h0000, 0), 0), 39'h0000);
+    expect_eq("short across zero", rebuild_target(39'h2, target_field(39'h7f_ffff_fffe, 0), 0),
+              39'h7f_ffff_fffe);
+    expect_eq("long +2^19-1", rebuild_target(39'h40_0000, target_field(39'h4f_fffe, 1), 1),
+              39'h4f_fffe);
+    expect_eq("long -2^19", rebuild_target(39'h40_0000, target_field(39'h30_0000, 1), 1),
+              39'h30_0000);
+    expect_eq("long across top", rebuild_target(39'h7f_ffff_fff0, target_field(39'h10, 1), 1),
+              39'h10);
+    expect_eq("short field", target_field(39'h12_3456, 0), 20'h0_0a2b);
+    expect_eq("long field", target_field(39'h12_3456, 1), 20'h9_1a2b);
+    expect_eq("fits short 2047", fits_short(39'h1000, 39'h1ffe), 1);
+    expect_eq("fits short 2048", fits_short(39'h1000, 39'h2000), 0);
+    expect_eq("fits short -2048", fits_short(39'h1000, 39'h0000), 1);
+    expect_eq("fits short -2049", fits_short(39'h1002, 39'h0000), 0);
+    expect_eq("fits long far jump", fits_way(BR_JUMP, 39'h0, 39'h10_0000, 2), 0);
+    expect_eq("fits long far indirect", fits_way(BR_IND, 39'h0, 39'h10_0000, 2), 1);
+    expect_eq("fits short far indirect", fits_way(BR_IND, 39'h0, 39'h10_0000, 1), 0);
+  endtask
+
+  // SLOT SELECTION
+  task automatic test_slots();
+    vaddr_t pc = 39'h12_3448;  // window 12_3440, start offset 4
+    btb_set_t set;
+    bkw_btb_resp_t resp;
+    bkw_block_t block;
+    bkw_spec_op_t op;
+    bkw_bim_row_t row = bim_row_init();
+
+    set[0] = way_entry(pc, 4'd6, BR_COND, 0, 39'h12_3400, 0);
+    set[1] = way_entry(pc, 4'd9, BR_COND, 1, 39'h12_3500, 1);
+    set[2] = way_entry(pc, 4'd6, BR_JUMP, 0, 39'h15_0000, 2);
+    set[3] = way_entry(pc, 4'd12, BR_COND, 0, 39'h12_3000, 3);
+
+    resp   = btb_lookup(pc, '0, '0, set, 0);
+    expect_eq("dup slot0 off", resp.slot[0].off, 6);
+    expect_eq("dup slot0 way", resp.slot[0].way, 2);
+    expect_eq("dup slot0 target", resp.slot[0].target, 39'h15_0000);
+    expect_eq("slot1 off", resp.slot[1].off, 9);
+    expect_eq("slot1 target", resp.slot[1].target, 39'h12_3500);
+    expect_eq("cut", resp.cut, 1);
+    expect_eq("way_hit", resp.meta.way_hit, 4'b1111);
+
+    // Jump at slot 0 is taken
+    form_block(pc, '0, '0, resp, row, block, op);
+    expect_eq("jump end", block.end_off, 6);
+    expect_eq("jump target", block.target, 39'h15_0000);
+    expect_eq("jump cut flag", block.cut, 0);
+    expect_eq("jump op br_pc", op.br_pc, 39'h12_344c);
+
+    // Two not-taken conditionals and a third branch make a cut block
+    set[2] = way_entry(pc, 4'd6, BR_COND, 0, 39'h12_3460, 2);
+    resp   = btb_lookup(pc, '0, '0, set, 0);
+    form_block(pc, '0, '0, resp, row, block, op);
+    expect_eq("cut taken", block.taken, 0);
+    expect_eq("cut end", block.end_off, 9);
+    expect_eq("cut target", block.target, 39'h12_3454);
+    expect_eq("cut flag", block.cut, 1);
+    expect_eq("cut op taken", op.taken, 0);
+    expect_eq("cut imli_clear", op.imli_clear, 0);
+
+    // Slot 1 taken, backward
+    row[2][1] = 1'b1;
+    set[1] = way_entry(pc, 4'd9, BR_COND, 1, 39'h12_3000, 1);
+    resp = btb_lookup(pc, '0, '0, set, 0);
+    form_block(pc, '0, '0, resp, row, block, op);
+    expect_eq("slot1 taken", block.taken, 1);
+    expect_eq("slot1 taken_slot", block.taken_slot, 1);
+    expect_eq("slot1 taken target", block.target, 39'h12_3000);
+    expect_eq("slot1 taken cut flag", block.cut, 0);
+    expect_eq("slot1 imli_inc", op.imli_inc, 1);
+
+    // A privilege mismatch drops way 3 and the offset before the start is no candidate
+    set[3].priv = 2'd3;
+    set[0] = way_entry(pc, 4'd2, BR_COND, 0, 39'h12_3400, 0);
+    row = bim_row_init();
+    resp = btb_lookup(pc, '0, '0, set, 0);
+    form_block(pc, '0, '0, resp, row, block, op);
+    expect_eq("no cut way_hit", resp.meta.way_hit, 4'b0111);
+    expect_eq("no cut slot0 way", resp.slot[0].way, 2);
+    expect_eq("no cut", block.cut, 0);
+    expect_eq("fall-through end", block.end_off, 15);
+    expect_eq("fall-through target", block.target, 39'h12_3460);
+
+    // Swept BTB gives no way
+    resp = btb_lookup(pc, '0, '0, set, 1);
+    expect_eq("swept valid", resp.meta.way_valid, 0);
+    expect_eq("swept slot", resp.slot[0].valid, 0);
+
+    // Backward not-taken conditional in the block clears IMLI
+    set[2] = way_entry(pc, 4'd6, BR_COND, 0, 39'h12_3400, 2);
+    resp   = btb_lookup(pc, '0, '0, set, 0);
+    form_block(pc, '0, '0, resp, row, block, op);
+    expect_eq("imli_clear", op.imli_clear, 1);
+  endtask
+
+  // BIMODAL
+  task automatic test_bimodal();
+    bkw_ftq_entry_t entry = '0;
+    bkw_bim_wr_t wr;
+    vaddr_t pc = 39'h4000;
+
+    entry.block.start_pc = pc;
+    entry.block.end_off = 15;
+    entry.meta.bim = bim_row_init();
+    entry.block.slot[0] = make_slot(4'd0, BR_COND, 0, 39'h3000);
+    entry.block.slot[1] = make_slot(4'd1, BR_COND, 1, 39'h3000);
+    entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h3000};
+    entry.outcome.slot[1] = '{valid: 1, taken: 1, target: 39'h3000};
+    wr = model.train_bim(entry, 0);
+    expect_eq("shared lane en", wr.lane_en, 4'b0001);
+    expect_eq("shared lane data", wr.data[0], 5'b10001);
+    expect_eq("shared row", wr.row, bim_row(pc));
+
+    entry.block.slot[0] = make_slot(4'd4, BR_COND, 0, 39'h3000);
+    entry.block.slot[1] = '0;
+    entry.outcome.slot[0] = '{valid: 1, taken: 0, target: 39'h4008};
+    entry.outcome.slot[1] = '0;
+    wr = model.train_bim(entry, 0);
+    expect_eq("down lane en", wr.lane_en, 4'b0010);
+    expect_eq("down lane data", wr.data[1], 5'b00000);
+
+    entry.meta.bim[1] = 5'b11111;
+    entry.outcome.slot[0].taken = 1'b1;
+    wr = model.train_bim(entry, 0);
+    expect_eq("saturated no write", wr.valid, 0);
+
+    // Slot beyond the trap offset is not trained
+    entry.meta.bim = bim_row_init();
+    entry.outcome.trap = 1'b1;
+    entry.block.end_off = 4;
+    wr = model.train_bim(entry, 0);
+    expect_eq("trap no write", wr.valid, 0);
+  endtask
+
+  // FOLDS
+  task automatic test_folds();
+    bkw_ref_hist hist = new();
+    bkw_spec_op_t op = '0;
+    bkw_folds_t folds;
+    bkw_leave_t leave;
+    vaddr_t pcs[4] = '{39'h2, 39'h4, 39'h6, 39'h0};
+    op.taken = 1'b1;
+
+    foreach (pcs[i]) begin
+      op.br_pc = pcs[i];
+      hist.apply(op);
+    end
+    folds = hist.folds();
+    leave = hist.leave();
+    expect_eq("ptr", hist.ptr, 8);
+    expect_eq("path", hist.path, 32'h6c);
+    expect_eq("tage0 idx", folds.tage_idx[0], 10'hc);
+    expect_eq("tage1 idx", folds.tage_idx[1], 10'h9c);
+    expect_eq("tage1 tag0", folds.tage_tag0[1], 10'h1d);
+    expect_eq("tage1 tag1", folds.tage_tag1[1], 10'h1e);
+    expect_eq("ind0 idx", folds.ind_idx[0], 6'h1e);
+    expect_eq("ind0 tag0", folds.ind_tag0[0], 9'h9c);
+    expect_eq("ind0 tag1", folds.ind_tag1[0], 9'h9c);
+    expect_eq("sc0 idx", folds.sc_idx[0], 8'h1c);
+    expect_eq("sc1 idx", folds.sc_idx[1], 8'h9c);
+    expect_eq("leave L4", leave[0], 2'b11);
+    expect_eq("leave L8", leave[1], 2'b01);
+    expect_eq("leave L17", leave[2], 2'b00);
+
+    op = '0;
+    op.imli_inc = 1'b1;
+    hist.apply(op);
+    hist.apply(op);
+    expect_eq("imli inc", hist.imli, 2);
+    op.imli_clear = 1'b1;
+    hist.apply(op);
+    expect_eq("imli clear then inc", hist.imli, 1);
+  endtask
+
+  // Incremental fold update of prediction.rst against the closed form
+  task automatic test_fold_updates();
+    bkw_ref_hist hist = new();
+    bkw_spec_op_t op = '0;
+    int unsigned value[NumFolds];
+    int unsigned width[NumFolds];
+    int unsigned length[NumFolds];
+    bkw_folds_t folds;
+    int errors = 0;
+
+    for (int t = 0; t < NumFolds; t++) begin
+      value[t]  = 0;
+      length[t] = hist.hist_length(t);
+      width[t]  = t < 8 ? BKW_CFG.tage_tag_bits[t] - 1 : (t < 12 ? IndIdxW : ScIdxW);
+    end
+    op.taken = 1'b1;
+
+    for (int n = 0; n < 700; n++) begin
+      logic [1:0] bits;
+      bkw_leave_t leave = hist.leave();
+      op.br_pc = {$urandom, $urandom} & 39'h7f_ffff_fffe;
+      op.target = {$urandom, $urandom} & 39'h7f_ffff_fffe;
+      bits = ghist_bits(op.br_pc, op.target);
+      for (int t = 0; t < NumFolds; t++)
+      for (int k = 0; k < 2; k++) begin
+        int unsigned top = (value[t] >> (width[t] - 1)) & 1;
+        value[t] = ((value[t] << 1) & ((1 << width[t]) - 1)) | top;
+        value[t] ^= bits[k];
+        value[t] ^= leave[t][k] << (length[t] % width[t]);
+      end
+      hist.apply(op);
+      folds = hist.folds();
+      for (int t = 0; t < NumFolds; t++) begin
+        int unsigned closed;
+        if (t < 8) closed = folds.tage_tag1[t];
+        else if (t < 12) closed = folds.ind_idx[t-8];
+        else closed = folds.sc_idx[t-12];
+        if (closed != value[t]) errors++;
+      end
+    end
+    expect_eq("incremental folds", errors, 0);
+  endtask
+
+  // FTQ RESOLVE RULES
+  task automatic test_resolve();
+    vaddr_t pc0 = 39'h1_0000;
+    vaddr_t pc1 = 39'h2_0000;
+    vaddr_t pc2 = 39'h3_0000;
+    bkw_slot_t none = '0;
+    bkw_resolve_t port0;
+    bkw_resolve_t port1;
+
+    model.reset();
+    place(pc0, make_slot(4'd3, BR_COND, 0, 39'h8000), make_slot(4'd9, BR_COND, 1, 39'h8000), 15);
+    place(pc1, none, none, 15);
+    place(pc2, none, none, 15);
+    place(39'h4_0000, none, none, 15);
+
+    // Two mispredicts, the older entry wins
+    port0 = make_resolve(2, 4'd3, BR_JUMP, 1, 39'h5_0000, 1);
+    port1 = make_resolve(1, 4'd10, BR_JUMP, 1, 39'h6_0000, 1);
+    resolve_pair(2'b11, port0, port1);
+    expect_eq("older entry wins", model.last_redirect.target, 39'h6_0000);
+    expect_eq("alloc after winner", model.alloc_n, 2);
+    expect_eq("winner end", model.ftq[1].entry.block.end_off, 10);
+    expect_eq("winner extra", model.ftq[1].entry.outcome.extra.valid, 1);
+    expect_eq("loser untouched", model.ftq[2].entry.outcome.extra.valid, 0);
+    expect_eq("issue after winner", model.issue_n, 2);
+
+    // Same entry, lower offset wins
+    port0 = make_resolve(0, 4'd9, BR_COND, 1, 39'h8000, 1);
+    port1 = make_resolve(0, 4'd3, BR_COND, 1, 39'h8000, 1);
+    resolve_pair(2'b11, port0, port1);
+    expect_eq("lower offset wins end", model.ftq[0].entry.block.end_off, 3);
+    expect_eq("lower offset mispredict", model.ftq[0].entry.outcome.mispredict, 2'b01);
+    expect_eq("squashes entry 1", model.alloc_n, 1);
+
+    // Mispredict at the end of a truncated entry is ignored, a plain one is recorded
+    resolve_pair(2'b01, make_resolve(0, 4'd3, BR_COND, 0, 39'h1_0008, 1), '0);
+    expect_eq("end mispredict ignored", model.last_redirect.valid, 0);
+    resolve_pair(2'b01, make_resolve(0, 4'd9, BR_COND, 0, 39'h1_0014, 1), '0);
+    expect_eq("beyond end ignored", model.last_redirect.valid, 0);
+    resolve_pair(2'b01, make_resolve(1, 4'd0, BR_JUMP, 1, 39'h7_0000, 1), '0);
+    expect_eq("not live ignored", model.last_redirect.valid, 0);
+
+    // Older branch resolves after a younger one: truncated again
+    model.reset();
+    place(pc0, make_slot(4'd3, BR_COND, 0, 39'h8000), make_slot(4'd9, BR_COND, 1, 39'h8000), 15);
+    resolve_pair(2'b01, make_resolve(0, 4'd9, BR_COND, 1, 39'h8000, 1), '0);
+    expect_eq("first truncation", model.ftq[0].entry.block.end_off, 9);
+    resolve_pair(2'b10, '0, make_resolve(0, 4'd3, BR_COND, 1, 39'h9000, 1));
+    expect_eq("second truncation end", model.ftq[0].entry.block.end_off, 3);
+    expect_eq("second truncation target", model.ftq[0].entry.block.target, 39'h9000);
+    expect_eq("second truncation redirect", model.last_redirect.target, 39'h9000);
+
+    // Plain resolve older than the mispredict is recorded, younger dropped
+    model.reset();
+    place(pc0, make_slot(4'd3, BR_COND, 0, 39'h8000), none, 15);
+    place(pc1, make_slot(4'd2, BR_COND, 0, 39'h8000), none, 15);
+    place(pc2, make_slot(4'd2, BR_COND, 0, 39'h8000), none, 15);
+    port0 = make_resolve(0, 4'd3, BR_COND, 0, 39'h1_0008, 0);
+    port1 = make_resolve(1, 4'd5, BR_JUMP, 1, 39'ha000, 1);
+    resolve_pair(2'b11, port0, port1);
+    expect_eq("older plain recorded", model.ftq[0].entry.outcome.slot[0].valid, 1);
+    port0 = make_resolve(1, 4'd2, BR_COND, 0, 39'h2_0008, 0);
+    port1 = make_resolve(0, 4'd1, BR_NONE, 0, 39'hb000, 1);
+    resolve_pair(2'b11, port0, port1);
+    expect_eq("younger plain dropped", model.ftq[1].entry.outcome.slot[0].valid, 0);
+    expect_eq("trap flag", model.ftq[0].entry.outcome.trap, 1);
+    expect_eq("trap end", model.ftq[0].entry.block.end_off, 1);
+    expect_eq("trap not taken", model.ftq[0].entry.block.taken, 0);
+    expect_eq("trap op", model.last_redirect.op.taken, 0);
+    resolve_pair(2'b01, make_resolve(0, 4'd1, BR_COND, 1, 39'hc000, 1), '0);
+    expect_eq("trap offset excluded", model.last_redirect.valid, 0);
+    resolve_pair(2'b01, make_resolve(0, 4'd0, BR_JUMP, 1, 39'hc000, 1), '0);
+    expect_eq("before trap applies", model.last_redirect.valid, 1);
+
+    // Commits
+    model.reset();
+    place(pc0, none, none, 15);
+    place(pc1, none, none, 15);
+    place(pc2, none, none, 15);
+    model.commit(2'b01, {bkw_commit_t'(0), bkw_commit_t'(1)});
+    expect_eq("commit not oldest ignored", model.commit_n, 0);
+    model.commit(2'b11, {bkw_commit_t'(1), bkw_commit_t'(0)});
+    expect_eq("two commits", model.commit_n, 2);
+    resolve_pair(2'b01, make_resolve(0, 4'd0, BR_JUMP, 1, 39'hc000, 1), '0);
+    expect_eq("committed entry not live", model.last_redirect.valid, 0);
+  endtask
+
+  // BTB TRAINING
+  task automatic test_btb_training();
+    bkw_ftq_entry_t entry = '0;
+    bkw_btb_wr_t wr;
+    vaddr_t pc = 39'h5_0004;  // start offset 2
+
+    model.reset();
+    entry.block.start_pc = pc;
+    entry.block.priv = 2'd1;
+    entry.block.asid_hash = 4'h5;
+
+    // Unknown jump fills the lowest invalid way
+    entry.outcome.truncated = 1'b1;
+    entry.outcome.extra = '{
+        valid: 1,
+        off: 4'd5,
+        br_type: BR_JUMP,
+        rvc: 1,
+        taken: 1,
+        target: 39'h5_0100
+    };
+    entry.block.taken = 1'b1;
+    entry.block.end_off = 5;
+    entry.block.target = 39'h5_0100;
+    wr = model.train_btb(entry, 0);
+    expect_eq("fill valid", wr.valid, 1);
+    expect_eq("fill set", wr.set, btb_set(pc));
+    expect_eq("fill way", wr.way, 0);
+    expect_eq("fill tag", wr.entry.tag, btb_tag(pc));
+    expect_eq("fill priv", wr.entry.priv, 1);
+    expect_eq("fill asid", wr.entry.asid_hash, 5);
+    expect_eq("fill off", wr.entry.off, 5);
+    expect_eq("fill target", wr.entry.target[11:0], 12'h080);
+
+    // Far target goes to the lowest invalid long way
+    entry.meta.btb.way_valid = 4'b0101;
+    entry.outcome.extra.target = 39'h6_0000;
+    wr = model.train_btb(entry, 0);
+    expect_eq("long fill way", wr.way, 3);
+    expect_eq("long fill target", wr.entry.target, 20'h3_0000);
+
+    // Replacement counter of the bank, short then long
+    entry.meta.btb.way_valid = 4'b1111;
+    entry.outcome.extra.target = 39'h5_0100;
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace r0", wr.way, 0);
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace r1", wr.way, 1);
+    entry.outcome.extra.target = 39'h6_0000;
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace long r2", wr.way, 2);
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace long r3", wr.way, 3);
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace wraps", wr.way, 2);
+    expect_eq("other bank untouched", model.tables.repl[~btb_set(pc)&1], 0);
+
+    // A slot updated in place, and left alone when unchanged
+    entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.taken = 1'b1;
+    entry.block.end_off = 7;
+    entry.block.slot[0] = make_slot(4'd7, BR_JUMP, 1, 39'h5_0200);
+    entry.meta.btb.way_valid = 4'b0010;
+    entry.meta.btb.way_hit = 4'b0010;
+    entry.meta.btb.way_off[1] = 4'd7;
+    entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h5_0200};
+    wr = model.train_btb(entry, 0);
+    expect_eq("unchanged slot no write", wr.valid, 0);
+    entry.outcome.slot[0].target = 39'h5_0300;
+    wr = model.train_btb(entry, 0);
+    expect_eq("in place way", wr.way, 1);
+    expect_eq("in place target", wr.entry.target[11:0], 12'h180);
+
+    // Target too far for the short way moves to a long way
+    entry.outcome.slot[0].target = 39'h7_0000;
+    wr = model.train_btb(entry, 0);
+    expect_eq("too far for way 1", wr.way, 2);
+
+    // A queued record replaced the way, so the block fills again
+    entry.outcome.slot[0].target = 39'h5_0300;
+    model.queue.push_back('{valid: 1'b1,
+                          btb: '{
+                              valid: 1'b1,
+                              set: btb_set(pc),
+                              way: 2'd1,
+                              entry: way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0, 39'h5_0000, 1)
+                          },
+                          bim: '0});
+    wr = model.train_btb(entry, 1);
+    expect_eq("replaced way refills", wr.way, 0);
+
+    // Trapped entries and not-taken blocks do not train the BTB
+    entry.outcome.trap = 1'b1;
+    wr = model.train_btb(entry, 0);
+    expect_eq("trap no btb", wr.valid, 0);
+  endtask
+
+  // IMMEDIATE TRAINING
+  task automatic test_trace();
+    bkw_trace_rec_t trace  [$];
+    bkw_accuracy_t  result;
+
+    for (int i = 0; i < 10; i++)
+      trace.push_back('{pc: 39'h1000, rvc: 0, br_type: BR_JUMP, taken: 1, target: 39'h1000,
+                      insns: 4});
+    result = model.run_trace(trace, 39'h1000);
+    expect_eq("jump loop misp", result.misp, 0);
+    expect_eq("jump loop insns", result.insns, 40);
+    expect_eq("jump loop blocks", result.blocks, 10);
+
+    trace.delete();
+    for (int i = 0; i < 6; i++)
+      trace.push_back('{pc: 39'h2004, rvc: 0, br_type: BR_COND, taken: 1, target: 39'h2000,
+                      insns: 2});
+    trace.push_back('{pc: 39'h2004, rvc: 0, br_type: BR_COND, taken: 0, target: 39'h2008,
+                    insns: 2});
+    result = model.run_trace(trace, 39'h2000);
+    expect_eq("cond loop misp", result.misp, 2);
+    expect_eq("cond loop insns", result.insns, 14);
+    expect_eq("cond loop mpki x10", int'(mpki(result) * 10.0), 1429);
+  endtask
+
+  initial begin
+    model = new();
+    test_targets();
+    test_slots();
+    test_bimodal();
+    test_folds();
+    test_fold_updates();
+    test_resolve();
+    test_btb_training();
+    test_trace();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "reference model self-test failed");
+    $finish;
+  end
+
+  // WATCHDOG
+  logic clk;
+  int unsigned cycles;
+  initial begin
+    clk = 1'b0;
+    cycles = 0;
+  end
+  always #5 clk = ~clk;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > 100_000) $fatal(1, "watchdog expired after %0d cycles", cycles);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
