@@ -1,0 +1,2010 @@
+// The linter does not follow the use of class members and wants one class per file, so both
+// warnings are off for this package of testbench classes.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off DECLFILENAME */
+package bkw_tb_pkg;
+  import bkw_pkg::*;
+
+  localparam int unsigned FtqEntries = BKW_CFG.ftq_entries;
+
+  // CHECK COUNTERS
+  int unsigned checks_passed = 0;
+  int unsigned checks_failed = 0;
+  int unsigned messages_left = 40;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      if (messages_left > 0) begin
+        messages_left--;
+        $display("%0t CHECK FAILED: %s", $time, message);
+      end
+    end
+  endfunction
+
+  // Ends the run at once, with the summary line still printed last before the fatal message.
+  function automatic void abort(string message);
+    checks_failed++;
+    $display("%0t CHECK FAILED: %s", $time, message);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    $fatal(1, "%s", message);
+  endfunction
+
+  // Deterministic generator for program behaviour, separate from the timing randomness so that
+  // the architectural path does not depend on the design's timing.
+  class bkw_rng;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+      if (state == 0) state = 64'd1;
+    endfunction
+
+    function bit [31:0] next();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return 32'((state * 64'h2545_f491_4f6c_dd1d) >> 32);
+    endfunction
+
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return int'(next() % 100) < percent;
+    endfunction
+  endclass
+
+  // PROGRAM IMAGE
+  typedef struct packed {
+    br_type_e br_type;    // BR_NONE for a plain instruction
+    logic     rvc;
+    logic     xret;       // return from the trap handler
+    vaddr_t   target;     // direct target
+    int       behaviour;
+  } insn_t;
+
+  typedef enum int {
+    OUTCOME_LOOP,
+    OUTCOME_BIAS,
+    OUTCOME_PATTERN,
+    OUTCOME_CORRELATED,
+    OUTCOME_RECURSION,
+    TARGET_CYCLE,
+    TARGET_RANDOM,
+    TARGET_CORRELATED
+  } behaviour_kind_e;
+
+  class bkw_behaviour;
+    behaviour_kind_e        kind;
+    int                     trip               = 1;  // loop trip count, recursion depth
+    int                     trip_low           = 1;
+    int                     trip_high          = 1;
+    int                     iter               = 0;
+    int                     percent            = 50;
+    bit              [31:0] pattern            = '0;
+    int                     pattern_length     = 1;
+    int                     position           = 0;
+    int                     outer              = -1;  // behaviour ids of the enclosing loops
+    int                     inner              = -1;
+    int                     relation           = 0;
+    vaddr_t                 targets       [$];
+  endclass
+
+  class bkw_image;
+    insn_t insn[vaddr_t];
+    bkw_behaviour behaviour[$];
+    vaddr_t starts[$];
+    vaddr_t boot_addr;
+    vaddr_t handler;
+    vaddr_t base;
+
+    function bit has(vaddr_t pc);
+      return insn.exists(pc);
+    endfunction
+
+    function vaddr_t random_start();
+      return starts[$urandom_range(starts.size()-1, 0)];
+    endfunction
+  endclass
+
+  // PROGRAM GENERATOR
+  typedef enum int {
+    STATEMENT_RUN,
+    STATEMENT_IF,
+    STATEMENT_IFELSE,
+    STATEMENT_LOOP,
+    STATEMENT_NEST2D,
+    STATEMENT_CALL,
+    STATEMENT_INDCALL,
+    STATEMENT_SWITCH,
+    STATEMENT_PAIR,
+    STATEMENT_RECURSE
+  } statement_kind_e;
+  localparam int NumStatementKinds = 10;
+
+  typedef enum int {
+    SHAPE_MIX,
+    SHAPE_LOOPS,
+    SHAPE_PAIRS,
+    SHAPE_TIGHT
+  } shape_e;
+
+  class bkw_program_generator;
+    bkw_image image;
+    bkw_rng   rng;
+    vaddr_t   cursor;
+    vaddr_t   functions      [                $];
+    vaddr_t   recursive_fn;
+    bit       have_recursive                      = 0;
+    bit       in_leaf                             = 0;
+    int       open_loops     [                $];
+
+    int       rvc_pct                             = 50;
+    int       straddle_pct                        = 12;
+    int       code_budget                         = 24 * 1024;
+    int       leaf_functions                      = 4;
+    int       mid_functions                       = 3;
+    int       recursion_max                       = 40;
+    int       max_nest                            = 3;
+    int       main_statements                     = 8;
+    int       weight         [NumStatementKinds];
+
+    function new(bkw_rng program_rng);
+      rng = program_rng;
+      image = new();
+      weight = '{6, 5, 3, 5, 2, 3, 2, 2, 3, 1};
+    endfunction
+
+    // EMISSION
+    function vaddr_t emit(br_type_e br_type, bit rvc, vaddr_t target = '0, int behaviour = -1,
+                          bit xret = 1'b0);
+      insn_t  insn;
+      vaddr_t pc = cursor;
+      insn.br_type = br_type;
+      insn.rvc = rvc;
+      insn.xret = xret;
+      insn.target = target;
+      insn.behaviour = behaviour;
+      image.insn[pc] = insn;
+      image.starts.push_back(pc);
+      cursor = after_insn(cursor, rvc);
+      return pc;
+    endfunction
+
+    function void patch(vaddr_t pc, vaddr_t target);
+      insn_t insn = image.insn[pc];
+      insn.target = target;
+      image.insn[pc] = insn;
+    endfunction
+
+    // A 4-byte instruction at halfword 15 straddles into the next window.
+    function bit pick_rvc();
+      if (cursor[4:1] == 4'd15) return rng.chance(30);
+      return rng.chance(rvc_pct);
+    endfunction
+
+    function void plains(int count);
+      repeat (count) void'(emit(BR_NONE, pick_rvc()));
+    endfunction
+
+    function void maybe_straddle();
+      if (!rng.chance(straddle_pct)) return;
+      while (cursor[4:1] != 4'd15) void'(emit(BR_NONE, 1'b1));
+    endfunction
+
+    function int add_behaviour(bkw_behaviour behaviour);
+      image.behaviour.push_back(behaviour);
+      return image.behaviour.size() - 1;
+    endfunction
+
+    // BEHAVIOURS
+    function int loop_behaviour();
+      bkw_behaviour behaviour = new();
+      behaviour.kind = OUTCOME_LOOP;
+      behaviour.trip_low = rng.range(1, 8);
+      behaviour.trip_high = rng.chance(50) ? behaviour.trip_low :
+          behaviour.trip_low + rng.range(1, 6);
+      behaviour.trip = behaviour.trip_high;
+      return add_behaviour(behaviour);
+    endfunction
+
+    function int cond_behaviour();
+      bkw_behaviour behaviour = new();
+      int choice = rng.range(0, 9);
+      if (choice >= 7 && open_loops.size() > 0) begin
+        behaviour.kind = OUTCOME_CORRELATED;
+        behaviour.outer = open_loops[0];
+        behaviour.inner = open_loops[open_loops.size()-1];
+        behaviour.relation = rng.range(0, 3);
+      end else if (choice >= 4) begin
+        behaviour.kind = OUTCOME_PATTERN;
+        behaviour.pattern = rng.next();
+        behaviour.pattern_length = rng.range(2, 8);
+      end else begin
+        int bias[5] = '{3, 15, 50, 85, 97};
+        behaviour.kind = OUTCOME_BIAS;
+        behaviour.percent = bias[rng.range(0, 4)];
+      end
+      return add_behaviour(behaviour);
+    endfunction
+
+    function int indirect_behaviour(vaddr_t targets[$]);
+      bkw_behaviour behaviour = new();
+      int choice = rng.range(0, 2);
+      behaviour.targets = targets;
+      if (choice == 2 && open_loops.size() > 0) begin
+        behaviour.kind  = TARGET_CORRELATED;
+        behaviour.outer = open_loops[open_loops.size()-1];
+      end else if (choice == 1) begin
+        behaviour.kind = TARGET_RANDOM;
+      end else begin
+        behaviour.kind = TARGET_CYCLE;
+      end
+      return add_behaviour(behaviour);
+    endfunction
+
+    // STATEMENTS
+    function statement_kind_e pick_kind(int nest);
+      int total = 0;
+      int draw;
+      bit allowed[NumStatementKinds];
+      bit restricted = (nest >= max_nest) || (int'(cursor - image.base) > code_budget);
+      for (int k = 0; k < NumStatementKinds; k++) begin
+        allowed[k] = weight[k] > 0;
+      end
+      if (restricted) begin
+        allowed[STATEMENT_LOOP]   = 0;
+        allowed[STATEMENT_NEST2D] = 0;
+        allowed[STATEMENT_IFELSE] = 0;
+        allowed[STATEMENT_SWITCH] = 0;
+      end
+      if (in_leaf || functions.size() == 0) begin
+        allowed[STATEMENT_CALL] = 0;
+        allowed[STATEMENT_INDCALL] = 0;
+      end
+      if (functions.size() < 2) allowed[STATEMENT_INDCALL] = 0;
+      if (in_leaf || !have_recursive) allowed[STATEMENT_RECURSE] = 0;
+      for (int k = 0; k < NumStatementKinds; k++) if (allowed[k]) total += weight[k];
+      if (total == 0) return STATEMENT_RUN;
+      draw = rng.range(0, total - 1);
+      for (int k = 0; k < NumStatementKinds; k++) begin
+        if (allowed[k]) begin
+          if (draw < weight[k]) return statement_kind_e'(k);
+          draw -= weight[k];
+        end
+      end
+      return STATEMENT_RUN;
+    endfunction
+
+    function void statements(int nest, int count);
+      repeat (count) statement(nest);
+    endfunction
+
+    function void statement(int nest);
+      statement_kind_e kind = pick_kind(nest);
+      case (kind)
+        STATEMENT_RUN: plains(rng.range(1, 6));
+        STATEMENT_IF: begin
+          vaddr_t branch;
+          maybe_straddle();
+          branch = emit(BR_COND, pick_rvc(), '0, cond_behaviour());
+          statements(nest + 1, rng.range(1, 2));
+          patch(branch, cursor);
+        end
+        STATEMENT_IFELSE: begin
+          vaddr_t branch;
+          vaddr_t jump;
+          branch = emit(BR_COND, pick_rvc(), '0, cond_behaviour());
+          statements(nest + 1, rng.range(1, 2));
+          maybe_straddle();
+          jump = emit(BR_JUMP, pick_rvc());
+          patch(branch, cursor);
+          statements(nest + 1, rng.range(1, 2));
+          patch(jump, cursor);
+        end
+        STATEMENT_LOOP: begin
+          int loop = loop_behaviour();
+          vaddr_t top = cursor;
+          open_loops.push_back(loop);
+          statements(nest + 1, rng.range(1, 3));
+          void'(open_loops.pop_back());
+          maybe_straddle();
+          void'(emit(BR_COND, pick_rvc(), top, loop));
+        end
+        STATEMENT_NEST2D: begin
+          int outer = loop_behaviour();
+          int inner = loop_behaviour();
+          vaddr_t outer_top;
+          vaddr_t inner_top;
+          vaddr_t branch;
+          bkw_behaviour correlated = new();
+          correlated.kind = OUTCOME_CORRELATED;
+          correlated.outer = outer;
+          correlated.inner = inner;
+          correlated.relation = rng.range(0, 3);
+          outer_top = cursor;
+          plains(rng.range(1, 2));
+          inner_top = cursor;
+          plains(rng.range(0, 2));
+          branch = emit(BR_COND, pick_rvc(), '0, add_behaviour(correlated));
+          plains(rng.range(1, 3));
+          patch(branch, cursor);
+          plains(rng.range(0, 2));
+          maybe_straddle();
+          void'(emit(BR_COND, pick_rvc(), inner_top, inner));
+          plains(rng.range(0, 2));
+          void'(emit(BR_COND, pick_rvc(), outer_top, outer));
+        end
+        STATEMENT_CALL: begin
+          maybe_straddle();
+          void'(emit(BR_CALL, pick_rvc(), functions[rng.range(0, functions.size()-1)]));
+        end
+        STATEMENT_INDCALL: begin
+          vaddr_t targets[$];
+          int count = rng.range(2, 4);
+          for (int k = 0; k < count; k++)
+          targets.push_back(functions[rng.range(0, functions.size()-1)]);
+          void'(emit(BR_INDCALL, pick_rvc(), '0, indirect_behaviour(targets)));
+        end
+        STATEMENT_SWITCH: begin
+          vaddr_t targets[$];
+          vaddr_t jumps[$];
+          vaddr_t dispatch;
+          int cases = rng.range(2, 5);
+          dispatch = emit(BR_IND, pick_rvc());
+          for (int k = 0; k < cases; k++) begin
+            targets.push_back(cursor);
+            plains(rng.range(1, 4));
+            if (k != cases - 1) jumps.push_back(emit(BR_JUMP, pick_rvc()));
+          end
+          foreach (jumps[k]) patch(jumps[k], cursor);
+          begin
+            insn_t insn = image.insn[dispatch];
+            insn.behaviour = indirect_behaviour(targets);
+            image.insn[dispatch] = insn;
+          end
+        end
+        STATEMENT_PAIR: begin
+          vaddr_t first;
+          vaddr_t second;
+          first = emit(BR_COND, pick_rvc(), '0, cond_behaviour());
+          plains(rng.range(1, 2));
+          patch(first, cursor);
+          second = emit(BR_COND, pick_rvc(), '0, cond_behaviour());
+          plains(1);
+          patch(second, cursor);
+        end
+        STATEMENT_RECURSE: begin
+          void'(emit(BR_CALL, pick_rvc(), recursive_fn));
+        end
+        default: plains(1);
+      endcase
+    endfunction
+
+    // FUNCTIONS
+    function void skip_gap();
+      cursor = cursor + vaddr_t'(2 * rng.range(0, 24));
+    endfunction
+
+    function vaddr_t function_body(bit leaf, int count);
+      vaddr_t start;
+      skip_gap();
+      start   = cursor;
+      in_leaf = leaf;
+      plains(rng.range(1, 3));
+      statements(1, count);
+      void'(emit(BR_RET, pick_rvc()));
+      in_leaf = 0;
+      return start;
+    endfunction
+
+    function void recursive_function();
+      bkw_behaviour depth = new();
+      vaddr_t exit_branch;
+      skip_gap();
+      recursive_fn = cursor;
+      depth.kind = OUTCOME_RECURSION;
+      depth.trip_high = recursion_max;
+      depth.trip = rng.range(1, recursion_max);
+      plains(rng.range(1, 3));
+      exit_branch = emit(BR_COND, pick_rvc(), '0, add_behaviour(depth));
+      plains(rng.range(0, 2));
+      void'(emit(BR_CALL, pick_rvc(), recursive_fn));
+      plains(rng.range(0, 2));
+      patch(exit_branch, cursor);
+      plains(rng.range(1, 2));
+      void'(emit(BR_RET, pick_rvc()));
+      have_recursive = 1;
+    endfunction
+
+    // The handler holds a jump and a short loop so that its own context trains the BTB.
+    function void handler();
+      bkw_behaviour loop = new();
+      vaddr_t jump;
+      vaddr_t top;
+      skip_gap();
+      image.handler = cursor;
+      loop.kind = OUTCOME_LOOP;
+      loop.trip_low = 2;
+      loop.trip_high = 3;
+      loop.trip = 2;
+      plains(rng.range(1, 2));
+      jump = emit(BR_JUMP, pick_rvc());
+      plains(1);
+      patch(jump, cursor);
+      top = cursor;
+      plains(rng.range(1, 2));
+      void'(emit(BR_COND, pick_rvc(), top, add_behaviour(loop)));
+      void'(emit(BR_NONE, 1'b0, '0, -1, 1'b1));
+    endfunction
+
+    // Programs stay below 32 KiB inside one aligned region, so no two windows share a BTB set
+    // and tag. A prediction of a branch that the image does not hold is then a design error.
+    function void build(shape_e shape, vaddr_t base);
+      image.base = base;
+      cursor = base + vaddr_t'(2 * rng.range(0, 15));
+      case (shape)
+        SHAPE_TIGHT: begin
+          build_tight();
+          return;
+        end
+        SHAPE_LOOPS: weight = '{4, 2, 1, 8, 5, 1, 0, 0, 1, 1};
+        SHAPE_PAIRS: weight = '{2, 3, 1, 3, 1, 1, 0, 0, 9, 0};
+        default: ;
+      endcase
+      handler();
+      for (int k = 0; k < leaf_functions; k++)
+      functions.push_back(function_body(1, rng.range(1, 4)));
+      if (weight[STATEMENT_RECURSE] > 0) recursive_function();
+      for (int k = 0; k < mid_functions; k++)
+      functions.push_back(function_body(0, rng.range(2, 4)));
+      skip_gap();
+      image.boot_addr = cursor;
+      plains(2);
+      if (have_recursive) void'(emit(BR_CALL, pick_rvc(), recursive_fn));
+      statements(0, main_statements);
+      void'(emit(BR_JUMP, pick_rvc(), image.boot_addr));
+    endfunction
+
+    // One window holding a loop of two conditional branches, so that every block reads the
+    // bank that training keeps writing.
+    function void build_tight();
+      bkw_behaviour inner = new();
+      bkw_behaviour loop = new();
+      vaddr_t top;
+      vaddr_t first;
+      cursor = {image.base[VaW-1:5], 5'b0};
+      handler();
+      cursor = {cursor[VaW-1:5] + 1'b1, 5'b0};
+      top = cursor;
+      image.boot_addr = top;
+      inner.kind = OUTCOME_BIAS;
+      inner.percent = 50;
+      loop.kind = OUTCOME_LOOP;
+      loop.trip_low = 2;
+      loop.trip_high = 5;
+      loop.trip = 3;
+      void'(emit(BR_NONE, 1'b1));
+      first = emit(BR_COND, 1'b1, '0, add_behaviour(inner));
+      void'(emit(BR_NONE, 1'b1));
+      patch(first, cursor);
+      void'(emit(BR_COND, 1'b1, top, add_behaviour(loop)));
+      void'(emit(BR_JUMP, 1'b1, top));
+    endfunction
+  endclass
+
+  // ARCHITECTURAL PATH
+  class bkw_oracle;
+    bkw_image image;
+    bkw_rng rng;
+    vaddr_t pc;
+    vaddr_t call_stack[$];
+    vaddr_t epc;
+    bit in_handler;
+    bit straddle;  // the last block fell through a 4-byte instruction at halfword 15
+    longint insns;
+    longint next_trap;
+    bit traps_on = 0;
+    int trap_gap_low = 400;
+    int trap_gap_high = 2000;
+    int max_call_depth = 0;
+
+    function new(bkw_image program_image, bkw_rng program_rng);
+      image = program_image;
+      rng   = program_rng;
+      restart();
+      insns = 0;
+      next_trap = longint'(trap_gap_high);
+    endfunction
+
+    function void restart();
+      pc = image.boot_addr;
+      call_stack.delete();
+      in_handler = 0;
+      straddle   = 0;
+    endfunction
+
+    function bit trap_due();
+      return traps_on && !in_handler && insns >= next_trap;
+    endfunction
+
+    function void take_trap();
+      epc = pc;
+      pc = image.handler;
+      in_handler = 1;
+      next_trap = insns + longint'(rng.range(trap_gap_low, trap_gap_high));
+    endfunction
+
+    function void take_xret();
+      insns++;
+      pc = epc;
+      in_handler = 0;
+    endfunction
+
+    function int loop_iter(int id);
+      if (id < 0) return 0;
+      return image.behaviour[id].iter;
+    endfunction
+
+    function bit cond_outcome(int id);
+      bkw_behaviour behaviour = image.behaviour[id];
+      case (behaviour.kind)
+        OUTCOME_LOOP: begin
+          if (behaviour.iter + 1 < behaviour.trip) begin
+            behaviour.iter++;
+            return 1;
+          end
+          behaviour.iter = 0;
+          behaviour.trip = rng.range(behaviour.trip_low, behaviour.trip_high);
+          return 0;
+        end
+        OUTCOME_BIAS: return rng.chance(behaviour.percent);
+        OUTCOME_PATTERN: begin
+          bit outcome = behaviour.pattern[behaviour.position];
+          behaviour.position = (behaviour.position + 1) % behaviour.pattern_length;
+          return outcome;
+        end
+        OUTCOME_CORRELATED: begin
+          int i = loop_iter(behaviour.outer);
+          int j = loop_iter(behaviour.inner);
+          case (behaviour.relation)
+            0: return j < i;
+            1: return j == i;
+            2: return i[0];
+            default: return (i + j) % 3 == 0;
+          endcase
+        end
+        OUTCOME_RECURSION: begin
+          behaviour.iter++;
+          if (behaviour.iter >= behaviour.trip) begin
+            behaviour.iter = 0;
+            behaviour.trip = rng.range(1, behaviour.trip_high);
+            return 1;
+          end
+          return 0;
+        end
+        default: return rng.chance(50);
+      endcase
+    endfunction
+
+    function vaddr_t indirect_target(int id);
+      bkw_behaviour behaviour = image.behaviour[id];
+      int count = behaviour.targets.size();
+      int pick;
+      case (behaviour.kind)
+        TARGET_RANDOM: pick = rng.range(0, count - 1);
+        TARGET_CORRELATED: pick = loop_iter(behaviour.outer) % count;
+        default: begin
+          pick = behaviour.position % count;
+          behaviour.position = (behaviour.position + 1) % count;
+        end
+      endcase
+      return behaviour.targets[pick];
+    endfunction
+
+    // EXECUTION
+    function void execute(insn_t insn, output bit taken, output vaddr_t next);
+      vaddr_t sequential = after_insn(pc, insn.rvc);
+      taken = 1;
+      case (insn.br_type)
+        BR_COND: begin
+          taken = cond_outcome(insn.behaviour);
+          next  = taken ? insn.target : sequential;
+        end
+        BR_JUMP: next = insn.target;
+        BR_CALL: begin
+          call_stack.push_back(sequential);
+          next = insn.target;
+        end
+        BR_RET: begin
+          if (call_stack.size() == 0) begin
+            check(0, $sformatf("return at %h with an empty call stack", pc));
+            next = image.boot_addr;
+          end else begin
+            next = call_stack.pop_back();
+          end
+        end
+        BR_IND:  next = indirect_target(insn.behaviour);
+        BR_INDCALL: begin
+          call_stack.push_back(sequential);
+          next = indirect_target(insn.behaviour);
+        end
+        default: begin
+          taken = 0;
+          next  = sequential;
+        end
+      endcase
+      if (call_stack.size() > max_call_depth) max_call_depth = call_stack.size();
+      insns++;
+      pc = next;
+    endfunction
+  endclass
+
+  // BACK END
+  typedef class bkw_backend_block;
+
+  class bkw_resolve_item;
+    bkw_backend_block block;
+    bkw_resolve_t     resolve;
+    int               due;
+    bit               wrong;  // younger than the architectural mispredict
+    bit               ctx_switch;  // drive ctx_next together with this redirect
+    bkw_ctx_t         ctx_next;
+    bkw_resolve_item  partner;  // sent in the same cycle when both are due
+    bit               sent;
+    bit               cancelled;
+  endclass
+
+  class bkw_backend_block;
+    bkw_fetch_t fetch;
+    longint order;
+    bit correct;
+    int unsent = 0;
+    int last_send;
+    int ready_at = -1;
+    bkw_resolve_item real_mispredict;
+    // expected entry at training
+    off_t end_off;
+    bit taken;
+    vaddr_t target;
+    bit trap;
+    bit truncated;
+    // committed-path content
+    int insns = 0;
+    int conds = 0;
+    int cond_mispredicts = 0;
+    bkw_ref_pkg::bkw_trace_rec_t records[$];
+    int tail = 0;  // instructions after the last record
+    bit backward_loop_mispredict = 0;
+    bit first_of_two_mispredict = 0;
+  endclass
+
+  class bkw_backend;
+    bkw_image image;
+    bkw_oracle oracle;
+    bkw_backend_block blocks[$];
+    bkw_resolve_item pending[$];
+    bkw_resolve_item winner;  // applied mispredict of this cycle
+    bkw_resolve_item sent[$];
+    bkw_backend_block committed[$];  // committed this cycle, in order
+    bkw_backend_block squashed_now[$];
+    longint next_order = 0;
+    bit wrong_path = 0;
+    int cycle = 0;
+    bkw_ctx_t user_ctx;
+    bkw_ctx_t handler_ctx;
+    bkw_ctx_t ctx;
+    bit switch_ctx = 0;
+    asid_t asids[$];
+
+    // knobs
+    int latency_max = 20;
+    int commit_delay_max = 6;
+    int same_cycle_commit_pct = 10;
+    int wrong_resolve_pct = 50;
+    int wrong_mispredict_pct = 3;
+    int pair_mode = 0;  // 1 same cycle, 2 younger first, 3 either
+    int bogus_commit_pct = 0;
+    int stale_pct = 0;
+    int two_commit_pct = 60;
+
+    // stale traffic after a reset of the unit
+    ftq_idx_t stale_idx[$];
+    bit stale_phase = 0;
+
+    // statistics
+    longint insns = 0;
+    longint conds = 0;
+    longint cond_mispredicts = 0;
+    longint mispredicts = 0;
+    longint traps = 0;
+    longint phantoms = 0;
+    longint blocks_fetched = 0;
+    longint blocks_wrong = 0;
+    longint blocks_committed = 0;
+    longint resolves_sent = 0;
+    longint wrong_resolves_sent = 0;
+    longint wrong_mispredicts_sent = 0;
+    longint pairs_same_cycle = 0;
+    longint pairs_younger_first = 0;
+    longint cancelled_wrong = 0;
+    longint bogus_commits = 0;
+    longint stale_sent = 0;
+    longint ctx_switches = 0;
+    longint loop_exit_mispredicts = 0;
+    longint first_of_two_mispredicts = 0;
+    longint dropped_transfers = 0;
+    bkw_ref_pkg::bkw_trace_rec_t trace[$];
+    int unsigned carry = 0;
+
+    function new(bkw_image program_image, bkw_oracle program_oracle, bkw_ctx_t start_ctx);
+      image = program_image;
+      oracle = program_oracle;
+      user_ctx = start_ctx;
+      ctx = start_ctx;
+      handler_ctx = start_ctx;
+      handler_ctx.priv = 2'd3;
+      handler_ctx.asid = '0;
+      asids.push_back(start_ctx.asid);
+    endfunction
+
+    function bit younger(bkw_resolve_item a, bkw_resolve_item b);
+      if (a.block.order != b.block.order) return a.block.order > b.block.order;
+      return a.resolve.off > b.resolve.off;
+    endfunction
+
+    function bkw_resolve_item add_item(bkw_backend_block block, off_t off, br_type_e br_type,
+                                       bit rvc, bit taken, vaddr_t target, bit mispredict,
+                                       bit wrong);
+      bkw_resolve_item item = new();
+      item.block = block;
+      item.resolve.ftq_idx = block.fetch.ftq_idx;
+      item.resolve.off = off;
+      item.resolve.br_type = br_type;
+      item.resolve.rvc = rvc;
+      item.resolve.taken = taken;
+      item.resolve.target = target;
+      item.resolve.mispredict = mispredict;
+      item.wrong = wrong;
+      item.due = cycle + 1 + $urandom_range(latency_max, 0);
+      pending.push_back(item);
+      block.unsent++;
+      return item;
+    endfunction
+
+    // Wrong-path rest of a block
+    function void walk_wrong(bkw_backend_block block, vaddr_t pc, bkw_resolve_item architectural);
+      bkw_resolve_item younger_mispredict;
+      while (pc[VaW-1:5] == block.fetch.start_pc[VaW-1:5] && pc[4:1] <= block.fetch.end_off) begin
+        insn_t insn;
+        if (image.has(pc)) begin
+          insn = image.insn[pc];
+        end else begin
+          insn = '0;
+          insn.rvc = 1'b1;
+        end
+        if (insn.br_type != BR_NONE) begin
+          bit force_pair = architectural != null && pair_mode != 0 && younger_mispredict == null;
+          if (force_pair || $urandom_range(99, 0) < wrong_resolve_pct) begin
+            bit taken = insn.br_type == BR_COND ? 1'($urandom_range(1, 0)) : 1'b1;
+            bit mispredict = force_pair || $urandom_range(99, 0) < wrong_mispredict_pct;
+            vaddr_t target = taken ? (insn.br_type inside {BR_COND, BR_JUMP, BR_CALL} ? insn.target
+                                                                                 : image.random_start())
+                                   : after_insn(
+                pc, insn.rvc
+            );
+            bkw_resolve_item item;
+            if (mispredict) target = image.random_start();
+            item = add_item(block, pc[4:1], insn.br_type, insn.rvc, taken, target, mispredict, 1);
+            if (force_pair) begin
+              int mode = pair_mode == 3 ? $urandom_range(2, 1) : pair_mode;
+              younger_mispredict = item;
+              if (architectural.due < cycle + 5)
+                architectural.due = cycle + 5 + $urandom_range(6, 0);
+              if (mode == 1) begin
+                item.due = architectural.due;
+                item.partner = architectural;
+                architectural.partner = item;
+              end else begin
+                item.due = architectural.due - $urandom_range(3, 1);
+              end
+            end
+          end
+        end
+        pc = after_insn(pc, insn.rvc);
+      end
+    endfunction
+
+    function void mispredict_found(bkw_backend_block block, bkw_resolve_item item, vaddr_t next_pc);
+      block.real_mispredict = item;
+      wrong_path = 1;
+      walk_wrong(block, next_pc, item);
+    endfunction
+
+    function void walk_correct(bkw_backend_block block, vaddr_t pc);
+      bit   predicted_taken = block.fetch.taken_slot != SLOT_NONE;
+      off_t end_off = block.fetch.end_off;
+      int   branches_seen = 0;
+      int   since_record = 0;
+      forever begin
+        insn_t           insn;
+        bit              taken;
+        bit              ok;
+        bit              last;
+        vaddr_t          next;
+        vaddr_t          sequential;
+        off_t            off;
+        bkw_resolve_item item;
+
+        // Past the end of the block without meeting its last instruction
+        if (pc[VaW-1:5] != block.fetch.start_pc[VaW-1:5] || pc[4:1] > end_off) begin
+          if (!predicted_taken && pc == block.fetch.target) return;
+          phantoms++;
+          block.tail = since_record;
+          check(0, $sformatf(
+                "block %h..%0d predicts a branch at %0d that the image lacks",
+                block.fetch.start_pc,
+                end_off,
+                end_off
+                ));
+          item = add_item(block, end_off, BR_NONE, 1'b0, 1'b0, pc, 1'b1, 1'b0);
+          mispredict_found(block, item, pc);
+          return;
+        end
+
+        off = pc[4:1];
+        if (!image.has(pc)) begin
+          abort($sformatf("architectural path left the program image at %h", pc));
+        end
+        insn = image.insn[pc];
+
+        // Trap before the instruction executes
+        if (oracle.trap_due()) begin
+          oracle.take_trap();
+          traps++;
+          block.tail = since_record;
+          item = add_item(block, off, BR_NONE, insn.rvc, 1'b0, image.handler, 1'b1, 1'b0);
+          if (switch_ctx) begin
+            item.ctx_switch = 1;
+            item.ctx_next   = handler_ctx;
+          end
+          mispredict_found(block, item, after_insn(pc, insn.rvc));
+          return;
+        end
+
+        if (insn.xret) begin
+          oracle.take_xret();
+          block.insns++;
+          block.tail = since_record + 1;
+          item = add_item(block, off, BR_NONE, insn.rvc, 1'b0, oracle.pc, 1'b1, 1'b0);
+          if (switch_ctx) begin
+            item.ctx_switch = 1;
+            item.ctx_next = user_ctx;
+            item.ctx_next.asid = asids[$urandom_range(asids.size()-1, 0)];
+          end
+          mispredict_found(block, item, after_insn(pc, insn.rvc));
+          return;
+        end
+
+        sequential = after_insn(pc, insn.rvc);
+        oracle.execute(insn, taken, next);
+        block.insns++;
+        last = off == end_off;
+        if (last) begin
+          if (predicted_taken) ok = taken && next == block.fetch.target;
+          else
+            ok = next == block.fetch.target ||
+                    (!taken && off == 4'd15 && !insn.rvc && next == block.fetch.target + 2);
+        end else begin
+          ok = next == sequential;
+        end
+
+        since_record++;
+        if (insn.br_type == BR_COND) block.conds++;
+        if (insn.br_type != BR_NONE) begin
+          bkw_ref_pkg::bkw_trace_rec_t record;
+          record.pc = pc;
+          record.rvc = insn.rvc;
+          record.br_type = insn.br_type;
+          record.taken = taken;
+          record.target = next;
+          record.insns = since_record;
+          block.records.push_back(record);
+          since_record = 0;
+        end
+        block.tail = since_record;
+
+        if (insn.br_type != BR_NONE) begin
+          item = add_item(block, off, insn.br_type, insn.rvc, taken, next, !ok, 1'b0);
+          branches_seen++;
+        end else if (!ok) begin
+          phantoms++;
+          check(0, $sformatf(
+                "block %h..%0d predicts a taken branch on a plain instruction at %h",
+                block.fetch.start_pc,
+                end_off,
+                pc
+                ));
+          item = add_item(block, off, BR_NONE, insn.rvc, 1'b0, next, 1'b1, 1'b0);
+        end
+
+        if (!ok) begin
+          if (insn.br_type == BR_COND) begin
+            block.cond_mispredicts++;
+            if (insn.target < pc) block.backward_loop_mispredict = 1;
+            if (branches_seen == 1 && !last && later_branch(block, sequential))
+              block.first_of_two_mispredict = 1;
+          end
+          // Only a non-last instruction has younger instructions in its own block
+          if (last) begin
+            block.real_mispredict = item;
+            wrong_path = 1;
+          end else begin
+            mispredict_found(block, item, sequential);
+          end
+          return;
+        end
+
+        if (last) begin
+          oracle.straddle = !predicted_taken && next == block.fetch.target + 2;
+          return;
+        end
+        pc = next;
+      end
+    endfunction
+
+    function bit later_branch(bkw_backend_block block, vaddr_t pc);
+      while (pc[VaW-1:5] == block.fetch.start_pc[VaW-1:5] && pc[4:1] <= block.fetch.end_off) begin
+        if (!image.has(pc)) return 0;
+        if (image.insn[pc].br_type != BR_NONE) return 1;
+        pc = after_insn(pc, image.insn[pc].rvc);
+      end
+      return 0;
+    endfunction
+
+    function void on_transfer(bkw_fetch_t fetch);
+      bkw_backend_block block = new();
+      block.fetch = fetch;
+      block.order = next_order++;
+      block.last_send = cycle;
+      block.end_off = fetch.end_off;
+      block.taken = fetch.taken_slot != SLOT_NONE;
+      block.target = fetch.target;
+      blocks_fetched++;
+      if (!wrong_path) begin
+        vaddr_t pc = oracle.pc;
+        block.correct = 1;
+        if (!(fetch.start_pc == pc || (oracle.straddle && fetch.start_pc + 2 == pc))) begin
+          bkw_resolve_item item;
+          check(0, $sformatf(
+                "block at %h is not on the architectural path at %h", fetch.start_pc, pc));
+          item = add_item(block, fetch.start_pc[4:1], BR_NONE, 1'b0, 1'b0, pc, 1'b1, 1'b0);
+          mispredict_found(block, item, fetch.start_pc);
+        end else begin
+          oracle.straddle = 0;
+          walk_correct(block, pc);
+        end
+      end else begin
+        block.correct = 0;
+        blocks_wrong++;
+        walk_wrong(block, fetch.start_pc, null);
+      end
+      blocks.push_back(block);
+    endfunction
+
+    function bit is_live(bkw_backend_block block);
+      foreach (blocks[k]) if (blocks[k] == block) return 1;
+      return 0;
+    endfunction
+
+    function bit applies(bkw_resolve_item item);
+      bkw_backend_block block = item.block;
+      if (block.truncated) return item.resolve.off < block.end_off;
+      return item.resolve.off <= block.end_off;
+    endfunction
+
+    // PER-CYCLE DRIVE
+    function void drive(output logic [1:0] resolve_valid, output bkw_resolve_t [1:0] resolve,
+                        output logic [1:0] commit_valid, output bkw_commit_t [1:0] commit);
+      bkw_resolve_item due  [$];
+      bkw_resolve_item keep [$];
+      bkw_resolve_item picks[$];
+      resolve_valid = '0;
+      resolve = '0;
+      commit_valid = '0;
+      commit = '0;
+      winner = null;
+      sent.delete();
+      committed.delete();
+      squashed_now.delete();
+
+      if (stale_phase) begin
+        drive_stale(resolve_valid, resolve, commit_valid, commit);
+        return;
+      end
+
+      // Resolves due this cycle, two at most, in random order
+      foreach (pending[k]) if (pending[k].due <= cycle) due.push_back(pending[k]);
+      due.shuffle();
+      foreach (due[k]) begin
+        bkw_resolve_item item = due[k];
+        if (picks.size() >= 2) break;
+        if (item.partner != null && !item.partner.sent && !item.partner.cancelled &&
+            item.partner.due <= cycle) begin
+          if (picks.size() != 0) continue;
+          picks.push_back(item);
+          picks.push_back(item.partner);
+          break;
+        end
+        picks.push_back(item);
+      end
+      if (picks.size() == 2 && picks[0].partner == picks[1]) pairs_same_cycle++;
+      if (picks.size() == 2 && $urandom_range(1, 0) == 1) picks.reverse();
+
+      foreach (picks[k]) begin
+        bkw_resolve_item item = picks[k];
+        resolve_valid[k] = 1'b1;
+        resolve[k] = item.resolve;
+        sent.push_back(item);
+        item.sent = 1;
+        item.block.unsent--;
+        item.block.last_send = cycle;
+        resolves_sent++;
+        check(is_live(item.block) && !item.cancelled, $sformatf(
+              "resolve of entry %0d after it was squashed or committed", item.resolve.ftq_idx));
+        if (item.wrong) wrong_resolves_sent++;
+        if (item.resolve.mispredict && (winner == null || younger(winner, item))) winner = item;
+      end
+      foreach (pending[k]) begin
+        bit chosen = 0;
+        foreach (picks[j]) if (picks[j] == pending[k]) chosen = 1;
+        if (!chosen) keep.push_back(pending[k]);
+      end
+      pending = keep;
+
+      if (winner != null) apply_winner();
+      drive_commits(commit_valid, commit);
+    endfunction
+
+    function void apply_winner();
+      bkw_resolve_item keep[$];
+      bkw_backend_block live[$];
+      bkw_backend_block block = winner.block;
+      check(applies(winner), $sformatf(
+            "mispredict at entry %0d offset %0d lies outside the entry",
+            winner.resolve.ftq_idx,
+            winner.resolve.off
+            ));
+      mispredicts++;
+      if (winner.wrong) wrong_mispredicts_sent++;
+      if (winner.wrong && block.real_mispredict != null && !block.real_mispredict.sent)
+        pairs_younger_first++;
+
+      // Truncate the entry and squash everything younger
+      block.end_off = winner.resolve.off;
+      block.taken = winner.resolve.br_type != BR_NONE && winner.resolve.taken;
+      block.target = winner.resolve.target;
+      block.trap = winner.resolve.br_type == BR_NONE;
+      block.truncated = 1;
+      foreach (pending[k]) begin
+        if (younger(pending[k], winner)) begin
+          pending[k].cancelled = 1;
+          pending[k].block.unsent--;
+          if (pending[k].wrong) cancelled_wrong++;
+        end else begin
+          keep.push_back(pending[k]);
+        end
+      end
+      pending = keep;
+      foreach (blocks[k]) begin
+        if (blocks[k].order > block.order) squashed_now.push_back(blocks[k]);
+        else live.push_back(blocks[k]);
+      end
+      blocks = live;
+      if (!winner.wrong) wrong_path = 0;
+      if (winner.ctx_switch) begin
+        ctx = winner.ctx_next;
+        ctx_switches++;
+      end
+    endfunction
+
+    function void drive_commits(output logic [1:0] commit_valid, output bkw_commit_t [1:0] commit);
+      int count = 0;
+      commit_valid = '0;
+      commit = '0;
+      for (int k = 0; k < 2 && k < blocks.size(); k++) begin
+        bkw_backend_block block = blocks[k];
+        if (!block.correct || block.unsent != 0) break;
+        if (block.ready_at < 0) begin
+          if (block.last_send == cycle && $urandom_range(99, 0) < same_cycle_commit_pct)
+            block.ready_at = cycle;
+          else block.ready_at = block.last_send + 1 + $urandom_range(commit_delay_max, 0);
+        end
+        if (block.ready_at > cycle) break;
+        if (k == 1 && $urandom_range(99, 0) >= two_commit_pct) break;
+        count++;
+      end
+      for (int k = 0; k < count; k++) begin
+        bkw_backend_block block = blocks.pop_front();
+        commit_valid[k]   = 1'b1;
+        commit[k].ftq_idx = block.fetch.ftq_idx;
+        committed.push_back(block);
+        account(block);
+      end
+      if (count == 0 && blocks.size() >= 2 && $urandom_range(99, 0) < bogus_commit_pct) begin
+        commit_valid[0]   = 1'b1;
+        commit[0].ftq_idx = blocks[1].fetch.ftq_idx;
+        bogus_commits++;
+      end
+    endfunction
+
+    function void account(bkw_backend_block block);
+      check(block.correct, $sformatf("wrong-path block %h reached commit", block.fetch.start_pc));
+      blocks_committed++;
+      insns += longint'(block.insns);
+      conds += longint'(block.conds);
+      cond_mispredicts += longint'(block.cond_mispredicts);
+      if (block.backward_loop_mispredict) loop_exit_mispredicts++;
+      if (block.first_of_two_mispredict) first_of_two_mispredicts++;
+      foreach (block.records[k]) begin
+        bkw_ref_pkg::bkw_trace_rec_t record = block.records[k];
+        record.insns += carry;
+        carry = 0;
+        trace.push_back(record);
+      end
+      carry += block.tail;
+    endfunction
+
+    function void drive_stale(output logic [1:0] resolve_valid, output bkw_resolve_t [1:0] resolve,
+                              output logic [1:0] commit_valid, output bkw_commit_t [1:0] commit);
+      resolve_valid = '0;
+      resolve = '0;
+      commit_valid = '0;
+      commit = '0;
+      if (stale_idx.size() == 0) return;
+      for (int k = 0; k < 2; k++) begin
+        if ($urandom_range(99, 0) < stale_pct) begin
+          resolve_valid[k] = 1'b1;
+          resolve[k].ftq_idx = stale_idx[$urandom_range(stale_idx.size()-1, 0)];
+          resolve[k].off = off_t'($urandom_range(15, 0));
+          resolve[k].br_type = BR_COND;
+          resolve[k].taken = 1'b1;
+          resolve[k].target = image.random_start();
+          resolve[k].mispredict = 1'($urandom_range(1, 0));
+          stale_sent++;
+        end
+        if ($urandom_range(99, 0) < stale_pct) begin
+          commit_valid[k]   = 1'b1;
+          commit[k].ftq_idx = stale_idx[$urandom_range(stale_idx.size()-1, 0)];
+          stale_sent++;
+        end
+      end
+    endfunction
+
+    // A reset of the unit voids every FTQ index, and the core restarts at the boot address.
+    function void unit_reset(bit keep_stale);
+      stale_idx.delete();
+      if (keep_stale) foreach (blocks[k]) stale_idx.push_back(blocks[k].fetch.ftq_idx);
+      stale_phase = keep_stale && stale_idx.size() != 0;
+      blocks.delete();
+      pending.delete();
+      winner = null;
+      wrong_path = 0;
+      oracle.restart();
+      ctx = user_ctx;
+    endfunction
+
+    function void observe(bit transfer, bkw_fetch_t fetch);
+      if (transfer) begin
+        if (winner != null) dropped_transfers++;
+        else on_transfer(fetch);
+      end
+      cycle++;
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  typedef struct {
+    logic           rst_n;
+    logic           fetch_valid;
+    logic           fetch_ready;
+    bkw_fetch_t     fetch;
+    logic           maint_ready;
+    logic           maint_done;
+    logic           pwr_ack;
+    logic           pwr_req;
+    bkw_ctx_t       ctx;
+    bkw_rd_req_t    early_rd;
+    logic           s1_redirect;
+    logic           s2_redirect;
+    bkw_redirect_t  be_redirect;
+    bkw_ftq_wr_t    ftq_wr;
+    bkw_btb_wr_t    btb_wr;
+    bkw_bim_wr_t    bim_wr;
+    logic           train_valid;
+    logic           train_ready;
+    bkw_ftq_entry_t train_entry;
+    logic           stall_early;
+    logic           sweeping;       // any table group is being swept
+    int             since_release;  // rising edges since rst_ni rose
+  } bkw_sample_t;
+
+  class bkw_alloc_record;
+    ftq_idx_t         idx;
+    bkw_block_t       block;
+    int               written;
+    bit               issued;
+    bit               committed;
+    bkw_backend_block be;
+  endclass
+
+  typedef enum int {
+    CAUSE_NONE,
+    CAUSE_S1,
+    CAUSE_S2
+  } cause_e;
+
+  class bkw_scoreboard;
+    bkw_backend      backend;
+    bkw_alloc_record alloc             [$];
+    int              cycle                  = 0;
+    bit              next_idx_known         = 0;
+    ftq_idx_t        next_idx;
+    bit              next_start_known       = 0;
+    vaddr_t          next_start;
+    bkw_block_t      trained           [$];
+    bit              prev_hold              = 0;
+    bkw_fetch_t      prev_fetch;
+    bit              restore_pending        = 0;
+    vaddr_t          restore_target;
+    int              restore_cycle;
+    bit              restore_stalled;
+    int              idle_cycles            = 0;
+    int              hang_limit             = 2000;
+    bit              pwr_ever               = 0;
+    bit              maint_ever             = 0;
+    bit              seen_reset             = 0;
+    bit              first_write_seen       = 0;
+    bit              first_offer_seen       = 0;
+    int              first_write_since      = -1;
+    int              first_offer_since      = -1;
+
+    // bubble accounting
+    bit              gap_open               = 0;
+    bit              gap_valid              = 0;
+    int              gap                    = 0;
+    bit              gap_after_taken        = 0;
+    cause_e          gap_cause              = CAUSE_NONE;
+    bit              s1_seen                = 0;
+    longint          bubbles                = 0;
+    longint          taken_blocks           = 0;
+    longint          cause_blocks      [3]  = '{0, 0, 0};
+    longint          cause_bubbles     [3]  = '{0, 0, 0};
+    longint          cause_over        [3]  = '{0, 0, 0};
+    longint          restores               = 0;
+    longint          restores_late          = 0;
+    longint          restores_stalled       = 0;
+    longint          writes                 = 0;
+    longint          trains                 = 0;
+    longint          full_cycles            = 0;
+    longint          stall_cycles           = 0;
+    longint          btb_writes             = 0;
+    longint          bim_writes             = 0;
+    longint          handler_ctx_writes     = 0;
+    longint          index_reuse            = 0;
+    ftq_idx_t        squashed_idx      [$];
+
+    function new(bkw_backend source);
+      backend = source;
+    endfunction
+
+    function void reset_seen(vaddr_t boot_addr);
+      alloc.delete();
+      trained.delete();
+      next_idx_known = 0;
+      next_start_known = 1;
+      next_start = boot_addr;
+      prev_hold = 0;
+      restore_pending = 0;
+      gap_open = 0;
+      s1_seen = 0;
+      idle_cycles = 0;
+      seen_reset = 1;
+      first_write_seen = 0;
+      first_offer_seen = 0;
+    endfunction
+
+    function int find_record(ftq_idx_t idx);
+      foreach (alloc[k]) if (alloc[k].idx == idx && !alloc[k].committed) return k;
+      return -1;
+    endfunction
+
+    function void step(bkw_sample_t seen);
+      bit redirect = seen.be_redirect.valid;
+      bit write = seen.ftq_wr.valid && !redirect;
+      bit full = alloc.size() >= FtqEntries;
+      cycle++;
+
+      if (!seen.rst_n || seen.since_release < 2) begin
+        check(!seen.fetch_valid && !seen.maint_done && !seen.pwr_ack && !seen.maint_ready,
+              "an output is high while the unit is in reset");
+        return;
+      end
+      if (!seen_reset) return;
+
+      // Handshakes of the idle partners
+      if (seen.pwr_req) pwr_ever = 1;
+      if (!pwr_ever) check(!seen.pwr_ack, "pwr_ack_o is high without a power request");
+      if (!maint_ever) check(!seen.maint_done, "maint_done_o pulses without a request");
+      if (seen.since_release < 500)
+        check(!seen.maint_ready && !seen.pwr_ack,
+              "maint_ready_o or pwr_ack_o high during the sweep");
+
+      // First block after reset
+      if (seen.fetch_valid && !first_offer_seen) begin
+        first_offer_seen  = 1;
+        first_offer_since = seen.since_release;
+        check(first_write_seen && first_offer_since == first_write_since + 1,
+              "the first block is not offered in the cycle after its write");
+      end
+
+      // Fetch payload holds until the transfer
+      if (prev_hold) begin
+        check(seen.fetch_valid, "fetch_valid_o fell without a transfer or a redirect");
+        check(!seen.fetch_valid || seen.fetch == prev_fetch,
+              "fetch_o changed while waiting for ready");
+      end
+      prev_hold  = seen.fetch_valid && !seen.fetch_ready && !redirect;
+      prev_fetch = seen.fetch;
+
+      // Transfers follow allocation order and form a connected path
+      if (seen.fetch_valid && seen.fetch_ready) check_transfer(seen.fetch);
+
+      // Restart after a back-end redirect. The early read is not flagged while the tables are
+      // swept, so redirects during a sweep are left out.
+      if (seen.sweeping) restore_pending = 0;
+      if (restore_pending) begin
+        if (seen.early_rd.valid) begin
+          check(seen.early_rd.pc == restore_target, $sformatf(
+                "first read after the redirect is %h, not %h", seen.early_rd.pc, restore_target));
+          if (cycle != restore_cycle + 1) begin
+            if (restore_stalled) restores_stalled++;
+            else restores_late++;
+          end
+          restore_pending = 0;
+        end else if (cycle == restore_cycle + 1) begin
+          restore_stalled = seen.stall_early;
+        end
+      end
+
+      check_redirect(seen);
+      if (seen.train_valid && seen.train_ready) check_train(seen.train_entry);
+      foreach (backend.committed[k]) check_commit(backend.committed[k]);
+      if (seen.btb_wr.valid) check_btb_write(seen.btb_wr);
+      if (seen.bim_wr.valid) check_bim_write(seen.bim_wr);
+      if (seen.stall_early) stall_cycles++;
+      if (full) full_cycles++;
+
+      // The first write lands on the fifth rising edge after rst_ni rises, three cycles after the
+      // logic leaves reset on the second.
+      if (seen.ftq_wr.valid && !first_write_seen && !redirect) begin
+        first_write_seen  = 1;
+        first_write_since = seen.since_release;
+        check(first_write_since + 1 == 5, $sformatf(
+              "first FTQ write on rising edge %0d after reset", first_write_since + 1));
+        check(seen.ftq_wr.entry.block.start_pc == backend.image.boot_addr, $sformatf(
+              "first block at %h, not the boot address", seen.ftq_wr.entry.block.start_pc));
+      end
+      if (write) check_write(seen, full);
+      bubble_step(seen, write, full);
+
+      // Hang watchdog
+      if (write || full || !seen.fetch_ready) idle_cycles = 0;
+      else idle_cycles++;
+      if (idle_cycles > hang_limit)
+        abort($sformatf("no FTQ write for %0d cycles with room and a ready fetch unit", idle_cycles
+              ));
+    endfunction
+
+    function void check_transfer(bkw_fetch_t fetch);
+      int position = -1;
+      foreach (alloc[k])
+      if (!alloc[k].issued) begin
+        position = k;
+        break;
+      end
+      if (position < 0) begin
+        check(0, $sformatf("transfer of entry %0d that was never written", fetch.ftq_idx));
+        return;
+      end
+      begin
+        bkw_alloc_record record = alloc[position];
+        taken_slot_e slot = !record.block.taken ? SLOT_NONE : record.block.taken_slot ? SLOT_1 : SLOT_0;
+        check(fetch.ftq_idx == record.idx, $sformatf(
+              "transfer of entry %0d, expected %0d", fetch.ftq_idx, record.idx));
+        check(
+            fetch.start_pc == record.block.start_pc && fetch.end_off == record.block.end_off &&
+              fetch.target == record.block.target && fetch.taken_slot == slot,
+            $sformatf("fetch payload of entry %0d differs from its write", record.idx));
+        check(record.written < cycle, "entry offered in the cycle of its write");
+        record.issued = 1;
+      end
+      if (next_start_known)
+        check(fetch.start_pc == next_start, $sformatf(
+              "fetch stream broken: block at %h, expected %h", fetch.start_pc, next_start));
+      next_start_known = 1;
+      next_start = fetch.target;
+    endfunction
+
+    function void check_redirect(bkw_sample_t seen);
+      bkw_resolve_item winner = backend.winner;
+      check(seen.be_redirect.valid == (winner != null), $sformatf(
+            "be_redirect %0b while the back end %s",
+            seen.be_redirect.valid,
+            winner != null ? "sent a mispredict" : "sent none"
+            ));
+      if (winner == null || !seen.be_redirect.valid) return;
+      check(seen.be_redirect.target == winner.resolve.target, $sformatf(
+            "redirect to %h, expected %h", seen.be_redirect.target, winner.resolve.target));
+      begin
+        int position = find_record(winner.resolve.ftq_idx);
+        check(position >= 0, $sformatf(
+              "redirect names entry %0d that is not live", winner.resolve.ftq_idx));
+        if (position >= 0) begin
+          while (alloc.size() > position + 1) squashed_idx.push_back(alloc.pop_back().idx);
+          while (squashed_idx.size() > 64) void'(squashed_idx.pop_front());
+          next_idx_known = 1;
+          next_idx = ftq_idx_t'((int'(alloc[position].idx) + 1) % FtqEntries);
+        end
+      end
+      next_start_known = 1;
+      next_start = winner.resolve.target;
+      if (!seen.sweeping) begin
+        restore_pending = 1;
+        restore_target  = winner.resolve.target;
+        restore_cycle   = cycle;
+        restores++;
+      end
+      prev_hold = 0;
+      s1_seen   = 0;
+      gap_valid = 0;
+    endfunction
+
+    function void check_commit(bkw_backend_block block);
+      int position = find_record(block.fetch.ftq_idx);
+      check(position >= 0, $sformatf("commit of entry %0d that is not live", block.fetch.ftq_idx));
+      if (position < 0) return;
+      for (int k = 0; k < position; k++)
+      check(alloc[k].committed, $sformatf(
+            "commit of entry %0d skips an older entry", block.fetch.ftq_idx));
+      alloc[position].committed = 1;
+      alloc[position].be = block;
+    endfunction
+
+    function void check_train(bkw_ftq_entry_t entry);
+      bkw_alloc_record record;
+      trains++;
+      if (alloc.size() == 0 || !alloc[0].committed) begin
+        check(0, "training took an entry that was not committed");
+        return;
+      end
+      record = alloc.pop_front();
+      check(
+          entry.block.start_pc == record.be.fetch.start_pc, $sformatf(
+          "trained entry starts at %h, expected %h", entry.block.start_pc, record.be.fetch.start_pc
+          ));
+      check(entry.block.end_off == record.be.end_off, $sformatf(
+            "trained entry %h ends at %0d, expected %0d",
+            entry.block.start_pc,
+            entry.block.end_off,
+            record.be.end_off
+            ));
+      check(entry.block.taken == record.be.taken && entry.block.target == record.be.target,
+            $sformatf(
+            "trained entry %h has taken %0b target %h, expected %0b %h",
+            entry.block.start_pc,
+            entry.block.taken,
+            entry.block.target,
+            record.be.taken,
+            record.be.target
+            ));
+      check(entry.outcome.trap == record.be.trap, $sformatf(
+            "trained entry %h trap flag %0b", entry.block.start_pc, entry.outcome.trap));
+      trained.push_back(entry.block);
+      if (trained.size() > 64) void'(trained.pop_front());
+    endfunction
+
+    function void check_write(bkw_sample_t seen, bit full);
+      bkw_alloc_record record = new();
+      writes++;
+      check(!full, "S2 wrote with 48 entries between the train and allocate pointers");
+      if (next_idx_known)
+        check(seen.ftq_wr.idx == next_idx, $sformatf(
+              "allocation of entry %0d, expected %0d", seen.ftq_wr.idx, next_idx));
+      foreach (alloc[k])
+      check(alloc[k].idx != seen.ftq_wr.idx, $sformatf("entry %0d allocated twice", seen.ftq_wr.idx
+            ));
+      foreach (squashed_idx[k])
+      if (squashed_idx[k] == seen.ftq_wr.idx) begin
+        index_reuse++;
+        break;
+      end
+      check(
+          seen.ftq_wr.entry.block.priv == seen.ctx.priv &&
+            seen.ftq_wr.entry.block.asid_hash == asid_hash(
+          seen.ctx.asid), $sformatf("entry %0d carries a stale privilege or ASID", seen.ftq_wr.idx
+          ));
+      record.idx = seen.ftq_wr.idx;
+      record.block = seen.ftq_wr.entry.block;
+      record.written = cycle;
+      alloc.push_back(record);
+      next_idx_known = 1;
+      next_idx = ftq_idx_t'((int'(seen.ftq_wr.idx) + 1) % FtqEntries);
+    endfunction
+
+    function void check_btb_write(bkw_btb_wr_t write);
+      bit found = 0;
+      btb_writes++;
+      foreach (trained[k]) begin
+        if (btb_set(
+                trained[k].start_pc
+            ) == write.set && btb_tag(
+                trained[k].start_pc
+            ) == write.entry.tag && trained[k].priv == write.entry.priv &&
+                trained[k].asid_hash == write.entry.asid_hash)
+          found = 1;
+      end
+      if (write.entry.priv == 2'd3) handler_ctx_writes++;
+      check(found, $sformatf(
+            "BTB write to set %0d with tag %h, privilege %0d, ASID hash %h matches no trained entry",
+            write.set,
+            write.entry.tag,
+            write.entry.priv,
+            write.entry.asid_hash
+            ));
+    endfunction
+
+    function void check_bim_write(bkw_bim_wr_t write);
+      bit found = 0;
+      bim_writes++;
+      foreach (trained[k]) if (bim_row(trained[k].start_pc) == write.row) found = 1;
+      check(found, $sformatf("bimodal write to row %0d matches no trained entry", write.row));
+    endfunction
+
+    // Bubbles are the cycles without an FTQ write while the FTQ has room, outside the restart
+    // after a back-end redirect.
+    function void bubble_step(bkw_sample_t seen, bit write, bit full);
+      if (seen.s1_redirect) s1_seen = 1;
+      if (seen.be_redirect.valid) begin
+        gap_open = 0;
+        return;
+      end
+      if (write) begin
+        if (gap_open && gap_valid) begin
+          bubbles += longint'(gap);
+          if (gap_after_taken) begin
+            cause_blocks[gap_cause]++;
+            cause_bubbles[gap_cause] += longint'(gap);
+            if (gap > (gap_cause == CAUSE_S2 ? 2 : gap_cause == CAUSE_S1 ? 1 : 0))
+              cause_over[gap_cause]++;
+          end
+        end
+        gap_open = 1;
+        gap_valid = 1;
+        gap = 0;
+        gap_after_taken = seen.ftq_wr.entry.block.taken;
+        gap_cause = seen.s2_redirect ? CAUSE_S2 : s1_seen ? CAUSE_S1 : CAUSE_NONE;
+        if (gap_after_taken) taken_blocks++;
+        s1_seen = 0;
+      end else if (gap_open && !full) begin
+        gap++;
+      end
+      if (seen.s2_redirect && !write) s1_seen = 0;
+    endfunction
+  endclass
+
+  // PARTNER MODELS
+  class bkw_fetch_model;
+    int ready_pct = 100;
+    int burst = 0;
+
+    function bit ready();
+      if (burst > 0) begin
+        burst--;
+        return 1'b0;
+      end
+      if (ready_pct < 100 && $urandom_range(99, 0) >= ready_pct) begin
+        burst = $urandom_range(3, 0);
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Reduced mode and maintenance are not exercised yet, so both requesters stay idle.
+  class bkw_pwr_ctrl;
+    bit req = 0;
+    function bit drive();
+      return req;
+    endfunction
+  endclass
+
+  class bkw_maint_requester;
+    bit valid = 0;
+    bkw_maint_req_t request = '0;
+    function void drive(output logic maint_valid, output bkw_maint_req_t maint);
+      maint_valid = valid;
+      maint = request;
+    endfunction
+  endclass
+
+  // TESTS
+  class bkw_test_knobs;
+    rand int unsigned ready_pct;
+    rand int unsigned latency_max;
+    rand int unsigned commit_delay_max;
+    rand int unsigned wrong_resolve_pct;
+
+    constraint ranges_c {
+      ready_pct inside {[50 : 100]};
+      latency_max inside {[4 : 20]};
+      commit_delay_max inside {[0 : 8]};
+      wrong_resolve_pct inside {[20 : 80]};
+    }
+  endclass
+
+  class bkw_test;
+    string         name;
+    shape_e        shape         = SHAPE_MIX;
+    int            cycles        = 20000;
+    bit            traps         = 0;
+    int            trap_gap_low  = 500;
+    int            trap_gap_high = 3000;
+    bit            switch_ctx    = 0;
+    int            reset_at      = -1;  // cycle of a reset in mid-traffic
+    bit            unit_reset    = 0;  // the back end keeps its stale indices
+    bkw_test_knobs knobs;
+
+    function new(string test_name);
+      name  = test_name;
+      knobs = new();
+    endfunction
+
+    // The program comes from the generator's own sequence only, so that every simulator builds
+    // the same program for a seed.
+    virtual function void shape_program(bkw_program_generator generator);
+      generator.rvc_pct = generator.rng.range(30, 70);
+      generator.main_statements = generator.rng.range(5, 10);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      fetch.ready_pct = knobs.ready_pct;
+      backend.latency_max = knobs.latency_max;
+      backend.commit_delay_max = knobs.commit_delay_max;
+      backend.wrong_resolve_pct = knobs.wrong_resolve_pct;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+    endfunction
+  endclass
+
+  class bkw_test_random extends bkw_test;
+    function new(string name);
+      super.new(name);
+      traps = 1;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      super.shape_program(generator);
+      foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
+    endfunction
+  endclass
+
+  class bkw_test_ready extends bkw_test;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 4;
+      backend.commit_delay_max = 1;
+    endfunction
+  endclass
+
+  class bkw_test_loop_exit extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_LOOPS;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.loop_exit_mispredicts > 0, "no loop-closing backward branch was mispredicted");
+    endfunction
+  endclass
+
+  class bkw_test_first_slot extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_PAIRS;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.first_of_two_mispredicts > 0,
+            "no block had its first of two slots mispredicted");
+    endfunction
+  endclass
+
+  class bkw_test_tight extends bkw_test;
+    bit need_forced;
+
+    function new(string name, bit forced);
+      super.new(name);
+      shape = SHAPE_TIGHT;
+      need_forced = forced;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 3;
+      backend.commit_delay_max = 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.bim_writes > 0, "the tight loop caused no bimodal write");
+      if (need_forced) check(scoreboard.stall_cycles > 0, "no forced write stalled S0");
+    endfunction
+  endclass
+
+  class bkw_test_r1 extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_PAIRS;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.pair_mode = 3;
+      backend.wrong_resolve_pct = 80;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.pairs_same_cycle > 0, "no two mispredicts of one entry met in one cycle");
+      check(backend.pairs_younger_first > 0, "no younger mispredict of an entry came first");
+    endfunction
+  endclass
+
+  class bkw_test_r2 extends bkw_test;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 20;
+      backend.commit_delay_max = 0;
+      backend.wrong_resolve_pct = 100;
+      backend.wrong_mispredict_pct = 10;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.cancelled_wrong > 0, "no wrong-path resolve was withheld by a mispredict");
+      check(scoreboard.index_reuse > 0, "no squashed index was allocated again");
+    endfunction
+  endclass
+
+  class bkw_test_r8 extends bkw_test;
+    function new(string name);
+      super.new(name);
+      traps = 1;
+      trap_gap_low = 30;
+      trap_gap_high = 200;
+      switch_ctx = 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.asids.push_back(16'h1234);
+      backend.asids.push_back(16'h00a5);
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.ctx_switches > 0, "no context switch took place");
+      check(scoreboard.handler_ctx_writes > 0, "no BTB write carried the handler's privilege");
+    endfunction
+  endclass
+
+  class bkw_test_reset extends bkw_test;
+    function new(string name, bit unit_only);
+      super.new(name);
+      reset_at = 6000;
+      unit_reset = unit_only;
+      cycles = 14000;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      if (unit_reset) check(backend.stale_sent > 0, "no stale resolve or commit was sent");
+    endfunction
+  endclass
+
+  class bkw_test_r11 extends bkw_test;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.wrong_mispredict_pct = 10;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.restores > 100, "too few back-end redirects");
+      check(scoreboard.restores_late == 0, $sformatf(
+            "%0d redirects did not restart S0 in the next cycle", scoreboard.restores_late));
+    endfunction
+  endclass
+
+  class bkw_test_trap extends bkw_test;
+    function new(string name);
+      super.new(name);
+      traps = 1;
+      trap_gap_low = 10;
+      trap_gap_high = 60;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.traps > 20, "too few traps");
+    endfunction
+  endclass
+
+  class bkw_test_stress extends bkw_test;
+    function new(string name);
+      super.new(name);
+      traps = 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.bogus_commit_pct = 20;
+      backend.same_cycle_commit_pct = 50;
+      backend.wrong_mispredict_pct = 8;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(backend.bogus_commits > 0, "no out-of-order commit was sent");
+    endfunction
+  endclass
+
+  function automatic bkw_test create_test(string name);
+    bkw_test test;
+    case (name)
+      "random": test = bkw_test_random::new(name);
+      "ready": test = bkw_test_ready::new(name);
+      "loop_exit": test = bkw_test_loop_exit::new(name);
+      "first_slot": test = bkw_test_first_slot::new(name);
+      "tight_loop": test = bkw_test_tight::new(name, 0);
+      "r12_forced_write": test = bkw_test_tight::new(name, 1);
+      "r1_two_mispredicts": test = bkw_test_r1::new(name);
+      "r2_wrong_path_reuse": test = bkw_test_r2::new(name);
+      "r8_ctx_fill": test = bkw_test_r8::new(name);
+      "r9_unit_reset": test = bkw_test_reset::new(name, 1);
+      "reset_mid": test = bkw_test_reset::new(name, 0);
+      "r11_restore": test = bkw_test_r11::new(name);
+      "trap": test = bkw_test_trap::new(name);
+      "stress": test = bkw_test_stress::new(name);
+      default: test = null;
+    endcase
+    return test;
+  endfunction
+
+  // ENVIRONMENT
+  class bkw_env;
+    bkw_test              test;
+    bkw_rng               rng;
+    bkw_program_generator generator;
+    bkw_image             image;
+    bkw_oracle            oracle;
+    bkw_backend           backend;
+    bkw_scoreboard        scoreboard;
+    bkw_fetch_model       fetch;
+    bkw_pwr_ctrl          pwr;
+    bkw_maint_requester   maint;
+    bkw_ctx_t             ctx;
+
+    function new(bkw_test selected, int seed);
+      test = selected;
+      rng = new(64'(seed));
+      generator = new(rng);
+      fetch = new();
+      pwr = new();
+      maint = new();
+      if (test.knobs.randomize() == 0) abort("test knobs could not be randomized");
+    endfunction
+
+    function void setup();
+      vaddr_t base = vaddr_t'(39'h00_0040_0000) + vaddr_t'(rng.range(0, 63)) * 39'h8000;
+      ctx.priv = 2'd0;
+      ctx.asid = 16'h0042;
+      test.shape_program(generator);
+      generator.build(test.shape, base);
+      image = generator.image;
+      ctx.boot_addr = image.boot_addr;
+      oracle = new(image, rng);
+      oracle.traps_on = test.traps;
+      oracle.trap_gap_low = test.trap_gap_low;
+      oracle.trap_gap_high = test.trap_gap_high;
+      oracle.next_trap = longint'(test.trap_gap_high);
+      backend = new(image, oracle, ctx);
+      test.configure(backend, fetch);
+      backend.switch_ctx = test.switch_ctx;
+      if (test.unit_reset) backend.stale_pct = 60;
+      scoreboard = new(backend);
+    endfunction
+
+    function void report();
+      real kilo_insns = real'(backend.insns) / 1000.0;
+      real mpki = kilo_insns > 0 ? real'(backend.cond_mispredicts) / kilo_insns : 0.0;
+      real per_taken = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles) / real'(scoreboard.taken_blocks) : 0.0;
+      string names[3] = '{"none", "s1", "s2"};
+      $display("METRIC test %s", test.name);
+      $display("METRIC program_insns %0d", image.starts.size());
+      $display("METRIC blocks_fetched %0d", backend.blocks_fetched);
+      $display("METRIC blocks_wrong_path %0d", backend.blocks_wrong);
+      $display("METRIC blocks_committed %0d", backend.blocks_committed);
+      $display("METRIC insns_committed %0d", backend.insns);
+      $display("METRIC cond_committed %0d", backend.conds);
+      $display("METRIC cond_mispredicts %0d", backend.cond_mispredicts);
+      $display("METRIC mpki_rtl %0.3f", mpki);
+      begin
+        bkw_ref_pkg::bkw_ref_model baseline = new();
+        bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(backend.trace, image.boot_addr);
+        real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
+        $display("METRIC mpki_model %0.3f", model_mpki);
+        $display("METRIC mpki_ratio %0.3f", model_mpki > 0.0 ? mpki / model_mpki : 0.0);
+        check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
+              "the baseline trace does not cover the committed instructions");
+      end
+      $display("METRIC mispredicts %0d", backend.mispredicts);
+      $display("METRIC traps %0d", backend.traps);
+      $display("METRIC ctx_switches %0d", backend.ctx_switches);
+      $display("METRIC max_call_depth %0d", oracle.max_call_depth);
+      $display("METRIC wrong_resolves %0d", backend.wrong_resolves_sent);
+      $display("METRIC wrong_mispredicts %0d", backend.wrong_mispredicts_sent);
+      $display("METRIC pairs_same_cycle %0d", backend.pairs_same_cycle);
+      $display("METRIC pairs_younger_first %0d", backend.pairs_younger_first);
+      $display("METRIC loop_exit_mispredicts %0d", backend.loop_exit_mispredicts);
+      $display("METRIC first_of_two_mispredicts %0d", backend.first_of_two_mispredicts);
+      $display("METRIC phantom_branches %0d", backend.phantoms);
+      $display("METRIC ftq_writes %0d", scoreboard.writes);
+      $display("METRIC trains %0d", scoreboard.trains);
+      $display("METRIC ftq_full_cycles %0d", scoreboard.full_cycles);
+      $display("METRIC forced_write_stalls %0d", scoreboard.stall_cycles);
+      $display("METRIC index_reuse %0d", scoreboard.index_reuse);
+      $display("METRIC taken_blocks %0d", scoreboard.taken_blocks);
+      $display("METRIC bubbles %0d", scoreboard.bubbles);
+      $display("METRIC bubbles_per_taken %0.3f", per_taken);
+      for (int k = 0; k < 3; k++) begin
+        real average = scoreboard.cause_blocks[k] > 0 ?
+            real'(scoreboard.cause_bubbles[k]) / real'(scoreboard.cause_blocks[k]) : 0.0;
+        $display("METRIC taken_blocks_%s %0d", names[k], scoreboard.cause_blocks[k]);
+        $display("METRIC bubbles_per_taken_%s %0.3f", names[k], average);
+        $display("METRIC bubble_bound_exceeded_%s %0d", names[k], scoreboard.cause_over[k]);
+      end
+      $display("METRIC restores %0d", scoreboard.restores);
+      $display("METRIC restores_late %0d", scoreboard.restores_late);
+      $display("METRIC restores_stalled %0d", scoreboard.restores_stalled);
+      $display("METRIC first_write_edge %0d", scoreboard.first_write_since + 1);
+    endfunction
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,6 @@
+-F ../../rtl/macros/bkw_macros.f
+-F ../../rtl/bkw_bpu.f
+bkw_ref_pkg.sv
+bkw_tb_monitor.sv
+bkw_tb_pkg.sv
+tb_bpu.sv

@@ -1,0 +1,270 @@
+module tb_bpu;
+  import bkw_pkg::*;
+  import bkw_tb_pkg::*;
+
+  localparam int Period = 8;  // time units, only the ratios matter
+  localparam int DrainCycles = 400;
+
+  // DUT PORTS
+  logic                 clk;
+  logic                 rst_n;
+  logic                 test_en;
+  logic                 fetch_valid;
+  logic                 fetch_ready;
+  bkw_fetch_t           fetch;
+  logic           [1:0] resolve_valid;
+  bkw_resolve_t   [1:0] resolve;
+  logic           [1:0] commit_valid;
+  bkw_commit_t    [1:0] commit;
+  logic                 maint_valid;
+  logic                 maint_ready;
+  bkw_maint_req_t       maint;
+  logic                 maint_done;
+  bkw_ctx_t             ctx;
+  logic                 pwr_req;
+  logic                 pwr_ack;
+  int unsigned          mismatches;
+
+  bkw_bpu #(
+      .Cfg        (BKW_CFG),
+      .fetch_t    (bkw_fetch_t),
+      .resolve_t  (bkw_resolve_t),
+      .commit_t   (bkw_commit_t),
+      .maint_req_t(bkw_maint_req_t),
+      .ctx_t      (bkw_ctx_t)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .test_en_i      (test_en),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_ready_i  (fetch_ready),
+      .fetch_o        (fetch),
+      .resolve_valid_i(resolve_valid),
+      .resolve_i      (resolve),
+      .commit_valid_i (commit_valid),
+      .commit_i       (commit),
+      .maint_valid_i  (maint_valid),
+      .maint_ready_o  (maint_ready),
+      .maint_i        (maint),
+      .maint_done_o   (maint_done),
+      .ctx_i          (ctx),
+      .pwr_req_i      (pwr_req),
+      .pwr_ack_o      (pwr_ack)
+  );
+
+  bkw_tb_monitor monitor (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .test_en_i      (test_en),
+      .fetch_valid_i  (fetch_valid),
+      .fetch_ready_i  (fetch_ready),
+      .fetch_i        (fetch),
+      .resolve_valid_i(resolve_valid),
+      .resolve_i      (resolve),
+      .commit_valid_i (commit_valid),
+      .commit_i       (commit),
+      .maint_valid_i  (maint_valid),
+      .maint_ready_i  (maint_ready),
+      .maint_i        (maint),
+      .maint_done_i   (maint_done),
+      .ctx_i          (ctx),
+      .pwr_req_i      (pwr_req),
+      .pwr_ack_i      (pwr_ack),
+      .early_rd_i     (dut.early_rd),
+      .late_rd_i      (dut.late_rd),
+      .s1_redirect_i  (dut.s1_redirect),
+      .s2_redirect_i  (dut.s2_redirect),
+      .be_redirect_i  (dut.be_redirect),
+      .ftq_wr_i       (dut.ftq_wr),
+      .btb_wr_i       (dut.btb_wr),
+      .bim_wr_i       (dut.bim_wr),
+      .train_valid_i  (dut.train_valid),
+      .train_ready_i  (dut.train_ready),
+      .train_entry_i  (dut.train_entry),
+      .sweep_i        (dut.sweep),
+      .mismatches_o   (mismatches)
+  );
+
+  // INVARIANTS AT THE TOP
+  // A forced write may hold S0 in the cycle after a redirect, and the early read is not flagged
+  // during a sweep, so both excuse the restart.
+  a_restart_next_cycle :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    dut.be_redirect.valid |=> dut.stall_early || (|dut.sweep.active) ||
+        (dut.early_rd.valid && dut.early_rd.pc == $past(
+      dut.be_redirect.target
+  )))
+  else check(0, "S0 did not restart at the redirect target in the next cycle");
+
+  a_fetch_held :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_ready && !dut.be_redirect.valid |=> fetch_valid && $stable(
+      fetch
+  ))
+  else check(0, "the fetch entry was withdrawn or changed before its transfer");
+
+  a_idle_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_req |-> !pwr_ack && !maint_done)
+  else check(0, "pwr_ack_o or maint_done_o is high while both requesters are idle");
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #(Period / 2) clk = ~clk;
+  end
+
+  // STIMULUS AND CHECKS
+  bkw_env  env;
+  bkw_test test;
+  bit      trace_on;
+  int      since_release;  // rising edges since rst_ni rose
+
+  function automatic bkw_sample_t observe();
+    bkw_sample_t seen;
+    seen.rst_n = rst_n;
+    seen.fetch_valid = fetch_valid;
+    seen.fetch_ready = fetch_ready;
+    seen.fetch = fetch;
+    seen.maint_ready = maint_ready;
+    seen.maint_done = maint_done;
+    seen.pwr_ack = pwr_ack;
+    seen.pwr_req = pwr_req;
+    seen.ctx = ctx;
+    seen.early_rd = dut.early_rd;
+    seen.s1_redirect = dut.s1_redirect;
+    seen.s2_redirect = dut.s2_redirect;
+    seen.be_redirect = dut.be_redirect;
+    seen.ftq_wr = dut.ftq_wr;
+    seen.btb_wr = dut.btb_wr;
+    seen.bim_wr = dut.bim_wr;
+    seen.train_valid = dut.train_valid;
+    seen.train_ready = dut.train_ready;
+    seen.train_entry = dut.train_entry;
+    seen.stall_early = dut.stall_early;
+    seen.sweeping = |dut.sweep.active;
+    seen.since_release = rst_n ? since_release : 0;
+    return seen;
+  endfunction
+
+  function automatic void print_cycle(bkw_sample_t seen);
+    $display(
+        "%0t rst %0d wr %0b %0d %h-%0d>%h | fetch %0b%0b %0d %h | res %0b%0b %0d@%0d:%0b %0d@%0d:%0b | com %0b%0b | be %0b %h | s0 %0b %h | s1 %0b s2 %0b | train %0b%0b",
+        $time, seen.since_release, seen.ftq_wr.valid, seen.ftq_wr.idx,
+        seen.ftq_wr.entry.block.start_pc, seen.ftq_wr.entry.block.end_off,
+        seen.ftq_wr.entry.block.target, seen.fetch_valid, seen.fetch_ready, seen.fetch.ftq_idx,
+        seen.fetch.start_pc, resolve_valid[0], resolve_valid[1], resolve[0].ftq_idx,
+        resolve[0].off, resolve[0].mispredict, resolve[1].ftq_idx, resolve[1].off,
+        resolve[1].mispredict, commit_valid[0], commit_valid[1], seen.be_redirect.valid,
+        seen.be_redirect.target, seen.early_rd.valid, seen.early_rd.pc, seen.s1_redirect,
+        seen.s2_redirect, seen.train_valid, seen.train_ready);
+  endfunction
+
+  task automatic idle_inputs();
+    resolve_valid = '0;
+    resolve = '0;
+    commit_valid = '0;
+    commit = '0;
+    maint_valid = 1'b0;
+    maint = '0;
+    pwr_req = 1'b0;
+  endtask
+
+  // Inputs change at the falling edge and are sampled a quarter period later, so every value
+  // seen here is the one the design captures at the next rising edge.
+  task automatic run_cycle(bit stop_fetch);
+    bkw_sample_t seen;
+    @(negedge clk);
+    if (!rst_n) since_release = 0;
+    else if (since_release < 1_000_000) since_release++;
+    if (rst_n && since_release >= 3) env.backend.stale_phase = 0;
+    if (!rst_n && !env.backend.stale_phase) begin
+      idle_inputs();
+    end else begin
+      env.backend.drive(resolve_valid, resolve, commit_valid, commit);
+      env.maint.drive(maint_valid, maint);
+      pwr_req = env.pwr.drive();
+    end
+    ctx = env.backend.ctx;
+    fetch_ready = stop_fetch ? 1'b0 : env.fetch.ready();
+    #(Period / 4);
+    seen = observe();
+    if (trace_on) print_cycle(seen);
+    env.scoreboard.step(seen);
+    env.backend.observe(rst_n && since_release >= 2 && fetch_valid && fetch_ready, fetch);
+  endtask
+
+  // Reset is asserted and released between the sample and the next rising edge, away from
+  // both clock edges.
+  task automatic apply_reset(int cycles, bit keep_stale);
+    #(Period / 8);
+    rst_n = 1'b0;
+    env.backend.unit_reset(keep_stale);
+    env.scoreboard.reset_seen(env.image.boot_addr);
+    repeat (cycles) run_cycle(1'b0);
+    #(Period / 8);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    string name;
+    int    seed;
+    int    cycles;
+    rst_n = 1'b0;
+    since_release = 0;
+    test_en = 1'b0;
+    fetch_ready = 1'b0;
+    ctx = '0;
+    idle_inputs();
+
+    if (!$value$plusargs("test=%s", name)) name = "random";
+    trace_on = $test$plusargs("trace");
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(32'h7fff_ffff, 1));
+    test = create_test(name);
+    if (test == null) abort($sformatf("unknown test %s", name));
+    env = new(test, seed);
+    env.setup();
+    ctx = env.ctx;
+    cycles = test.cycles;
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("ready_pct=%d", env.fetch.ready_pct));
+    $display("test %s seed %0d boot %h program %0d instructions", name, seed, env.image.boot_addr,
+             env.image.starts.size());
+
+    env.scoreboard.reset_seen(env.image.boot_addr);
+    repeat (4) run_cycle(1'b0);
+    #(Period / 8);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      if (cycle == test.reset_at) apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
+      run_cycle(1'b0);
+    end
+    repeat (DrainCycles) run_cycle(1'b1);
+
+    // FINAL CHECKS
+    begin
+      automatic int untrained = 0;
+      foreach (env.scoreboard.alloc[k]) if (env.scoreboard.alloc[k].committed) untrained++;
+      check(untrained == 0, $sformatf("%0d committed entries were never trained", untrained));
+    end
+    check(env.backend.blocks_committed > 100, "fewer than 100 blocks committed");
+    check(env.scoreboard.trains > 100, "fewer than 100 entries trained");
+    check(mismatches == 0, $sformatf("the monitor reports %0d mismatches", mismatches));
+    test.final_checks(env.backend, env.scoreboard);
+    env.report();
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "test %s failed", name);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    automatic int limit = 400_000;
+    void'($value$plusargs("watchdog=%d", limit));
+    repeat (limit) @(posedge clk);
+    abort($sformatf("watchdog expired after %0d cycles", limit));
+  end
+
+endmodule
