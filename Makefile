@@ -4,7 +4,7 @@ include tools/tools.mk
 BUILD ?= build
 UNITS := $(notdir $(wildcard dv/unit/*))
 JOBS ?= 2
-TEST_LISTS ?= dv/tests.list
+TEST_LISTS ?= dv/tests.list dv/tests/top.list
 
 TOP := bkw_bpu
 TOP_F := rtl/bkw_bpu.f
