@@ -42,8 +42,15 @@ A 4-bit signed use-alternate counter, global and starting at 0, chooses the alte
 
 Tagged tables are read only for blocks whose S1 BTB result holds a conditional slot at or after the start offset. The tagged read of a block that does not hold one enables no macro.
 
+Metadata
+~~~~~~~~
+
+The FTQ entry keeps, per block, the eight row indices and tags and a flag that the tagged tables were read, and per slot the provider and alternate (0 for the bimodal base, t for table t), their counters, the hit and useful bits of the slot's lane in every table, whether the alternate was used, and the TAGE direction. A block that read no tagged table (no conditional slot at or after the start offset, or the TAGE group being swept) keeps all of it at zero, and its conditional slots take the bimodal direction.
+
 Training
 ~~~~~~~~
+
+Only conditional slots of blocks that read the tagged tables train TAGE. A forwarded record for the same table, row and lane replaces the counter and useful bit read at prediction. When its tag differs from the entry's tag for that table, the entry read at prediction is gone, and steps 1 to 3 skip that table. The bimodal table is trained for a slot whose provider is the base, and for every conditional branch of a block that read no tagged table.
 
 Each trained conditional branch of an entry, in slot order, applies these steps to the values read at prediction, corrected by the training queue (see the update engine rules of the prediction note).
 
@@ -55,7 +62,7 @@ Each trained conditional branch of an entry, in slot order, applies these steps 
 
 Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 sets a useful bit and loses one at each allocation. While it is 0, only every eighth attempt allocates. Step 4 writes nothing otherwise.
 
-A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone. These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
+The use-alternate counter, the LFSR, the failure count and the credit counter are training state, advanced in training order. They are cleared by reset and by a sweep of the TAGE group. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
 
 Statistical corrector
 ---------------------

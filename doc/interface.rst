@@ -298,8 +298,8 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - a back-end mispredict applied in this cycle. Every block in flight is squashed and the S2 write of this cycle, if any, does not happen
    * - ``ftq_wr``
      - ``bkw_ftq_wr_t``: S2 writes entry ``idx`` with the block and its metadata
-   * - ``btb_wr``, ``bim_wr``
-     - table writes as they reach the bank, one per table and cycle
+   * - ``btb_wr``, ``bim_wr``, ``tage_wr``
+     - table writes as they reach the bank, one per table and cycle (``tage_wr`` is ``bkw_tage_wr_t [7:0]``, index 0 for table 1)
    * - ``train_valid``, ``train_ready``, ``train_entry``
      - the update engine takes the entry at the train pointer when both are high
    * - ``sweep``

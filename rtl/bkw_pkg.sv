@@ -244,6 +244,7 @@ package bkw_pkg;
   } bkw_tage_slot_meta_t;
 
   typedef struct packed {
+    logic                                            read;  // the tagged tables were read
     logic [BKW_CFG.tage_tables-1:0][TageIdxW-1:0]    index;
     logic [BKW_CFG.tage_tables-1:0][TageTagMaxW-1:0] tag;
     bkw_tage_slot_meta_t [1:0] slot;
@@ -398,6 +399,16 @@ package bkw_pkg;
     priv_t      priv;
     asid_hash_t asid_hash;
   } bkw_rd_req_t;
+
+  // Late-table request of the block in S1
+  typedef struct packed {
+    logic       valid;       // S1 holds a block that reads the tagged tables
+    vaddr_t     pc;
+    bkw_folds_t folds;
+    path_t      path;
+  } bkw_tage_req_t;
+
+  typedef logic signed [3:0] tage_use_alt_t;
 
   typedef struct packed {
     logic           valid;
