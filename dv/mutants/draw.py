@@ -137,6 +137,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", default="bakewell")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control rows, half of --count by default")
+    parser.add_argument("--data", type=int, help="data rows, the rest of --count by default")
     parser.add_argument("--top-list", default="dv/tests/top.list")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -151,10 +153,12 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             for line in handle:
-                if re.match(r"M\d+\t", line):
+                # A row that left the table stays as a comment, so its line is not drawn again
+                match = re.match(r"#?\s*M(\d+)\t", line)
+                if match:
                     fields = line.rstrip("\n").split("\t")
                     existing.add((fields[1], fields[2]))
-                    next_id = max(next_id, int(fields[0][1:]) + 1)
+                    next_id = max(next_id, int(match.group(1)) + 1)
 
     pool = {"control": [], "data": []}
     for path in args.files:
@@ -165,9 +169,10 @@ def main():
     # Draw each half
     keys = {kind: [f"{r[0]}:{r[1]}" for r in rows] for kind, rows in pool.items()}
     index = {kind: {f"{r[0]}:{r[1]}": r for r in rows} for kind, rows in pool.items()}
-    half = args.count // 2
+    control = args.count // 2 if args.control is None else args.control
+    data = args.count - control if args.data is None else args.data
     picked = []
-    for kind, want in (("control", half), ("data", args.count - half)):
+    for kind, want in (("control", control), ("data", data)):
         order = shuffled(keys[kind], args.seed + kind)
         if len(order) < want:
             sys.exit(f"only {len(order)} {kind} lines to draw from")
