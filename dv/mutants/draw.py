@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into the mutant table.
-
-Every candidate line gets the first operator of OPERATORS that applies to it.
-Control and data lines are shuffled apart with shuf from a fixed seed, and half
-of the rows come from each. Rows already in the table are kept, so a later draw
-only adds rows.
-"""
 import argparse
 import os
 import re
