@@ -102,6 +102,7 @@ package bkw_tb_pkg;
     vaddr_t boot_addr;
     vaddr_t handler;
     vaddr_t base;
+    bit outside_rvc = 1;  // length of an instruction the image does not hold
 
     function bit has(vaddr_t pc);
       return insn.exists(pc);
@@ -533,6 +534,10 @@ package bkw_tb_pkg;
       return traps_on && !in_handler && insns >= next_trap;
     endfunction
 
+    virtual function bit finished();
+      return 0;
+    endfunction
+
     function void take_trap();
       epc = pc;
       pc = image.handler;
@@ -608,7 +613,7 @@ package bkw_tb_pkg;
     endfunction
 
     // EXECUTION
-    function void execute(insn_t insn, output bit taken, output vaddr_t next);
+    virtual function void execute(insn_t insn, output bit taken, output vaddr_t next);
       vaddr_t sequential = after_insn(pc, insn.rvc);
       taken = 1;
       case (insn.br_type)
@@ -640,6 +645,170 @@ package bkw_tb_pkg;
         end
       endcase
       if (call_stack.size() > max_call_depth) max_call_depth = call_stack.size();
+      insns++;
+      pc = next;
+    endfunction
+  endclass
+
+  // TRACE-DRIVEN PATH
+  class bkw_trace_oracle extends bkw_oracle;
+    bkw_ref_pkg::bkw_trace_rec_t records[$];  // target holds the next pc, insns the file count
+    string image_path;
+    string trace_path;
+    longint file_insns = 0;
+    int file_records = 0;
+    longint loaded_insns = 0;
+    longint path_insns = 0;  // instructions from the first record to the last one loaded
+    bit partial = 0;
+    int next_record = 0;
+    int since = 0;
+    int depth = 0;
+
+    function new(bkw_image program_image, bkw_rng program_rng);
+      super.new(program_image, program_rng);
+    endfunction
+
+    // The runner starts the simulator in a folder of its own below the repository, so a relative
+    // prefix is also tried from the parent folders.
+    static function string locate(string path);
+      string prefix = "";
+      for (int level = 0; level < 8; level++) begin
+        int fd = $fopen({prefix, path}, "r");
+        if (fd != 0) begin
+          $fclose(fd);
+          return {prefix, path};
+        end
+        prefix = {prefix, "../"};
+      end
+      return "";
+    endfunction
+
+    function void load(string prefix, longint max_insns);
+      int    fd;
+      string line;
+      int    number;
+
+      // Program image
+      image_path = locate({prefix, ".image"});
+      if (image_path == "") abort($sformatf("cannot open %s.image", prefix));
+      fd = $fopen(image_path, "r");
+      number = 0;
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        longint pc;
+        int     length;
+        int     kind;
+        longint target;
+        insn_t  insn;
+        number++;
+        if (line.len() <= 1) continue;
+        if ($sscanf(
+                line, "%h %d %d %h", pc, length, kind, target
+            ) != 4 || !(length inside {2, 4}) || kind > int'(BR_INDCALL))
+          abort($sformatf("%s:%0d: unreadable line", image_path, number));
+        insn = '0;
+        insn.br_type = br_type_e'(kind);
+        insn.rvc = length == 2;
+        insn.target = vaddr_t'(target);
+        insn.behaviour = -1;
+        image.insn[vaddr_t'(pc)] = insn;
+        image.starts.push_back(vaddr_t'(pc));
+      end
+      $fclose(fd);
+      if (image.starts.size() == 0) abort($sformatf("%s holds no instruction", image_path));
+
+      // Committed path
+      trace_path = locate({prefix, ".trace"});
+      if (trace_path == "") abort($sformatf("cannot open %s.trace", prefix));
+      fd = $fopen(trace_path, "r");
+      number = 0;
+      while ($fgets(
+          line, fd
+      ) != 0) begin
+        longint                      pc;
+        int                          rvc;
+        int                          kind;
+        int                          taken;
+        longint                      next_pc;
+        int                          count;
+        bkw_ref_pkg::bkw_trace_rec_t record;
+        number++;
+        if (line.len() <= 1) continue;
+        if (line.substr(0, 2) == "end") begin
+          if ($sscanf(line, "end %d", count) != 1)
+            abort($sformatf("%s:%0d: unreadable line", trace_path, number));
+          file_insns += longint'(count);
+          continue;
+        end
+        if ($sscanf(
+                line, "%h %d %d %d %h %d", pc, rvc, kind, taken, next_pc, count
+            ) != 6 || kind == 0 || kind > int'(BR_INDCALL) || count < 1)
+          abort($sformatf("%s:%0d: unreadable line", trace_path, number));
+        file_records++;
+        file_insns += longint'(count);
+        if (max_insns > 0 && loaded_insns + longint'(count) > max_insns) partial = 1;
+        if (partial) continue;
+        record.pc = vaddr_t'(pc);
+        record.rvc = rvc != 0;
+        record.br_type = br_type_e'(kind);
+        record.taken = taken != 0;
+        record.target = vaddr_t'(next_pc);
+        record.insns = count;
+        loaded_insns += longint'(count);
+        path_insns += records.size() == 0 ? 1 : longint'(count);
+        records.push_back(record);
+      end
+      $fclose(fd);
+      if (records.size() == 0) abort($sformatf("%s gives no record to run", trace_path));
+
+      // The run starts at the first record, because the trace does not give the entry point
+      image.boot_addr   = records[0].pc;
+      image.outside_rvc = 1'b0;
+      restart();
+    endfunction
+
+    virtual function bit finished();
+      return next_record >= records.size();
+    endfunction
+
+    virtual function void execute(insn_t insn, output bit taken, output vaddr_t next);
+      vaddr_t sequential = after_insn(pc, insn.rvc);
+      taken = 0;
+      next  = sequential;
+      since++;
+      if (insn.br_type != BR_NONE) begin
+        bkw_ref_pkg::bkw_trace_rec_t record;
+        if (finished()) abort($sformatf("branch at %h after the last trace record", pc));
+        record = records[next_record];
+        if (record.pc != pc || record.br_type != insn.br_type || record.rvc != insn.rvc)
+          abort($sformatf(
+                "trace record %0d is a type %0d branch at %h, the image has type %0d at %h",
+                next_record,
+                record.br_type,
+                record.pc,
+                insn.br_type,
+                pc
+                ));
+        if (next_record > 0)
+          check(since == int'(record.insns), $sformatf(
+                "%0d instructions reach the branch at %h, the trace counts %0d",
+                since,
+                pc,
+                record.insns
+                ));
+        if (insn.br_type == BR_COND && !record.taken && record.target != sequential)
+          abort($sformatf("not-taken branch at %h continues at %h", pc, record.target));
+        next_record++;
+        since = 0;
+
+        // A jump to the next instruction still counts as taken
+        taken = insn.br_type == BR_COND ? record.taken : 1'b1;
+        next  = record.target;
+        if (insn.br_type inside {BR_CALL, BR_INDCALL}) depth++;
+        else if (insn.br_type == BR_RET && depth > 0) depth--;
+        if (depth > max_call_depth) max_call_depth = depth;
+      end
       insns++;
       pc = next;
     endfunction
@@ -739,6 +908,7 @@ package bkw_tb_pkg;
     longint loop_exit_mispredicts = 0;
     longint first_of_two_mispredicts = 0;
     longint dropped_transfers = 0;
+    longint blocks_beyond = 0;  // fetched after the last trace record, never committed
     bkw_ref_pkg::bkw_trace_rec_t trace[$];
     int unsigned carry = 0;
 
@@ -786,7 +956,7 @@ package bkw_tb_pkg;
           insn = image.insn[pc];
         end else begin
           insn = '0;
-          insn.rvc = 1'b1;
+          insn.rvc = image.outside_rvc;
         end
         if (insn.br_type != BR_NONE) begin
           bit force_pair = architectural != null && pair_mode != 0 && younger_mispredict == null;
@@ -854,6 +1024,12 @@ package bkw_tb_pkg;
                 ));
           item = add_item(block, end_off, BR_NONE, 1'b0, 1'b0, pc, 1'b1, 1'b0);
           mispredict_found(block, item, pc);
+          return;
+        end
+
+        // The committed path ends with the last trace record
+        if (oracle.finished()) begin
+          block.tail = since_record;
           return;
         end
 
@@ -976,7 +1152,11 @@ package bkw_tb_pkg;
       block.taken = fetch.taken_slot != SLOT_NONE;
       block.target = fetch.target;
       blocks_fetched++;
-      if (!wrong_path) begin
+      if (oracle.finished()) begin
+        block.correct = 0;
+        blocks_beyond++;
+        walk_wrong(block, fetch.start_pc, null);
+      end else if (!wrong_path) begin
         vaddr_t pc = oracle.pc;
         block.correct = 1;
         if (!(fetch.start_pc == pc || (oracle.straddle && fetch.start_pc + 2 == pc))) begin
@@ -995,6 +1175,11 @@ package bkw_tb_pkg;
         walk_wrong(block, fetch.start_pc, null);
       end
       blocks.push_back(block);
+    endfunction
+
+    function bit correct_blocks_left();
+      foreach (blocks[k]) if (blocks[k].correct) return 1;
+      return 0;
     endfunction
 
     function bit is_live(bkw_backend_block block);
@@ -1883,6 +2068,39 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // Runs the committed path of a program trace instead of a generated program
+  class bkw_test_trace extends bkw_test;
+    string  prefix        = "";
+    longint max_insns     = 0;  // 0 runs the whole trace
+    bit     cycles_given;
+
+    function new(string name);
+      super.new(name);
+      cycles = 1_000_000;
+      void'($value$plusargs("trace=%s", prefix));
+      void'($value$plusargs("max_insns=%d", max_insns));
+      cycles_given = $test$plusargs("cycles=");
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      bkw_trace_oracle oracle;
+      if (!$cast(oracle, backend.oracle)) begin
+        check(0, "the trace test runs without a trace");
+        return;
+      end
+      if (!cycles_given || oracle.finished()) begin
+        check(oracle.finished() && !backend.correct_blocks_left(), $sformatf(
+              "%0d of %0d trace records were committed", backend.trace.size(), oracle.records.size()
+              ));
+        check(backend.trace.size() == oracle.records.size(),
+              "the committed path does not hold every trace record");
+        check(backend.insns == oracle.path_insns, $sformatf(
+              "%0d instructions committed, the trace gives %0d", backend.insns, oracle.path_insns));
+      end
+      check(backend.phantoms == 0, "a block predicted a branch that the program lacks");
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -1900,6 +2118,7 @@ package bkw_tb_pkg;
       "r11_restore": test = bkw_test_r11::new(name);
       "trap": test = bkw_test_trap::new(name);
       "stress": test = bkw_test_stress::new(name);
+      "trace": test = bkw_test_trace::new(name);
       default: test = null;
     endcase
     return test;
@@ -1912,6 +2131,7 @@ package bkw_tb_pkg;
     bkw_program_generator generator;
     bkw_image             image;
     bkw_oracle            oracle;
+    bkw_trace_oracle      trace_oracle;
     bkw_backend           backend;
     bkw_scoreboard        scoreboard;
     bkw_fetch_model       fetch;
@@ -1931,13 +2151,22 @@ package bkw_tb_pkg;
 
     function void setup();
       vaddr_t base = vaddr_t'(39'h00_0040_0000) + vaddr_t'(rng.range(0, 63)) * 39'h8000;
+      bkw_test_trace trace_test;
       ctx.priv = 2'd0;
       ctx.asid = 16'h0042;
-      test.shape_program(generator);
-      generator.build(test.shape, base);
-      image = generator.image;
+      if ($cast(trace_test, test)) begin
+        if (trace_test.prefix == "") abort("the trace test needs +trace=PATH_PREFIX");
+        image = new();
+        trace_oracle = new(image, rng);
+        trace_oracle.load(trace_test.prefix, trace_test.max_insns);
+        oracle = trace_oracle;
+      end else begin
+        test.shape_program(generator);
+        generator.build(test.shape, base);
+        image  = generator.image;
+        oracle = new(image, rng);
+      end
       ctx.boot_addr = image.boot_addr;
-      oracle = new(image, rng);
       oracle.traps_on = test.traps;
       oracle.trap_gap_low = test.trap_gap_low;
       oracle.trap_gap_high = test.trap_gap_high;
@@ -1949,12 +2178,40 @@ package bkw_tb_pkg;
       scoreboard = new(backend);
     endfunction
 
+    function bit trace_consumed();
+      return trace_oracle != null && trace_oracle.finished() && !backend.correct_blocks_left();
+    endfunction
+
+    function void report_trace();
+      string name = trace_oracle.trace_path;
+      int    slash = -1;
+      for (int k = 0; k < name.len(); k++) if (name[k] == "/") slash = k;
+      name = name.substr(slash + 1, name.len() - 7);
+      $display("METRIC trace %s", name);
+      $display("METRIC trace_records %0d", trace_oracle.file_records);
+      $display("METRIC trace_insns %0d", trace_oracle.file_insns);
+      $display("METRIC trace_partial %0d", trace_oracle.partial);
+      if (trace_oracle.partial) $display("METRIC trace_insns_limit %0d", test_max_insns());
+      $display("METRIC trace_records_loaded %0d", trace_oracle.records.size());
+      $display("METRIC trace_records_committed %0d", backend.trace.size());
+      $display("METRIC trace_consumed %0d", trace_consumed());
+      $display("METRIC blocks_beyond_trace %0d", backend.blocks_beyond);
+    endfunction
+
+    function longint test_max_insns();
+      bkw_test_trace trace_test;
+      if ($cast(trace_test, test)) return trace_test.max_insns;
+      return 0;
+    endfunction
+
     function void report();
       real kilo_insns = real'(backend.insns) / 1000.0;
       real mpki = kilo_insns > 0 ? real'(backend.cond_mispredicts) / kilo_insns : 0.0;
       real per_taken = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles) / real'(scoreboard.taken_blocks) : 0.0;
       string names[3] = '{"none", "s1", "s2"};
+      real ratio = 0.0;
       $display("METRIC test %s", test.name);
+      if (trace_oracle != null) report_trace();
       $display("METRIC program_insns %0d", image.starts.size());
       $display("METRIC blocks_fetched %0d", backend.blocks_fetched);
       $display("METRIC blocks_wrong_path %0d", backend.blocks_wrong);
@@ -1968,7 +2225,8 @@ package bkw_tb_pkg;
         bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(backend.trace, image.boot_addr);
         real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
         $display("METRIC mpki_model %0.3f", model_mpki);
-        $display("METRIC mpki_ratio %0.3f", model_mpki > 0.0 ? mpki / model_mpki : 0.0);
+        ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
+        $display("METRIC mpki_ratio %0.3f", ratio);
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
       end
@@ -2002,6 +2260,17 @@ package bkw_tb_pkg;
       $display("METRIC restores_late %0d", scoreboard.restores_late);
       $display("METRIC restores_stalled %0d", scoreboard.restores_stalled);
       $display("METRIC first_write_edge %0d", scoreboard.first_write_since + 1);
+
+      // Targets are reported and never fail the run
+      if (trace_oracle != null) begin
+        $display("METRIC target_mpki_ratio 1.04 %s", verdict(ratio <= 1.04));
+        $display("METRIC target_restores_late 0 %s", verdict(scoreboard.restores_late == 0));
+      end
+    endfunction
+
+    function string verdict(bit met);
+      if (met) return "met";
+      return "missed";
     endfunction
   endclass
 

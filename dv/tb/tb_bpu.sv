@@ -4,6 +4,7 @@ module tb_bpu;
 
   localparam int Period = 8;  // time units, only the ratios matter
   localparam int DrainCycles = 400;
+  localparam int WatchdogMin = 400_000;
 
   // DUT PORTS
   logic                 clk;
@@ -120,6 +121,7 @@ module tb_bpu;
   bkw_test test;
   bit      trace_on;
   int      since_release;  // rising edges since rst_ni rose
+  int      watchdog_limit;
 
   function automatic bkw_sample_t observe();
     bkw_sample_t seen;
@@ -213,13 +215,14 @@ module tb_bpu;
     int    cycles;
     rst_n = 1'b0;
     since_release = 0;
+    watchdog_limit = WatchdogMin;
     test_en = 1'b0;
     fetch_ready = 1'b0;
     ctx = '0;
     idle_inputs();
 
     if (!$value$plusargs("test=%s", name)) name = "random";
-    trace_on = $test$plusargs("trace");
+    trace_on = $test$plusargs("print_cycles");
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(32'h7fff_ffff, 1));
     test = create_test(name);
     if (test == null) abort($sformatf("unknown test %s", name));
@@ -228,6 +231,8 @@ module tb_bpu;
     ctx = env.ctx;
     cycles = test.cycles;
     void'($value$plusargs("cycles=%d", cycles));
+    if (cycles + DrainCycles + 1000 > watchdog_limit) watchdog_limit = cycles + DrainCycles + 1000;
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("ready_pct=%d", env.fetch.ready_pct));
     $display("test %s seed %0d boot %h program %0d instructions", name, seed, env.image.boot_addr,
              env.image.starts.size());
@@ -240,6 +245,7 @@ module tb_bpu;
     for (int cycle = 0; cycle < cycles; cycle++) begin
       if (cycle == test.reset_at) apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
       run_cycle(1'b0);
+      if (env.trace_consumed()) break;
     end
     repeat (DrainCycles) run_cycle(1'b1);
 
@@ -260,11 +266,15 @@ module tb_bpu;
   end
 
   // WATCHDOG
+  // The limit is read every cycle because the test sets it after time zero.
   initial begin
-    automatic int limit = 400_000;
-    void'($value$plusargs("watchdog=%d", limit));
-    repeat (limit) @(posedge clk);
-    abort($sformatf("watchdog expired after %0d cycles", limit));
+    automatic int elapsed = 0;
+    forever begin
+      @(posedge clk);
+      elapsed++;
+      if (elapsed >= watchdog_limit)
+        abort($sformatf("watchdog expired after %0d cycles", watchdog_limit));
+    end
   end
 
 endmodule

@@ -1,10 +1,15 @@
 // Recursive calls deep enough to overflow a 32-entry return stack.
 #include "start.h"
 
+// The result is combined after the call without a plain sum, because the compiler turns an
+// accumulating tail call into a loop and the stack would never grow.
 static int __attribute__((noinline)) depth_walk(int depth, int value) {
+  int inner;
+
   if (depth == 0) return value & 0xff;
-  if (value & 1) return depth_walk(depth - 1, value * 3 + 1) + 1;
-  return depth_walk(depth - 1, value >> 1) + 2;
+  if (value & 1) inner = depth_walk(depth - 1, value * 3 + 1);
+  else inner = depth_walk(depth - 1, value >> 1);
+  return (inner ^ depth) + (inner >> 2);
 }
 
 static int __attribute__((noinline)) fib(int n) {
