@@ -35,6 +35,10 @@ package bkw_ref_pkg;
 
   typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] btb_set_t;
 
+  localparam int unsigned TageTables = BKW_CFG.tage_tables;
+  typedef bkw_tage_entry_t [1:0] tage_row_t;  // one lane per slot
+  typedef bkw_tage_wr_t [TageTables-1:0] tage_writes_t;
+
   // Early read as the block saw the tables
   typedef struct {
     bkw_rd_req_t  rd;
@@ -43,12 +47,16 @@ package bkw_ref_pkg;
     bit           btb_swept;
     bit           bim_swept;
     longint       cycle;
+    bit           late;        // late_rd seen for the block
+    longint       late_cycle;  // -1 reads the tagged tables as they are now
+    bit           late_swept;
   } read_snap_t;
 
   typedef struct {
-    bit          valid;
-    bkw_btb_wr_t btb;
-    bkw_bim_wr_t bim;
+    bit           valid;
+    bkw_btb_wr_t  btb;
+    bkw_bim_wr_t  bim;
+    tage_writes_t tage;
   } record_t;
 
   typedef struct {
@@ -64,6 +72,40 @@ package bkw_ref_pkg;
     int unsigned ftq_idx;
     vaddr_t      start_pc;
   } exp_bim_t;
+
+  // Aged lanes carry a counter and tag that training cannot know, so only their
+  // useful bit is compared.
+  typedef struct {
+    bkw_tage_wr_t wr;
+    logic [1:0]   aged;
+    longint       cycle;
+    int unsigned  ftq_idx;
+    vaddr_t       start_pc;
+  } exp_tage_t;
+
+  typedef struct {
+    longint    cycle;
+    int        table_idx;
+    int        row;
+    tage_row_t old;
+  } tage_undo_t;
+
+  // TAGE training state, advanced in training order
+  typedef struct {
+    tage_use_alt_t use_alt;
+    logic [15:0]   lfsr;
+    logic [1:0]    failures;
+    logic [5:0]    credit;
+    logic [2:0]    attempts;    // allocation attempts, for the throttle
+  } tage_state_t;
+
+  localparam tage_state_t TageStateInit = '{
+      use_alt: '0,
+      lfsr: 16'h0001,
+      failures: '0,
+      credit: 6'd32,
+      attempts: '0
+  };
 
   typedef struct {
     bkw_ftq_entry_t  entry;
@@ -183,6 +225,15 @@ package bkw_ref_pkg;
   function automatic void form_block(vaddr_t pc, priv_t priv, asid_hash_t hash, bkw_btb_resp_t resp,
                                      bkw_bim_row_t row, output bkw_block_t block,
                                      output bkw_spec_op_t op);
+    bit cond_dir[2];
+    for (int i = 0; i < 2; i++) cond_dir[i] = bim_dir(row, resp.slot[i].off);
+    form_block_dirs(pc, priv, hash, resp, cond_dir, block, op);
+  endfunction
+
+  // Same as form_block with the directions of conditional slots given
+  function automatic void form_block_dirs(vaddr_t pc, priv_t priv, asid_hash_t hash,
+                                          bkw_btb_resp_t resp, bit cond_dir[2],
+                                          output bkw_block_t block, output bkw_spec_op_t op);
     bit dir[2];
     int taken_idx;
     block = '0;
@@ -194,7 +245,7 @@ package bkw_ref_pkg;
 
     taken_idx = -1;
     for (int i = 0; i < 2; i++) begin
-      dir[i] = resp.slot[i].br_type != BR_COND || bim_dir(row, resp.slot[i].off);
+      dir[i] = resp.slot[i].br_type != BR_COND || cond_dir[i];
       if (taken_idx < 0 && resp.slot[i].valid && dir[i]) taken_idx = i;
     end
 
@@ -241,6 +292,85 @@ package bkw_ref_pkg;
   function automatic bit trained_off(bkw_ftq_entry_t entry, off_t off);
     if (entry.outcome.trap) return off < entry.block.end_off;
     return off <= entry.block.end_off;
+  endfunction
+
+  function automatic logic [1:0] cond_slots(bkw_block_t block);
+    logic [1:0] mask;
+    for (int i = 0; i < 2; i++) mask[i] = block.slot[i].valid && block.slot[i].br_type == BR_COND;
+    return mask;
+  endfunction
+
+  // TAGE HASHES AND COUNTERS
+  // Table numbers run from 1 to 8 as in the provider fields, arrays are indexed from 0
+  function automatic logic [TageTagMaxW-1:0] tage_tag_mask(int number);
+    return TageTagMaxW'((1 << BKW_CFG.tage_tag_bits[number-1]) - 1);
+  endfunction
+
+  function automatic logic [TageIdxW-1:0] tage_index(vaddr_t pc, bkw_folds_t folds, path_t path,
+                                                     int number);
+    logic [2*TageIdxW-1:0] twice = {path[TageIdxW-1:0], path[TageIdxW-1:0]};
+    logic [  TageIdxW-1:0] rotated = TageIdxW'(twice >> (TageIdxW - number));
+    return pc[14:5] ^ pc[24:15] ^ folds.tage_idx[number-1] ^ rotated;
+  endfunction
+
+  function automatic logic [TageTagMaxW-1:0] tage_tag(vaddr_t pc, bkw_folds_t folds, int number);
+    logic [TageTagMaxW-1:0] full;
+    full = pc[24:15] ^ pc[38:29] ^ folds.tage_tag0[number-1] ^ (folds.tage_tag1[number-1] << 1);
+    return full & tage_tag_mask(number);
+  endfunction
+
+  function automatic bit tage_taken(logic [TageCtrW-1:0] ctr);
+    return !ctr[TageCtrW-1];
+  endfunction
+
+  function automatic bit tage_weak(logic [TageCtrW-1:0] ctr);
+    return ctr == '1 || ctr == '0;
+  endfunction
+
+  function automatic logic [TageCtrW-1:0] tage_ctr_step(logic [TageCtrW-1:0] ctr, bit taken);
+    if (taken && ctr != {1'b0, {(TageCtrW - 1) {1'b1}}}) return ctr + 1'b1;
+    if (!taken && ctr != {1'b1, {(TageCtrW - 1) {1'b0}}}) return ctr - 1'b1;
+    return ctr;
+  endfunction
+
+  // Fibonacci form of x^16 + x^14 + x^13 + x^11 + 1, term x^k at bit k-1, shifting
+  // left. The bit shifted in is the step's output.
+  function automatic logic [15:0] lfsr_step(logic [15:0] state, output bit out);
+    out = state[15] ^ state[13] ^ state[12] ^ state[10];
+    return {state[14:0], out};
+  endfunction
+
+  function automatic logic [TageTagMaxW-1:0] tage_tag_high(logic [TageTagMaxW-1:0] tag, int number);
+    return (tag & tage_tag_mask(number)) >> 4;
+  endfunction
+
+  // Provider, alternate and direction of one conditional slot from its lane in every table
+  function automatic bkw_tage_slot_meta_t tage_slot_predict(
+      bkw_tage_entry_t [TageTables-1:0] lanes, logic [TageTables-1:0][TageTagMaxW-1:0] tags,
+      bit base_dir, tage_use_alt_t use_alt);
+    bkw_tage_slot_meta_t meta = '0;
+    bit provider_dir;
+    bit alt_dir;
+
+    for (int t = 0; t < TageTables; t++) begin
+      meta.hit[t] = (lanes[t].tag & tage_tag_mask(t + 1)) == tags[t];
+      meta.useful[t] = lanes[t].useful;
+    end
+    for (int t = TageTables - 1; t >= 0; t--)
+    if (meta.hit[t]) begin
+      if (meta.provider == 0) meta.provider = TageProvW'(t + 1);
+      else if (meta.alt == 0) meta.alt = TageProvW'(t + 1);
+    end
+
+    if (meta.provider != 0) meta.provider_ctr = lanes[meta.provider-1].ctr;
+    if (meta.alt != 0) meta.alt_ctr = lanes[meta.alt-1].ctr;
+    provider_dir = meta.provider != 0 ? tage_taken(meta.provider_ctr) : base_dir;
+    alt_dir = meta.alt != 0 ? tage_taken(meta.alt_ctr) : base_dir;
+
+    meta.alt_used = meta.provider != 0 && tage_weak(meta.provider_ctr) &&
+        !meta.useful[meta.provider-1] && use_alt >= 0;
+    meta.tage_taken = meta.alt_used ? alt_dir : provider_dir;
+    return meta;
   endfunction
 
   localparam int unsigned MaxHist = 640;  // longest folded history
@@ -357,13 +487,52 @@ package bkw_ref_pkg;
 
   // SHADOW TABLES
   class bkw_ref_tables;
-    btb_set_t           btb [BKW_CFG.btb_sets];
-    bkw_bim_row_t       bim [         BimRows];
-    logic         [1:0] repl[               2];  // per BTB bank
+    btb_set_t btb[BKW_CFG.btb_sets];
+    bkw_bim_row_t bim[BimRows];
+    logic [1:0] repl[2];  // per BTB bank
+    tage_row_t tage[TageTables][TageRows];
+    tage_undo_t tage_undo[$];  // old rows of recent writes, oldest first
 
     function new();
       init_btb();
       init_bim();
+      init_tage();
+    endfunction
+
+    function void init_tage();
+      foreach (tage[t, r]) tage[t][r] = '0;
+      tage_undo.delete();
+    endfunction
+
+    // A negative cycle keeps no undo record
+    function void write_tage(int table_idx, bkw_tage_wr_t wr, longint cycle);
+      tage_row_t old = tage[table_idx][wr.row];
+      tage_row_t next = old;
+      for (int s = 0; s < 2; s++) begin
+        if (wr.lane_en[2*s]) begin
+          next[s].ctr = wr.data[s].ctr;
+          next[s].useful = wr.data[s].useful;
+          next[s].tag[3:0] = wr.data[s].tag[3:0];
+        end
+        if (wr.lane_en[2*s+1]) next[s].tag[TageTagMaxW-1:4] = wr.data[s].tag[TageTagMaxW-1:4];
+      end
+      if (cycle >= 0)
+        tage_undo.push_back('{cycle: cycle, table_idx: table_idx, row: wr.row, old: old});
+      tage[table_idx][wr.row] = next;
+    endfunction
+
+    // Row as a read at the start of cycle since saw it
+    function tage_row_t tage_row_at(int table_idx, int row, longint since);
+      if (since >= 0)
+        foreach (tage_undo[i])
+        if (tage_undo[i].cycle >= since && tage_undo[i].table_idx == table_idx &&
+            tage_undo[i].row == row)
+          return tage_undo[i].old;
+      return tage[table_idx][row];
+    endfunction
+
+    function void prune_tage(longint oldest);
+      while (tage_undo.size() > 0 && tage_undo[0].cycle < oldest) void'(tage_undo.pop_front());
     endfunction
 
     function void init_btb();
@@ -401,6 +570,9 @@ package bkw_ref_pkg;
       snap.btb_swept = btb_swept;
       snap.bim_swept = bim_swept;
       snap.cycle = 0;
+      snap.late = 1'b0;
+      snap.late_cycle = -1;
+      snap.late_swept = 1'b0;
       return snap;
     endfunction
   endclass
@@ -430,6 +602,12 @@ package bkw_ref_pkg;
     record_t queue[$];
     exp_btb_t btb_expected[$];
     exp_bim_t bim_expected[$];
+    exp_tage_t tage_expected[TageTables][$];
+
+    // TAGE
+    bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
+    bit tage_parked;  // reduced mode requested or active
+    tage_state_t tage_state;
 
     // Pipeline alignment
     read_snap_t inflight[$];
@@ -467,6 +645,16 @@ package bkw_ref_pkg;
     int unsigned btb_replacements;
     int unsigned forwarded;
     int unsigned dropped_by_sweep;
+    int unsigned tage_reads;
+    int unsigned tage_reads_no_cond;  // target 0
+    longint unsigned tage_columns;  // lane enables over every tage_wr
+    int unsigned tage_writes;
+    longint unsigned cond_trained;
+    int unsigned tage_allocations;
+    int unsigned tage_failures;
+    int unsigned tage_aged;
+    int unsigned tage_throttled;
+    int unsigned alt_used;
 
     function new();
       tables = new();
@@ -484,6 +672,17 @@ package bkw_ref_pkg;
       btb_replacements = 0;
       forwarded = 0;
       dropped_by_sweep = 0;
+      tage_reads = 0;
+      tage_reads_no_cond = 0;
+      tage_columns = 0;
+      tage_writes = 0;
+      cond_trained = 0;
+      tage_allocations = 0;
+      tage_failures = 0;
+      tage_aged = 0;
+      tage_throttled = 0;
+      alt_used = 0;
+      tage_parked = 1'b0;
       cycle = 0;
       reset();
     endfunction
@@ -491,6 +690,9 @@ package bkw_ref_pkg;
     function void reset();
       tables.init_btb();
       tables.init_bim();
+      tables.init_tage();
+      tage_state = TageStateInit;
+      foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
       foreach (ftq[i]) ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0};
       alloc_n  = 0;
@@ -542,6 +744,22 @@ package bkw_ref_pkg;
                taken_slot1, truncations, traps);
       $display("ref: %0d BTB fills, %0d replacements, %0d forwarded, %0d dropped by a sweep",
                btb_fills, btb_replacements, forwarded, dropped_by_sweep);
+      if (!tage_on) begin
+        $display("ref: TAGE not compared, tage_wr is not observed");
+        return;
+      end
+      $display("ref: %0d tagged reads, %0d of them for blocks without a conditional slot",
+               tage_reads, tage_reads_no_cond);
+      $display(
+          "ref: %0d tagged writes, %0d columns, %0d trained conditional branches, %0.3f columns per branch",
+          tage_writes, tage_columns, cond_trained, tage_write_rate());
+      $display("ref: %0d allocations, %0d failures, %0d aged, %0d throttled, %0d alternates used",
+               tage_allocations, tage_failures, tage_aged, tage_throttled, alt_used);
+    endfunction
+
+    function real tage_write_rate();
+      if (cond_trained == 0) return 0.0;
+      return real'(tage_columns) / real'(cond_trained);
     endfunction
 
     // FTQ GEOMETRY
@@ -581,7 +799,7 @@ package bkw_ref_pkg;
     endfunction
 
     function void compare_meta(string where, int idx, vaddr_t pc, bkw_meta_t expected,
-                               bkw_meta_t seen);
+                               bkw_meta_t seen, logic [1:0] cond);
       check({where, ".btb.way_valid"}, idx, pc, expected.btb.way_valid, seen.btb.way_valid);
       check({where, ".btb.way_hit"}, idx, pc, expected.btb.way_hit, seen.btb.way_hit);
       for (int way = 0; way < BKW_CFG.btb_ways; way++)
@@ -589,6 +807,39 @@ package bkw_ref_pkg;
         check($sformatf("%s.btb.way_off[%0d]", where, way), idx, pc, expected.btb.way_off[way],
               seen.btb.way_off[way]);
       check({where, ".bim"}, idx, pc, expected.bim, seen.bim);
+      compare_tage_meta(where, idx, pc, expected.tage, seen.tage, cond);
+    endfunction
+
+    // Slot fields are compared for conditional slots only, and a counter only
+    // where a tagged table provides it
+    function void compare_tage_meta(string where, int idx, vaddr_t pc, bkw_tage_meta_t expected,
+                                    bkw_tage_meta_t seen, logic [1:0] cond);
+      check({where, ".tage.read"}, idx, pc, expected.read, seen.read);
+      if (expected.read !== seen.read) return;
+      if (!expected.read) begin
+        check({where, ".tage"}, idx, pc, expected, seen);
+        return;
+      end
+      for (int t = 0; t < TageTables; t++) begin
+        check($sformatf("%s.tage.index[%0d]", where, t), idx, pc, expected.index[t], seen.index[t]);
+        check($sformatf("%s.tage.tag[%0d]", where, t), idx, pc, expected.tag[t], seen.tag[t]);
+      end
+      for (int s = 0; s < 2; s++) begin
+        string name = $sformatf("%s.tage.slot[%0d]", where, s);
+        bkw_tage_slot_meta_t want = expected.slot[s];
+        bkw_tage_slot_meta_t got = seen.slot[s];
+        if (!cond[s]) continue;
+        check({name, ".provider"}, idx, pc, want.provider, got.provider);
+        check({name, ".alt"}, idx, pc, want.alt, got.alt);
+        if (want.provider != 0 && want.provider == got.provider)
+          check({name, ".provider_ctr"}, idx, pc, want.provider_ctr, got.provider_ctr);
+        if (want.alt != 0 && want.alt == got.alt)
+          check({name, ".alt_ctr"}, idx, pc, want.alt_ctr, got.alt_ctr);
+        check({name, ".hit"}, idx, pc, want.hit, got.hit);
+        check({name, ".useful"}, idx, pc, want.useful, got.useful);
+        check({name, ".alt_used"}, idx, pc, want.alt_used, got.alt_used);
+        check({name, ".tage_taken"}, idx, pc, want.tage_taken, got.tage_taken);
+      end
     endfunction
 
     // The return-stack checkpoint is not compared until the return stack exists
@@ -620,13 +871,57 @@ package bkw_ref_pkg;
     endfunction
 
     // PREDICTION
-    function void predict(read_snap_t snap, output bkw_ftq_entry_t entry, output bkw_spec_op_t op);
+    // The checkpoint comes from the model's own history. Without full, only the
+    // folds that a tagged read needs are formed and the leaving bits are skipped.
+    function void predict(read_snap_t snap, output bkw_ftq_entry_t entry, output bkw_spec_op_t op,
+                          input bit full = 1'b1);
       bkw_btb_resp_t resp;
+      bit cond_dir[2];
+      bit tage_read;
       entry = '0;
-      resp  = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
-      form_block(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, resp, snap.bim, entry.block, op);
+      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
+      tage_read = tage_on && snap.late && !snap.late_swept && has_cond(resp);
+      entry.ckpt = hist.ckpt(full || tage_read);
+      if (full) entry.leave = hist.leave();
       entry.meta.btb = resp.meta;
       entry.meta.bim = snap.bim;
+
+      for (int i = 0; i < 2; i++) cond_dir[i] = bim_dir(snap.bim, resp.slot[i].off);
+      if (tage_read) begin
+        entry.meta.tage = tage_predict(snap.rd.pc, entry.ckpt, resp, snap.bim, snap.late_cycle);
+        for (int i = 0; i < 2; i++)
+        if (resp.slot[i].valid && resp.slot[i].br_type == BR_COND) begin
+          cond_dir[i] = entry.meta.tage.slot[i].tage_taken;
+          if (entry.meta.tage.slot[i].alt_used) alt_used++;
+        end
+      end
+      form_block_dirs(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, resp, cond_dir, entry.block, op);
+    endfunction
+
+    function bit has_cond(bkw_btb_resp_t resp);
+      bkw_block_t block = '0;
+      block.slot = resp.slot;
+      return cond_slots(block) != 0;
+    endfunction
+
+    function bkw_tage_meta_t tage_predict(vaddr_t pc, bkw_spec_t ckpt, bkw_btb_resp_t resp,
+                                          bkw_bim_row_t bim, longint since);
+      bkw_tage_meta_t meta = '0;
+      tage_row_t rows[TageTables];
+      meta.read = 1'b1;
+      for (int t = 0; t < TageTables; t++) begin
+        meta.index[t] = tage_index(pc, ckpt.folds, ckpt.path, t + 1);
+        meta.tag[t] = tage_tag(pc, ckpt.folds, t + 1);
+        rows[t] = tables.tage_row_at(t, meta.index[t], since);
+      end
+      for (int s = 0; s < 2; s++)
+      if (resp.slot[s].valid && resp.slot[s].br_type == BR_COND) begin
+        bkw_tage_entry_t [TageTables-1:0] lanes;
+        for (int t = 0; t < TageTables; t++) lanes[t] = rows[t][s];
+        meta.slot[s] =
+            tage_slot_predict(lanes, meta.tag, bim_dir(bim, resp.slot[s].off), tage_state.use_alt);
+      end
+      return meta;
     endfunction
 
     // CYCLE EVENTS
@@ -651,16 +946,45 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 of a block read just before a sweep starts already sees the tables as swept
+    // S1 of a block read just before a sweep starts already sees the tables as swept,
+    // and so does S2 for a tagged read
     function void mark_swept_reads();
-      foreach (inflight[i])
-      if (inflight[i].cycle == cycle - 1) begin
-        if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
-        if (sweep_now[GRP_BIM]) begin
-          inflight[i].bim_swept = 1'b1;
-          inflight[i].bim = bim_row_init();
+      foreach (inflight[i]) begin
+        if (inflight[i].cycle == cycle - 1) begin
+          if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
+          if (sweep_now[GRP_BIM]) begin
+            inflight[i].bim_swept = 1'b1;
+            inflight[i].bim = bim_row_init();
+          end
         end
+        if (inflight[i].late && inflight[i].late_cycle == cycle - 1 && sweep_now[GRP_TAGE])
+          inflight[i].late_swept = 1'b1;
       end
+    endfunction
+
+    // S1 fires the newest block in flight, because S0's block of this cycle is not
+    // recorded yet
+    function void late_read(bkw_rd_req_t rd);
+      int last = inflight.size() - 1;
+      bkw_btb_resp_t resp;
+      if (!tage_on) return;
+      if (last < 0 || inflight[last].late || inflight[last].cycle >= cycle) begin
+        mismatch("late_rd without a block in S1", -1, rd.pc, 1, 0);
+        return;
+      end
+      check("late_rd.pc", -1, inflight[last].rd.pc, inflight[last].rd.pc, rd.pc);
+      inflight[last].late = 1'b1;
+      inflight[last].late_cycle = cycle;
+      inflight[last].late_swept = sweep_now[GRP_TAGE];
+      resp = btb_lookup(
+          inflight[last].rd.pc,
+          inflight[last].rd.priv,
+          inflight[last].rd.asid_hash,
+          inflight[last].btb,
+          inflight[last].btb_swept
+      );
+      tage_reads++;
+      if (!has_cond(resp)) tage_reads_no_cond++;
     endfunction
 
     function void s1_squash(bit fired_now);
@@ -691,6 +1015,7 @@ package bkw_ref_pkg;
       read_snap_t snap;
       bkw_ftq_entry_t entry;
       bkw_spec_op_t op;
+      logic [1:0] cond;
       int idx = slot_of(alloc_n);
 
       // A block fired while its early banks were being swept reads nothing and shows
@@ -724,10 +1049,11 @@ package bkw_ref_pkg;
       check("early_rd.pc of the written block", idx, next_pc, next_pc, snap.rd.pc);
 
       predict(snap, entry, op);
-      entry.ckpt  = hist.ckpt();
-      entry.leave = hist.leave();
+      cond = cond_slots(entry.block);
+      if (tage_on && cond != 0 && !snap.late && !tage_parked && swept_at[GRP_TAGE] < snap.cycle - 1)
+        mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
-      compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta);
+      compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
 
       if (entry.block.cut) cut_blocks++;
@@ -921,6 +1247,7 @@ package bkw_ref_pkg;
             else tables.init_btb();
           end
           if (g == GRP_BIM) tables.init_bim();
+          if (g == GRP_TAGE) tables.init_tage();
         end
         if (active) begin
           swept_at[g] = cycle;
@@ -928,9 +1255,14 @@ package bkw_ref_pkg;
           foreach (queue[i]) begin
             if (g == GRP_BTB) queue[i].btb.valid = 1'b0;
             if (g == GRP_BIM) queue[i].bim.valid = 1'b0;
+            if (g == GRP_TAGE) queue[i].tage = '0;
           end
           if (g == GRP_BTB) btb_expected.delete();
           if (g == GRP_BIM) bim_expected.delete();
+          if (g == GRP_TAGE) begin
+            foreach (tage_expected[t]) tage_expected[t].delete();
+            tage_state = TageStateInit;
+          end
         end
         sweep_now[g] = active;
       end
@@ -1101,12 +1433,14 @@ package bkw_ref_pkg;
           break;
         end
 
-      // Trained conditional branches in offset order
+      // Trained conditional branches in offset order. A slot whose block read the
+      // tagged tables trains here only when the base provided.
       for (int o = 0; o < 16; o++) begin
         bit in_range = trained_off(entry, off_t'(o));
         for (int i = 0; i < 2; i++)
         if (entry.block.slot[i].valid && entry.block.slot[i].off == o &&
-            entry.block.slot[i].br_type == BR_COND && entry.outcome.slot[i].valid && in_range) begin
+            entry.block.slot[i].br_type == BR_COND && entry.outcome.slot[i].valid && in_range &&
+            (!entry.meta.tage.read || entry.meta.tage.slot[i].provider == 0)) begin
           offs.push_back(off_t'(o));
           dirs.push_back(entry.outcome.slot[i].taken);
         end
@@ -1136,11 +1470,201 @@ package bkw_ref_pkg;
       return wr;
     endfunction
 
+    function int unsigned trained_conds(bkw_ftq_entry_t entry);
+      logic [1:0] cond = cond_slots(entry.block);
+      bkw_extra_outcome_t extra = entry.outcome.extra;
+      int unsigned count = 0;
+      for (int i = 0; i < 2; i++)
+      if (cond[i] && entry.outcome.slot[i].valid && trained_off(entry, entry.block.slot[i].off))
+        count++;
+      if (extra.valid && extra.br_type == BR_COND && trained_off(entry, extra.off)) count++;
+      return count;
+    endfunction
+
+    // Lane of a tagged table as training sees it. Forwarding works per write
+    // column, so the low column (counter, useful bit, tag[3:0]) and the rest of
+    // the tag are known separately. The counter is known for the provider, the
+    // alternate and a forwarded low column, the high tag bits for a hit and a
+    // forwarded high column.
+    typedef struct {
+      bkw_tage_entry_t entry;
+      bit known;
+      bit known_high;
+      bit gone;
+    } tage_view_t;
+
+    function tage_view_t tage_view(bkw_ftq_entry_t entry, int s, int table_idx, bit use_queue);
+      bkw_tage_meta_t meta = entry.meta.tage;
+      bkw_tage_slot_meta_t slot = meta.slot[s];
+      int number = table_idx + 1;
+      logic [TageTagMaxW-1:0] tag = meta.tag[table_idx];
+      bit low_found = 1'b0;
+      bit high_found = 1'b0;
+      tage_view_t view;
+      view.entry = '0;
+      view.entry.useful = slot.useful[table_idx];
+      view.known = slot.provider == number || slot.alt == number;
+      view.known_high = slot.hit[table_idx];
+      view.gone = 1'b0;
+      if (view.known) view.entry.ctr = slot.provider == number ? slot.provider_ctr : slot.alt_ctr;
+      if (slot.hit[table_idx]) view.entry.tag = tag;
+      if (!use_queue) return view;
+
+      for (int q = queue.size() - 1; q >= 0; q--) begin
+        bkw_tage_wr_t wr = queue[q].tage[table_idx];
+        if (!wr.valid || wr.row != meta.index[table_idx]) continue;
+        if (wr.lane_en[2*s] && !low_found) begin
+          low_found = 1'b1;
+          view.known = 1'b1;
+          view.entry.ctr = wr.data[s].ctr;
+          view.entry.useful = wr.data[s].useful;
+          view.entry.tag[3:0] = wr.data[s].tag[3:0];
+          if (wr.data[s].tag[3:0] != tag[3:0]) view.gone = 1'b1;
+          forwarded++;
+        end
+        if (wr.lane_en[2*s+1] && !high_found) begin
+          high_found = 1'b1;
+          view.known_high = 1'b1;
+          view.entry.tag[TageTagMaxW-1:4] = wr.data[s].tag[TageTagMaxW-1:4];
+          if (tage_tag_high(wr.data[s].tag, number) != tage_tag_high(tag, number)) view.gone = 1'b1;
+          forwarded++;
+        end
+      end
+      return view;
+    endfunction
+
+    // Training of the tagged tables for one entry. The state is advanced here and
+    // kept by the caller only when the entry produces a record.
+    function void train_tage(bkw_ftq_entry_t entry, bit use_queue, ref tage_state_t state,
+                             output tage_writes_t wr, output logic [TageTables-1:0][1:0] aged);
+      bkw_tage_meta_t meta = entry.meta.tage;
+      logic [1:0] cond = cond_slots(entry.block);
+      wr   = '0;
+      aged = '0;
+      if (!meta.read) return;
+
+      for (int s = 0; s < 2; s++) begin
+        bkw_tage_slot_meta_t slot = meta.slot[s];
+        tage_view_t view[TageTables];
+        bkw_tage_entry_t next[TageTables];
+        bit touched[TageTables];
+        bit allocated[TageTables];
+        bit unknown_aged[TageTables];
+        bit outcome;
+        bit provider_dir;
+        bit alt_dir;
+        int provider = slot.provider;
+        int alt = slot.alt;
+
+        if (!cond[s] || !entry.outcome.slot[s].valid) continue;
+        if (!trained_off(entry, entry.block.slot[s].off)) continue;
+        outcome = entry.outcome.slot[s].taken;
+        for (int t = 0; t < TageTables; t++) begin
+          view[t] = tage_view(entry, s, t, use_queue);
+          next[t] = view[t].entry;
+          touched[t] = 1'b0;
+          allocated[t] = 1'b0;
+          unknown_aged[t] = 1'b0;
+        end
+        if (alt == 0) alt_dir = bim_dir(entry.meta.bim, entry.block.slot[s].off);
+        else if (view[alt-1].gone) alt_dir = tage_taken(slot.alt_ctr);
+        else alt_dir = tage_taken(view[alt-1].entry.ctr);
+
+        // Provider counter, use-alternate counter, useful bit
+        if (provider != 0 && !view[provider-1].gone) begin
+          bkw_tage_entry_t old = view[provider-1].entry;
+          provider_dir = tage_taken(old.ctr);
+          next[provider-1].ctr = tage_ctr_step(old.ctr, outcome);
+          touched[provider-1] = 1'b1;
+          if (tage_weak(old.ctr) && !old.useful && provider_dir != alt_dir) begin
+            if (alt_dir == outcome && state.use_alt != tage_use_alt_t'(7)) state.use_alt++;
+            if (alt_dir != outcome && state.use_alt != tage_use_alt_t'(-8)) state.use_alt--;
+          end
+          if (provider_dir != alt_dir) begin
+            next[provider-1].useful = provider_dir == outcome;
+            if (next[provider-1].useful && !old.useful && state.credit != '1) state.credit++;
+          end
+        end
+
+        // Allocation
+        if (slot.tage_taken != outcome && provider != TageTables) begin
+          bit pick_second;
+          bit allowed = 1'b1;
+          int first = -1;
+          int second = -1;
+          state.lfsr = lfsr_step(state.lfsr, pick_second);
+          state.attempts++;
+          if (state.credit == 0) allowed = state.attempts == 0;
+          for (int t = provider; t < TageTables; t++)
+          if (!view[t].entry.useful) begin
+            if (first < 0) first = t;
+            else if (second < 0) second = t;
+          end
+          if (first < 0) begin
+            tage_failures++;
+            state.failures++;
+            if (state.failures == 0) begin
+              tage_aged++;
+              next[provider].useful = 1'b0;
+              touched[provider] = 1'b1;
+              if (!view[provider].known) begin
+                bkw_tage_entry_t stored = tables.tage[provider][meta.index[provider]][s];
+                unknown_aged[provider] = 1'b1;
+                next[provider].ctr = stored.ctr;
+                next[provider].tag = stored.tag;
+              end
+            end
+          end else if (!allowed) begin
+            tage_throttled++;
+          end else begin
+            int target = pick_second && second >= 0 ? second : first;
+            tage_allocations++;
+            next[target].ctr = outcome ? '0 : '1;
+            next[target].useful = 1'b0;
+            next[target].tag = meta.tag[target];
+            touched[target] = 1'b1;
+            allocated[target] = 1'b1;
+            if (state.credit != 0) state.credit--;
+          end
+        end
+
+        // Columns that change
+        for (int t = 0; t < TageTables; t++) begin
+          bit low;
+          bit high;
+          if (!touched[t]) continue;
+          if (unknown_aged[t]) begin
+            low  = 1'b1;
+            high = 1'b0;
+          end else begin
+            low = !view[t].known || next[t].ctr != view[t].entry.ctr ||
+                next[t].useful != view[t].entry.useful ||
+                (allocated[t] && next[t].tag[3:0] != view[t].entry.tag[3:0]);
+            high = allocated[t] && (!view[t].known_high || tage_tag_high(next[t].tag, t + 1) !=
+                                    tage_tag_high(view[t].entry.tag, t + 1));
+          end
+          if (!low && !high) continue;
+          wr[t].valid = 1'b1;
+          wr[t].row = meta.index[t];
+          wr[t].lane_en[2*s] = low;
+          wr[t].lane_en[2*s+1] = high;
+          wr[t].data[s] = next[t];
+          aged[t][s] = unknown_aged[t];
+        end
+      end
+    endfunction
+
     function void train(bkw_ftq_entry_t seen);
       int idx = slot_of(train_n);
       ftq_slot_t slot = ftq[idx];
       vaddr_t pc = slot.entry.block.start_pc;
       record_t record;
+      tage_state_t next_state;
+      logic [TageTables-1:0][1:0] aged;
+      bit any_tage = 1'b0;
+      bit btb_dropped;
+      bit bim_dropped;
+      bit tage_dropped;
 
       if (train_n == commit_n) begin
         mismatch("train handshake on an uncommitted entry", idx, pc, commit_n, train_n);
@@ -1149,24 +1673,37 @@ package bkw_ref_pkg;
       trains++;
       compare_block("train.block", idx, slot.entry.block, seen.block,
                     !slot.entry.outcome.truncated);
-      compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta);
+      compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta, cond_slots(slot.entry.block));
       compare_ckpt("train", idx, pc, slot.entry.ckpt, seen.ckpt, slot.entry.leave, seen.leave);
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
 
-      record = '{valid: 1'b0, btb: '0, bim: '0};
-      if (group_dropped(GRP_BTB, slot) || group_dropped(GRP_BIM, slot)) dropped_by_sweep++;
-      if (!group_dropped(GRP_BTB, slot)) record.btb = train_btb(slot.entry, 1'b1);
-      if (!group_dropped(GRP_BIM, slot)) record.bim = train_bim(slot.entry, 1'b1);
-      if (!record.btb.valid && !record.bim.valid) return;
+      cond_trained += trained_conds(slot.entry);
+      record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
+      next_state = tage_state;
+      aged = '0;
+      btb_dropped = group_dropped(GRP_BTB, slot);
+      bim_dropped = group_dropped(GRP_BIM, slot);
+      tage_dropped = !tage_on || group_dropped(GRP_TAGE, slot);
+      if (btb_dropped || bim_dropped || (tage_on && tage_dropped)) dropped_by_sweep++;
+      if (!btb_dropped) record.btb = train_btb(slot.entry, 1'b1);
+      if (!bim_dropped) record.bim = train_bim(slot.entry, 1'b1);
+      if (!tage_dropped) train_tage(slot.entry, 1'b1, next_state, record.tage, aged);
+      for (int t = 0; t < TageTables; t++) any_tage |= record.tage[t].valid;
+      if (!record.btb.valid && !record.bim.valid && !any_tage) return;
 
       record.valid = 1'b1;
+      tage_state   = next_state;
       queue.push_back(record);
       if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
       if (record.btb.valid)
         btb_expected.push_back('{wr: record.btb, cycle: cycle, ftq_idx: idx, start_pc: pc});
       if (record.bim.valid)
         bim_expected.push_back('{wr: record.bim, cycle: cycle, ftq_idx: idx, start_pc: pc});
+      for (int t = 0; t < TageTables; t++)
+      if (record.tage[t].valid)
+        tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], cycle: cycle,
+                                   ftq_idx: idx, start_pc: pc});
     endfunction
 
     // OBSERVED TABLE WRITES
@@ -1221,8 +1758,54 @@ package bkw_ref_pkg;
       tables.write_bim(seen);
     endfunction
 
+    function void tage_write(int table_idx, bkw_tage_wr_t seen);
+      exp_tage_t expected;
+      string name = $sformatf("tage_wr[%0d]", table_idx);
+      int number = table_idx + 1;
+      if (sweep_now[GRP_TAGE]) return;
+      writes++;
+      tage_writes++;
+      tage_columns += $countones(seen.lane_en);
+      if (tage_expected[table_idx].size() == 0 || tage_expected[table_idx][0].cycle >= cycle) begin
+        mismatch({name, " not expected"}, -1, '0, 0, seen);
+      end else begin
+        expected = tage_expected[table_idx].pop_front();
+        check({name, ".row"}, expected.ftq_idx, expected.start_pc, expected.wr.row, seen.row);
+        check({name, ".lane_en"}, expected.ftq_idx, expected.start_pc, expected.wr.lane_en,
+              seen.lane_en);
+        for (int s = 0; s < 2; s++) begin
+          bkw_tage_entry_t want = expected.wr.data[s];
+          bkw_tage_entry_t got = seen.data[s];
+          string lane = $sformatf("%s.data[%0d]", name, s);
+          if (expected.wr.lane_en[2*s]) begin
+            check({lane, ".useful"}, expected.ftq_idx, expected.start_pc, want.useful, got.useful);
+            if (!expected.aged[s]) begin
+              check({lane, ".ctr"}, expected.ftq_idx, expected.start_pc, want.ctr, got.ctr);
+              check({lane, ".tag[3:0]"}, expected.ftq_idx, expected.start_pc, want.tag[3:0],
+                    got.tag[3:0]);
+            end
+          end
+          if (expected.wr.lane_en[2*s+1])
+            check({lane, ".tag high"}, expected.ftq_idx, expected.start_pc, tage_tag_high(
+                  want.tag, number), tage_tag_high(got.tag, number));
+        end
+      end
+      tables.write_tage(table_idx, seen, cycle);
+    endfunction
+
     // Writes formed in cycle e land by e + force_wait
     function void write_deadlines();
+      longint oldest_read = cycle + 1;
+      foreach (inflight[i])
+      if (inflight[i].late && inflight[i].late_cycle < oldest_read)
+        oldest_read = inflight[i].late_cycle;
+      tables.prune_tage(oldest_read);
+      for (int t = 0; t < TageTables; t++)
+      while (tage_expected[t].size() > 0 &&
+             cycle > tage_expected[t][0].cycle + BKW_CFG.force_wait) begin
+        exp_tage_t late = tage_expected[t].pop_front();
+        mismatch($sformatf("tage_wr[%0d] missing", t), late.ftq_idx, late.start_pc, late.wr, 0);
+      end
       while (btb_expected.size() > 0 && cycle > btb_expected[0].cycle + BKW_CFG.force_wait) begin
         exp_btb_t late = btb_expected.pop_front();
         mismatch("btb_wr missing", late.ftq_idx, late.start_pc, late.wr, 0);
@@ -1235,11 +1818,14 @@ package bkw_ref_pkg;
 
     // Writes still inside their bound when the test stops are not mismatches
     function void final_check();
-      if (btb_expected.size() + bim_expected.size() > 0)
+      int unsigned tage_pending = 0;
+      foreach (tage_expected[t]) tage_pending += tage_expected[t].size();
+      if (btb_expected.size() + bim_expected.size() + tage_pending > 0)
         $display(
-            "ref: %0d BTB and %0d bimodal writes still pending at the end",
+            "ref: %0d BTB, %0d bimodal and %0d tagged writes still pending at the end",
             btb_expected.size(),
-            bim_expected.size()
+            bim_expected.size(),
+            tage_pending
         );
     endfunction
 
@@ -1251,13 +1837,15 @@ package bkw_ref_pkg;
     // Predicts along the committed path with every table write applied at once.
     // A block predicted taken at an offset that holds no traced branch restarts
     // at the next halfword, because the trace does not give the length of a
-    // non-branch instruction.
+    // non-branch instruction. The tagged tables take part whatever tage_on says.
     function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc);
       bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0};
       vaddr_t pc = start_pc;
       int unsigned next = 0;
+      bit tage_was_on = tage_on;
 
       reset();
+      tage_on = 1'b1;
       foreach (trace[i]) result.insns += trace[i].insns;
 
       while (next < trace.size()) begin
@@ -1270,6 +1858,11 @@ package bkw_ref_pkg;
         bit ended = 1'b0;
         bkw_btb_wr_t btb_wr;
         bkw_bim_wr_t bim_wr;
+        tage_writes_t tage_wr;
+        logic [TageTables-1:0][1:0] aged;
+        tage_state_t next_state = tage_state;
+        bkw_spec_op_t path_op;
+        bit any_write;
 
         // Resynchronize when the path has passed the next record
         if (trace[next].pc < pc) begin
@@ -1277,9 +1870,11 @@ package bkw_ref_pkg;
           continue;
         end
 
-        predict(snap, entry, op);
+        snap.late = 1'b1;
+        predict(snap, entry, op, 1'b0);
         block = entry.block;
         next_block = block.target;
+        path_op = op;
         result.blocks++;
 
         while (!ended && next < trace.size()) begin
@@ -1311,6 +1906,14 @@ package bkw_ref_pkg;
           end
 
           if (wrong) begin
+            bkw_resolve_t res = '0;
+            res.off = off;
+            res.br_type = rec.br_type;
+            res.rvc = rec.rvc;
+            res.taken = rec.taken;
+            res.target = rec.target;
+            res.mispredict = 1'b1;
+            path_op = resolve_op(entry, res);
             entry.outcome.truncated = 1'b1;
             entry.block.end_off = off;
             entry.block.taken = rec.taken;
@@ -1324,14 +1927,27 @@ package bkw_ref_pkg;
         end
 
         // Predicted taken at an offset the path never branched from
-        if (!ended && block.taken) next_block = slot_pc(pc, block.end_off) + VaW'(2);
+        if (!ended && block.taken) begin
+          next_block = slot_pc(pc, block.end_off) + VaW'(2);
+          path_op.taken = 1'b0;
+          path_op.imli_inc = 1'b0;
+        end
 
         btb_wr = train_btb(entry, 1'b0);
         bim_wr = train_bim(entry, 1'b0);
+        train_tage(entry, 1'b0, next_state, tage_wr, aged);
+        any_write = btb_wr.valid || bim_wr.valid;
+        for (int t = 0; t < TageTables; t++) begin
+          any_write |= tage_wr[t].valid;
+          if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
+        end
+        if (any_write) tage_state = next_state;
         if (btb_wr.valid) tables.write_btb(btb_wr);
         if (bim_wr.valid) tables.write_bim(bim_wr);
+        hist.apply(path_op);
         pc = next_block;
       end
+      tage_on = tage_was_on;
       return result;
     endfunction
   endclass

@@ -1,5 +1,7 @@
 // Ports the monitor does not read yet stay so that the testbench connects every
 // DUT port. The sampling process is testbench code and uses blocking assignments.
+// tage_wr_i may be left open while the design has no tagged tables. The model
+// then checks TAGE only when +tage is given.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 module bkw_tb_monitor
@@ -32,6 +34,7 @@ module bkw_tb_monitor
     input  bkw_ftq_wr_t          ftq_wr_i,
     input  bkw_btb_wr_t          btb_wr_i,
     input  bkw_bim_wr_t          bim_wr_i,
+    input  bkw_tage_wr_t   [7:0] tage_wr_i,
     input  logic                 train_valid_i,
     input  logic                 train_ready_i,
     input  bkw_ftq_entry_t       train_entry_i,
@@ -40,12 +43,18 @@ module bkw_tb_monitor
 );
   import bkw_ref_pkg::*;
 
-  bkw_ref_model model;
-  int unsigned  predictions_compared;
-  int unsigned  writes_compared;
-  int unsigned  mismatches;
-  longint       cycle;
-  bit           boot_seen;
+  bkw_ref_model    model;
+  int unsigned     predictions_compared;
+  int unsigned     writes_compared;
+  int unsigned     mismatches;
+  longint          cycle;
+  bit              boot_seen;
+  bit              tage_decided;
+
+  // TAGE metrics
+  int unsigned     tage_reads_no_cond;  // target 0
+  longint unsigned tage_columns;
+  longint unsigned cond_trained;
 
   initial begin
     model = new();
@@ -53,7 +62,22 @@ module bkw_tb_monitor
     writes_compared = 0;
     mismatches = 0;
     cycle = 0;
+    tage_decided = 1'b0;
+    tage_reads_no_cond = 0;
+    tage_columns = 0;
+    cond_trained = 0;
   end
+
+  function automatic logic [7:0] tage_valid();
+    logic [7:0] valid;
+    for (int t = 0; t < TageTables; t++) valid[t] = tage_wr_i[t].valid;
+    return valid;
+  endfunction
+
+  // Tagged write columns per trained conditional branch
+  function automatic real tage_write_rate();
+    return model.tage_write_rate();
+  endfunction
 
   assign mismatches_o = mismatches;
 
@@ -70,6 +94,13 @@ module bkw_tb_monitor
     end else begin
       if (!boot_seen) model.next_pc = ctx_i.boot_addr;
 
+      // An open tage_wr_i reads as unknown
+      if (!tage_decided) begin
+        tage_decided  = 1'b1;
+        model.tage_on = $test$plusargs("tage") || !$isunknown(tage_valid());
+      end
+      model.tage_parked = pwr_req_i || pwr_ack_i;
+
       // SWEEPS AND MAINTENANCE
       model.sweep(sweep_i);
       if (maint_valid_i && maint_ready_i) model.maint_accept(maint_i);
@@ -78,7 +109,8 @@ module bkw_tb_monitor
       // FETCH PORT
       model.fetch_port(fetch_valid_i, fetch_ready_i, fetch_i);
 
-      // EARLY READ
+      // LATE AND EARLY READS
+      if (late_rd_i.valid) model.late_read(late_rd_i);
       if (early_rd_i.valid) begin
         model.early_read(early_rd_i);
       end else begin
@@ -88,6 +120,9 @@ module bkw_tb_monitor
       // TABLE WRITES
       if (btb_wr_i.valid) model.btb_write(btb_wr_i);
       if (bim_wr_i.valid) model.bim_write(bim_wr_i);
+      if (model.tage_on)
+        for (int t = 0; t < TageTables; t++)
+        if (tage_wr_i[t].valid === 1'b1) model.tage_write(t, tage_wr_i[t]);
 
       // RESOLVE, COMMIT AND S2 WRITE
       void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));
@@ -110,6 +145,9 @@ module bkw_tb_monitor
     predictions_compared = model.predictions;
     writes_compared = model.writes;
     mismatches = model.mismatches;
+    tage_reads_no_cond = model.tage_reads_no_cond;
+    tage_columns = model.tage_columns;
+    cond_trained = model.cond_trained;
   end
 
   function automatic void report();

@@ -473,7 +473,7 @@ module tb_ref_model;
                               way: 2'd1,
                               entry: way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0, 39'h5_0000, 1)
                           },
-                          bim: '0});
+                          bim: '0, tage: '0});
     wr = model.train_btb(entry, 1);
     expect_eq("replaced way refills", wr.way, 0);
 
@@ -481,6 +481,227 @@ module tb_ref_model;
     entry.outcome.trap = 1'b1;
     wr = model.train_btb(entry, 0);
     expect_eq("trap no btb", wr.valid, 0);
+  endtask
+
+  // TAGE INDEX AND TAG
+  // The history is that of test_folds (path 0x6c). All three folds of table 1 are
+  // 0xc, those of table 2 are 0x9c, 0x1d and 0x1e, and those of table 8 are 0x9c.
+  // The block has pc[38:29] = 1, pc[24:15] = 3 and pc[14:5] = 5.
+  task automatic test_tage_hash();
+    bkw_ref_hist hist = new();
+    bkw_spec_op_t op = '0;
+    bkw_folds_t folds;
+    vaddr_t pcs[4] = '{39'h2, 39'h4, 39'h6, 39'h0};
+    vaddr_t pc = 39'h2001_80a0;
+    op.taken = 1'b1;
+    foreach (pcs[i]) begin
+      op.br_pc = pcs[i];
+      hist.apply(op);
+    end
+    folds = hist.folds();
+    expect_eq("tage1 tag0 fold", folds.tage_tag0[0], 10'hc);
+    expect_eq("tage1 tag1 fold", folds.tage_tag1[0], 10'hc);
+    expect_eq("tage8 tag1 fold", folds.tage_tag1[7], 10'h9c);
+    expect_eq("tage1 index", tage_index(pc, folds, hist.path, 1), 10'h0d2);
+    expect_eq("tage1 tag", tage_tag(pc, folds, 1), 10'h16);
+    expect_eq("tage2 index", tage_index(pc, folds, hist.path, 2), 10'h12a);
+    expect_eq("tage2 tag", tage_tag(pc, folds, 2), 10'h23);
+    expect_eq("tage8 index", tage_index(pc, folds, hist.path, 8), 10'h081);
+    expect_eq("tage8 tag", tage_tag(pc, folds, 8), 10'h1a6);
+  endtask
+
+  // PROVIDER AND ALTERNATE
+  task automatic test_tage_select();
+    bkw_tage_entry_t [TageTables-1:0] lanes = '0;
+    logic [TageTables-1:0][TageTagMaxW-1:0] tags;
+    bkw_tage_slot_meta_t meta;
+
+    for (int t = 0; t < TageTables; t++) begin
+      tags[t] = 10'h5;
+      lanes[t].tag = 10'h6;
+    end
+    lanes[1] = '{ctr: 3'b010, useful: 1'b1, tag: 10'h5};
+    lanes[4] = '{ctr: 3'b110, useful: 1'b0, tag: 10'h5};
+    lanes[6] = '{ctr: 3'b000, useful: 1'b0, tag: 10'h5};
+    meta = tage_slot_predict(lanes, tags, 1'b1, 4'sd0);
+    expect_eq("three hits", meta.hit, 8'b0101_0010);
+    expect_eq("longest provides", meta.provider, 7);
+    expect_eq("next is alternate", meta.alt, 5);
+    expect_eq("provider ctr", meta.provider_ctr, 3'b000);
+    expect_eq("alt ctr", meta.alt_ctr, 3'b110);
+    expect_eq("weak new provider uses alt", meta.alt_used, 1);
+    expect_eq("alt direction", meta.tage_taken, 0);
+
+    meta = tage_slot_predict(lanes, tags, 1'b1, -4'sd1);
+    expect_eq("negative use-alt keeps provider", meta.alt_used, 0);
+    expect_eq("provider direction", meta.tage_taken, 1);
+
+    lanes[6].useful = 1'b1;
+    meta = tage_slot_predict(lanes, tags, 1'b1, 4'sd3);
+    expect_eq("useful provider kept", meta.alt_used, 0);
+    expect_eq("useful bits", meta.useful, 8'b0100_0010);
+
+    lanes[4].tag = 10'h6;
+    lanes[6].tag = 10'h6;
+    lanes[1].ctr = 3'b101;
+    meta = tage_slot_predict(lanes, tags, 1'b1, 4'sd0);
+    expect_eq("single hit provider", meta.provider, 2);
+    expect_eq("single hit base alt", meta.alt, 0);
+    expect_eq("strong provider", meta.tage_taken, 0);
+
+    lanes[1].tag = 10'h6;
+    meta = tage_slot_predict(lanes, tags, 1'b1, 4'sd0);
+    expect_eq("no hit base provider", meta.provider, 0);
+    expect_eq("no hit base direction", meta.tage_taken, 1);
+
+    // Table 1 keeps seven tag bits
+    lanes[0].tag = 10'h385;
+    meta = tage_slot_predict(lanes, tags, 1'b1, 4'sd0);
+    expect_eq("tag cut to width", meta.provider, 1);
+  endtask
+
+  // TAGE TRAINING
+  task automatic test_tage_training();
+    bkw_ftq_entry_t entry = '0;
+    tage_state_t state = TageStateInit;
+    tage_writes_t wr;
+    logic [TageTables-1:0][1:0] aged;
+    bkw_bim_wr_t bim;
+
+    model.reset();
+    entry.block.start_pc = 39'h6000;
+    entry.block.end_off = 15;
+    entry.block.slot[0] = make_slot(4'd2, BR_COND, 0, 39'h5000);
+    entry.meta.bim = bim_row_init();
+    entry.meta.tage.read = 1'b1;
+    for (int t = 0; t < TageTables; t++) begin
+      entry.meta.tage.index[t] = 10'h100 + t;
+      entry.meta.tage.tag[t]   = 10'h40 + t;
+    end
+    entry.meta.tage.slot[0].provider = 2;
+    entry.meta.tage.slot[0].provider_ctr = 3'b111;
+    entry.meta.tage.slot[0].hit = 8'b0000_0010;
+    entry.meta.tage.slot[0].useful = 8'b0000_0100;
+    entry.meta.tage.slot[0].tage_taken = 1'b0;
+    entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h5000};
+
+    // Provider moves to 0, and the first LFSR bit is 0 and picks table 4
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("provider write", wr[1].valid, 1);
+    expect_eq("provider row", wr[1].row, 10'h101);
+    expect_eq("provider low column", wr[1].lane_en, 4'b0001);
+    expect_eq("provider ctr", wr[1].data[0].ctr, 3'b000);
+    expect_eq("provider tag", wr[1].data[0].tag, 10'h41);
+    expect_eq("table 3 useful skipped", wr[2].valid, 0);
+    expect_eq("alloc table 4", wr[3].valid, 1);
+    expect_eq("alloc both columns", wr[3].lane_en, 4'b0011);
+    expect_eq("alloc entry", wr[3].data[0], {3'b000, 1'b0, 10'h43});
+    expect_eq("second candidate left", wr[4].valid, 0);
+    expect_eq("lfsr stepped", state.lfsr, 16'h0002);
+    expect_eq("credit spent", state.credit, 31);
+    expect_eq("use-alt unchanged", state.use_alt, 0);
+
+    // A not-taken outcome allocates at -1, and an LFSR bit of 1 picks table 5
+    entry.outcome.slot[0].taken = 1'b0;
+    entry.meta.tage.slot[0].tage_taken = 1'b1;
+    entry.meta.tage.slot[0].provider_ctr = 3'b000;
+    state.lfsr = 16'h8000;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("second candidate", wr[4].valid, 1);
+    expect_eq("second candidate entry", wr[4].data[0], {3'b111, 1'b0, 10'h44});
+    expect_eq("only one alloc", wr[3].valid, 0);
+    expect_eq("lfsr shifts left", state.lfsr, 16'h0001);
+
+    // Weak provider that differs from the base moves the use-alt counter and its useful bit
+    entry.meta.tage.slot[0].tage_taken = 1'b1;
+    entry.meta.tage.slot[0].useful = 8'b1111_1100;
+    state = TageStateInit;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("use-alt toward base", state.use_alt, 1);
+    expect_eq("provider ctr down", wr[1].data[0].ctr, 3'b111);
+    expect_eq("provider was wrong", wr[1].data[0].useful, 0);
+    expect_eq("no candidate", wr[4].valid, 0);
+    expect_eq("one failure", state.failures, 1);
+
+    // Every fourth failure ages the table above the provider
+    state.failures = 2'd3;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("aging write", wr[2].valid, 1);
+    expect_eq("aging low column", wr[2].lane_en, 4'b0001);
+    expect_eq("aging useful", wr[2].data[0].useful, 0);
+    expect_eq("aging unknown entry", aged[2], 2'b01);
+
+    // Throttled at zero credit until the eighth attempt
+    entry.meta.tage.slot[0].useful = 8'b0000_0000;
+    state = TageStateInit;
+    state.credit = 0;
+    for (int i = 0; i < 7; i++) begin
+      model.train_tage(entry, 0, state, wr, aged);
+      if (wr[2].valid) expect_eq("throttled", i, -1);
+    end
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("eighth attempt allocates", wr[2].valid || wr[3].valid, 1);
+
+    // The slot trains the bimodal table only when the base provided
+    bim = model.train_bim(entry, 0);
+    expect_eq("tagged provider skips bimodal", bim.valid, 0);
+    entry.meta.tage.slot[0].provider = 0;
+    bim = model.train_bim(entry, 0);
+    expect_eq("base provider trains bimodal", bim.valid, 1);
+
+    // A queued record for the provider lane with another tag skips steps 1 to 3
+    entry.meta.tage.slot[0].provider = 2;
+    entry.meta.tage.slot[0].tage_taken = 1'b0;
+    entry.meta.tage.slot[0].useful = 8'b1111_1100;
+    model.queue.push_back('{valid: 1'b1, btb: '0, bim: '0, tage: '0});
+    model.queue[0].tage[1] = '{
+        valid: 1'b1,
+        row: 10'h101,
+        lane_en: 4'b0011,
+        data: {14'h0, 3'b010, 1'b1, 10'h55}
+    };
+    state = TageStateInit;
+    model.train_tage(entry, 1, state, wr, aged);
+    expect_eq("gone provider not written", wr[1].valid, 0);
+    expect_eq("gone provider keeps use-alt", state.use_alt, 0);
+
+    // Allocation over forwarded columns writes only the columns that change
+    entry.meta.tage.slot[0].provider = 0;
+    entry.meta.tage.slot[0].hit = '0;
+    entry.meta.tage.slot[0].tage_taken = 1'b1;
+    entry.meta.tage.slot[0].useful = 8'b1111_1110;
+    model.queue.delete();
+    model.queue.push_back('{valid: 1'b1, btb: '0, bim: '0, tage: '0});
+    model.queue[0].tage[0] = '{
+        valid: 1'b1,
+        row: 10'h100,
+        lane_en: 4'b0011,
+        data: {14'h0, 3'b001, 1'b0, 10'h4f}
+    };
+    state = TageStateInit;
+    model.train_tage(entry, 1, state, wr, aged);
+    expect_eq("known high column kept", wr[0].lane_en, 4'b0001);
+    expect_eq("new low column", wr[0].data[0], {3'b111, 1'b0, 10'h40});
+    model.queue[0].tage[0].lane_en = 4'b0001;
+    state = TageStateInit;
+    model.train_tage(entry, 1, state, wr, aged);
+    expect_eq("unknown high column written", wr[0].lane_en, 4'b0011);
+  endtask
+
+  // TAGGED READ SNAPSHOT
+  task automatic test_tage_undo();
+    bkw_tage_wr_t wr = '0;
+    model.reset();
+    wr.valid = 1'b1;
+    wr.row = 10'h3;
+    wr.lane_en = 4'b0100;
+    wr.data[1] = '{ctr: 3'b011, useful: 1'b1, tag: 10'h3ff};
+    model.tables.write_tage(5, wr, 20);
+    expect_eq("read before the write", model.tables.tage_row_at(5, 3, 20), '0);
+    expect_eq("read after the write", model.tables.tage_row_at(5, 3, 21), {
+              3'b011, 1'b1, 10'h00f, 14'h0});
+    model.tables.prune_tage(21);
+    expect_eq("pruned", model.tables.tage_undo.size(), 0);
   endtask
 
   // IMMEDIATE TRAINING
@@ -517,6 +738,10 @@ module tb_ref_model;
     test_fold_updates();
     test_resolve();
     test_btb_training();
+    test_tage_hash();
+    test_tage_select();
+    test_tage_training();
+    test_tage_undo();
     test_trace();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model self-test failed");
