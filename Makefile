@@ -33,7 +33,7 @@ lint: top-filelist
 elab: top-filelist
 	@$(call elab_run,$(TOP_F),$(TOP),bkw_clock_gate,$(MACRO_MODELS),$(BUILD)/infra/elab/elab.log)
 
-test:
+test: traces
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --jobs $(JOBS) \
 	  --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
 
@@ -59,6 +59,9 @@ versions:
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/tests/traces.mk
+include dv/mutants/mutants.mk
 
 # Synthesis targets, kept last so that 'all' stays the default goal
 -include tools/synth.mk
