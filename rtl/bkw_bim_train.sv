@@ -58,11 +58,13 @@ module bkw_bim_train
   logic [NumBranches-1:0][RankW-1:0] rank;
 
   always_comb begin
+    // Slots with a tagged provider are trained by TAGE instead
     for (int s = 0; s < 2; s++) begin
       offset[s] = block.slot[s].off;
       taken[s] = outcome.slot[s].taken;
       trained[s] = block.slot[s].valid && (block.slot[s].br_type == BR_COND) &&
-                   outcome.slot[s].valid;
+                   outcome.slot[s].valid &&
+                   (!entry_i.meta.tage.read || (entry_i.meta.tage.slot[s].provider == '0));
     end
     offset[2]  = outcome.extra.off;
     taken[2]   = outcome.extra.taken;

@@ -10,6 +10,8 @@ bkw_btb.sv
 bkw_btb_train.sv
 bkw_bimodal.sv
 bkw_bim_train.sv
+bkw_tage.sv
+bkw_tage_train.sv
 bkw_ftq.sv
 bkw_update.sv
 bkw_pm.sv

@@ -32,6 +32,7 @@ module bkw_bpu
   logic rst_n;
   logic btb_clk;
   logic bim_clk;
+  logic tage_clk;
 
   bkw_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -57,68 +58,88 @@ module bkw_bpu
       .clk_o    (bim_clk)
   );
 
+  bkw_clock_gate u_tage_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_TAGE]),
+      .test_en_i(test_en_i),
+      .clk_o    (tage_clk)
+  );
+
   // PREDICTION NETS
-  bkw_rd_req_t     s0_blk;
-  bkw_rd_req_t     s1_blk;
-  bkw_rd_req_t     early_rd;
-  bkw_rd_req_t     late_rd;
-  bkw_rd_req_t     ubtb_lookup;
-  bkw_ubtb_resp_t  ubtb_resp;
-  bkw_ubtb_train_t ubtb_train;
-  bkw_btb_resp_t   btb_resp;
-  bkw_bim_row_t    bim_read_row;
-  bkw_hist_upd_t   hist_upd;
-  bkw_spec_t       spec;
-  bkw_leave_t      leave;
-  logic            s1_redirect;
-  logic            s2_redirect;
+  bkw_rd_req_t                           s0_blk;
+  bkw_rd_req_t                           s1_blk;
+  bkw_rd_req_t                           early_rd;
+  bkw_rd_req_t                           late_rd;
+  bkw_rd_req_t                           ubtb_lookup;
+  bkw_ubtb_resp_t                        ubtb_resp;
+  bkw_ubtb_train_t                       ubtb_train;
+  bkw_btb_resp_t                         btb_resp;
+  bkw_bim_row_t                          bim_read_row;
+  bkw_hist_upd_t                         hist_upd;
+  bkw_spec_t                             spec;
+  bkw_leave_t                            leave;
+  logic                                  s1_redirect;
+  logic                                  s2_redirect;
+
+  // TAGE NETS
+  bkw_tage_req_t                         tage_req;
+  bkw_bank_use_t   [Cfg.tage_tables-1:0] tage_bank;
+  logic            [                1:0] tage_base_dir;
+  tage_use_alt_t                         tage_use_alt;
+  bkw_tage_meta_t                        tage_meta;
+  bkw_tage_wr_t    [Cfg.tage_tables-1:0] tage_wr;
+  logic                                  tage_busy;
 
   // QUEUE AND TRAINING NETS
-  bkw_ftq_wr_t     ftq_wr;
-  logic            alloc_ready;
-  ftq_idx_t        alloc_idx;
-  bkw_redirect_t   be_redirect;
-  logic            train_valid;
-  logic            train_ready;
-  bkw_ftq_entry_t  train_entry;
-  bkw_btb_wr_t     btb_wr;
-  bkw_bim_wr_t     bim_wr;
-  logic            stall_early;
-  logic            stall_late;
-  bkw_sweep_t      sweep;
-  logic            btb_busy;
-  logic            bim_busy;
-  logic            update_busy;
+  bkw_ftq_wr_t                           ftq_wr;
+  logic                                  alloc_ready;
+  ftq_idx_t                              alloc_idx;
+  bkw_redirect_t                         be_redirect;
+  logic                                  train_valid;
+  logic                                  train_ready;
+  bkw_ftq_entry_t                        train_entry;
+  bkw_btb_wr_t                           btb_wr;
+  bkw_bim_wr_t                           bim_wr;
+  logic                                  stall_early;
+  logic                                  stall_late;
+  bkw_sweep_t                            sweep;
+  logic                                  btb_busy;
+  logic                                  bim_busy;
+  logic                                  update_busy;
+  logic            [      NumGroups-1:0] update_group_busy;
 
   // PREDICTION PIPELINE
   bkw_pred_pipe #(
       .Cfg  (Cfg),
       .ctx_t(ctx_t)
   ) u_pred_pipe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .ctx_i        (ctx_i),
-      .sweep_i      (sweep),
-      .s0_blk_o     (s0_blk),
-      .s1_blk_o     (s1_blk),
-      .early_rd_o   (early_rd),
-      .late_rd_o    (late_rd),
-      .ubtb_lookup_o(ubtb_lookup),
-      .ubtb_resp_i  (ubtb_resp),
-      .ubtb_train_o (ubtb_train),
-      .btb_resp_i   (btb_resp),
-      .bim_row_i    (bim_read_row),
-      .spec_i       (spec),
-      .leave_i      (leave),
-      .hist_upd_o   (hist_upd),
-      .alloc_ready_i(alloc_ready),
-      .alloc_idx_i  (alloc_idx),
-      .ftq_wr_o     (ftq_wr),
-      .be_redirect_i(be_redirect),
-      .stall_early_i(stall_early),
-      .stall_late_i (stall_late),
-      .s1_redirect_o(s1_redirect),
-      .s2_redirect_o(s2_redirect)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ctx_i          (ctx_i),
+      .sweep_i        (sweep),
+      .s0_blk_o       (s0_blk),
+      .s1_blk_o       (s1_blk),
+      .early_rd_o     (early_rd),
+      .late_rd_o      (late_rd),
+      .ubtb_lookup_o  (ubtb_lookup),
+      .ubtb_resp_i    (ubtb_resp),
+      .ubtb_train_o   (ubtb_train),
+      .btb_resp_i     (btb_resp),
+      .bim_row_i      (bim_read_row),
+      .spec_i         (spec),
+      .leave_i        (leave),
+      .hist_upd_o     (hist_upd),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_idx_i    (alloc_idx),
+      .ftq_wr_o       (ftq_wr),
+      .be_redirect_i  (be_redirect),
+      .stall_early_i  (stall_early),
+      .stall_late_i   (stall_late),
+      .tage_req_o     (tage_req),
+      .tage_base_dir_o(tage_base_dir),
+      .tage_meta_i    (tage_meta),
+      .s1_redirect_o  (s1_redirect),
+      .s2_redirect_o  (s2_redirect)
   );
 
   bkw_ubtb #(
@@ -167,6 +188,23 @@ module bkw_bpu
       .busy_o (bim_busy)
   );
 
+  // LATE TABLES
+  bkw_tage #(
+      .Cfg(Cfg)
+  ) u_tage (
+      .clk_i     (tage_clk),
+      .rst_ni    (rst_n),
+      .s1_i      (tage_req),
+      .bank_o    (tage_bank),
+      .rd_i      (late_rd.valid),
+      .base_dir_i(tage_base_dir),
+      .use_alt_i (tage_use_alt),
+      .meta_o    (tage_meta),
+      .wr_i      (tage_wr),
+      .sweep_i   (sweep),
+      .busy_o    (tage_busy)
+  );
+
   // FETCH TARGET QUEUE
   bkw_ftq #(
       .Cfg(Cfg)
@@ -200,19 +238,24 @@ module bkw_bpu
       .train_ready_o(train_ready),
       .s0_blk_i     (s0_blk),
       .s1_blk_i     (s1_blk),
+      .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
       .bim_wr_o     (bim_wr),
+      .tage_wr_o    (tage_wr),
+      .use_alt_o    (tage_use_alt),
+      .group_busy_o (update_group_busy),
       .busy_o       (update_busy)
   );
 
   // SWEEPS, MAINTENANCE AND POWER
   always_comb begin
-    group_busy          = '0;
-    group_busy[GRP_BTB] = btb_busy || update_busy;
-    group_busy[GRP_BIM] = bim_busy || update_busy;
+    group_busy           = update_group_busy;
+    group_busy[GRP_BTB]  = group_busy[GRP_BTB] || btb_busy;
+    group_busy[GRP_BIM]  = group_busy[GRP_BIM] || bim_busy;
+    group_busy[GRP_TAGE] = group_busy[GRP_TAGE] || tage_busy;
   end
 
   bkw_pm #(
@@ -232,17 +275,25 @@ module bkw_bpu
       .clk_en_o     (clk_en)
   );
 
-  // Only the BTB and bimodal groups have tables so far. The late read and the overrides are
-  // left for the testbench to observe.
+  // Only the BTB, bimodal and TAGE groups have tables so far. The overrides and the summary
+  // busy flag are left for the testbench to observe.
   logic unused_nets;
 
-  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en};
+  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_read_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     sweep.active[GRP_BTB] || sweep.active[GRP_BIM] |-> !early_rd.valid);
+
+  a_no_tage_read_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    sweep.active[GRP_TAGE] |-> !late_rd.valid && !tage_req.valid);
+
+  a_late_read_bank_free :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    late_rd.valid |-> (tage_req.valid && !stall_late));
 
   a_write_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_n) ftq_wr.valid |-> ftq_wr.idx == alloc_idx);

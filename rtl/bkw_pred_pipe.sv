@@ -7,30 +7,33 @@ module bkw_pred_pipe
     parameter type redirect_t = bkw_redirect_t,
     parameter type ftq_wr_t = bkw_ftq_wr_t
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  ctx_t            ctx_i,
-    input  bkw_sweep_t      sweep_i,
-    output bkw_rd_req_t     s0_blk_o,
-    output bkw_rd_req_t     s1_blk_o,
-    output bkw_rd_req_t     early_rd_o,
-    output bkw_rd_req_t     late_rd_o,
-    output bkw_rd_req_t     ubtb_lookup_o,
-    input  bkw_ubtb_resp_t  ubtb_resp_i,
-    output bkw_ubtb_train_t ubtb_train_o,
-    input  bkw_btb_resp_t   btb_resp_i,
-    input  bkw_bim_row_t    bim_row_i,
-    input  bkw_spec_t       spec_i,
-    input  bkw_leave_t      leave_i,
-    output bkw_hist_upd_t   hist_upd_o,
-    input  logic            alloc_ready_i,
-    input  ftq_idx_t        alloc_idx_i,
-    output ftq_wr_t         ftq_wr_o,
-    input  redirect_t       be_redirect_i,
-    input  logic            stall_early_i,
-    input  logic            stall_late_i,
-    output logic            s1_redirect_o,
-    output logic            s2_redirect_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  ctx_t                  ctx_i,
+    input  bkw_sweep_t            sweep_i,
+    output bkw_rd_req_t           s0_blk_o,
+    output bkw_rd_req_t           s1_blk_o,
+    output bkw_rd_req_t           early_rd_o,
+    output bkw_rd_req_t           late_rd_o,
+    output bkw_rd_req_t           ubtb_lookup_o,
+    input  bkw_ubtb_resp_t        ubtb_resp_i,
+    output bkw_ubtb_train_t       ubtb_train_o,
+    input  bkw_btb_resp_t         btb_resp_i,
+    input  bkw_bim_row_t          bim_row_i,
+    input  bkw_spec_t             spec_i,
+    input  bkw_leave_t            leave_i,
+    output bkw_hist_upd_t         hist_upd_o,
+    input  logic                  alloc_ready_i,
+    input  ftq_idx_t              alloc_idx_i,
+    output ftq_wr_t               ftq_wr_o,
+    input  redirect_t             be_redirect_i,
+    input  logic                  stall_early_i,
+    input  logic                  stall_late_i,
+    output bkw_tage_req_t         tage_req_o,
+    output logic            [1:0] tage_base_dir_o,
+    input  bkw_tage_meta_t        tage_meta_i,
+    output logic                  s1_redirect_o,
+    output logic                  s2_redirect_o
 );
 
   // STAGE PAYLOADS
@@ -63,6 +66,7 @@ module bkw_pred_pipe
     logic [1:0]      bim_dir;
     bkw_btb_meta_t   btb_meta;
     bkw_bim_row_t    bim_row;
+    logic            tage_read;  // the tagged tables were read for this block
     bkw_spec_t       snap;
     bkw_leave_t      leave;
   } s2_data_t;
@@ -87,7 +91,7 @@ module bkw_pred_pipe
   logic     s2_fire;
   logic     s1_ready;
   logic     s2_ready;
-  logic     s1_needs_late;
+  logic     s1_needs_tage;
   logic     s1_differs;
   logic     s2_differs;
   logic     be_valid;
@@ -102,7 +106,7 @@ module bkw_pred_pipe
 
   assign s2_fire       = s2_valid_q && alloc_ready_i;
   assign s2_ready      = !s2_valid_q || s2_fire;
-  assign s1_fire       = s1_valid_q && s2_ready && !(s1_needs_late && stall_late_i);
+  assign s1_fire       = s1_valid_q && s2_ready && !(s1_needs_tage && stall_late_i);
   assign s1_ready      = !s1_valid_q || s1_fire;
   assign s0_fire       = s1_ready && !stall_early_i;
 
@@ -220,17 +224,20 @@ module bkw_pred_pipe
   assign s1_differs = s1_pred != s1_q.pred;
 
   // S1 LATE READ
+  // BTB candidates never lie before the start offset, so any conditional slot asks for the
+  // tagged tables. The tagged indirect tables are not built and ask for nothing.
   always_comb begin
-    s1_needs_late = 1'b0;
+    s1_needs_tage = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      if (s1_slot[s].valid && (s1_slot[s].br_type inside {BR_COND, BR_IND, BR_INDCALL})) begin
-        s1_needs_late = 1'b1;
+      if (s1_slot[s].valid && (s1_slot[s].br_type == BR_COND)) begin
+        s1_needs_tage = 1'b1;
       end
     end
+    s1_needs_tage = s1_needs_tage && !sweep_i.active[GRP_TAGE];
   end
 
   assign s1_blk_o = '{
-          valid: s1_valid_q && s1_needs_late,
+          valid: s1_valid_q && s1_needs_tage,
           pc: s1_q.pc,
           priv: s1_q.priv,
           asid_hash: s1_q.asid_hash
@@ -238,25 +245,50 @@ module bkw_pred_pipe
 
   always_comb begin
     late_rd_o       = s1_blk_o;
-    late_rd_o.valid = s1_fire && s1_needs_late;
+    late_rd_o.valid = s1_fire && s1_needs_tage;
   end
 
+  assign tage_req_o = '{
+          valid: s1_blk_o.valid,
+          pc: s1_q.pc,
+          folds: s1_q.snap.folds,
+          path: s1_q.snap.path
+      };
+
   // S2 FINAL PREDICTION
-  pred_t s2_pred;
+  // The block and its compare with S1 are formed for all four direction pairs from registers,
+  // in parallel with the tagged read. The TAGE directions arrive late and only pick one.
+  pred_t [3:0] s2_option;
+  logic  [3:0] s2_option_differs;
+  logic  [1:0] s2_dir;
+  pred_t       s2_pred;
 
-  bkw_pred_form u_s2_form (
-      .pc_i        (s2_q.pc),
-      .slot_i      (s2_q.slot),
-      .dir_i       (s2_q.bim_dir),
-      .cut_i       (s2_q.cut),
-      .taken_o     (s2_pred.taken),
-      .taken_slot_o(s2_pred.taken_slot),
-      .end_off_o   (s2_pred.end_off),
-      .target_o    (s2_pred.target),
-      .op_o        (s2_pred.op)
-  );
+  for (genvar d = 0; d < 4; d++) begin : g_s2_option
+    bkw_pred_form u_s2_form (
+        .pc_i        (s2_q.pc),
+        .slot_i      (s2_q.slot),
+        .dir_i       (2'(d)),
+        .cut_i       (s2_q.cut),
+        .taken_o     (s2_option[d].taken),
+        .taken_slot_o(s2_option[d].taken_slot),
+        .end_off_o   (s2_option[d].end_off),
+        .target_o    (s2_option[d].target),
+        .op_o        (s2_option[d].op)
+    );
 
-  assign s2_differs = s2_pred != s2_q.pred;
+    assign s2_option_differs[d] = s2_option[d] != s2_q.pred;
+  end
+
+  assign tage_base_dir_o = s2_q.bim_dir;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      s2_dir[s] = s2_q.tage_read ? tage_meta_i.slot[s].tage_taken : s2_q.bim_dir[s];
+    end
+  end
+
+  assign s2_pred    = s2_option[s2_dir];
+  assign s2_differs = s2_option_differs[s2_dir];
 
   // S2 FTQ WRITE
   br_type_e taken_type;
@@ -280,6 +312,7 @@ module bkw_pred_pipe
     ftq_wr_o.entry.block.asid_hash  = s2_q.asid_hash;
     ftq_wr_o.entry.meta.btb         = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
     ftq_wr_o.entry.meta.bim         = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
+    ftq_wr_o.entry.meta.tage        = s2_q.tage_read ? tage_meta_i : '0;
     ftq_wr_o.entry.ckpt             = s2_q.snap;
     ftq_wr_o.entry.leave            = s2_q.leave;
   end
@@ -398,6 +431,7 @@ module bkw_pred_pipe
           bim_dir: s1_bim_dir,
           btb_meta: s1_btb_meta,
           bim_row: s1_bim_row,
+          tage_read: s1_needs_tage,
           snap: s1_q.snap,
           leave: s1_q.leave
       };
@@ -428,6 +462,17 @@ module bkw_pred_pipe
 
   a_late_read_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_rd_o.valid |-> s1_fire);
+
+  a_late_read_not_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_rd_o.valid |-> !stall_late_i);
+
+  a_tage_idle_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_i.active[GRP_TAGE] |-> !tage_req_o.valid && !late_rd_o.valid);
+
+  a_tage_meta_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_q.tage_read && !sweep_i.active[GRP_TAGE] |-> tage_meta_i.read);
 
   a_s1_redirect_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_redirect_o |-> s1_fire);

@@ -7,23 +7,29 @@ module bkw_update
     parameter type rd_req_t = bkw_rd_req_t,
     parameter type sweep_t = bkw_sweep_t,
     parameter type btb_wr_t = bkw_btb_wr_t,
-    parameter type bim_wr_t = bkw_bim_wr_t
+    parameter type bim_wr_t = bkw_bim_wr_t,
+    parameter type tage_wr_t = bkw_tage_wr_t
 ) (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  logic    train_valid_i,
-    input  entry_t  train_entry_i,
-    output logic    train_ready_o,
-    input  rd_req_t s0_blk_i,
-    input  rd_req_t s1_blk_i,
-    input  sweep_t  sweep_i,
-    output logic    stall_early_o,
-    output logic    stall_late_o,
-    output btb_wr_t btb_wr_o,
-    output bim_wr_t bim_wr_o,
-    output logic    busy_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                train_valid_i,
+    input  entry_t                              train_entry_i,
+    output logic                                train_ready_o,
+    input  rd_req_t                             s0_blk_i,
+    input  rd_req_t                             s1_blk_i,
+    input  bkw_bank_use_t [Cfg.tage_tables-1:0] tage_bank_i,
+    input  sweep_t                              sweep_i,
+    output logic                                stall_early_o,
+    output logic                                stall_late_o,
+    output btb_wr_t                             btb_wr_o,
+    output bim_wr_t                             bim_wr_o,
+    output tage_wr_t      [Cfg.tage_tables-1:0] tage_wr_o,
+    output tage_use_alt_t                       use_alt_o,
+    output logic          [      NumGroups-1:0] group_busy_o,
+    output logic                                busy_o
 );
 
+  localparam int unsigned NumTage = Cfg.tage_tables;
   localparam int unsigned Depth = Cfg.updq_entries;
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned ForceWait = Cfg.force_wait;
@@ -47,16 +53,18 @@ module bkw_update
   endfunction
 
   // QUEUE STATE
-  btb_wr_t [Depth-1:0] btb_q;
-  bim_wr_t [Depth-1:0] bim_q;
-  logic    [Depth-1:0] btb_pending_q;
-  logic    [Depth-1:0] bim_pending_q;
-  age_t    [Depth-1:0] age_q;
-  slot_t               tail_q;  // slot of the next record
-  logic    [   IdxW:0] count_q;
+  btb_wr_t  [  Depth-1:0]              btb_q;
+  bim_wr_t  [  Depth-1:0]              bim_q;
+  logic     [  Depth-1:0]              btb_pending_q;
+  logic     [  Depth-1:0]              bim_pending_q;
+  tage_wr_t [  Depth-1:0][NumTage-1:0] tage_q;
+  logic     [NumTage-1:0][  Depth-1:0] tage_pending_q;  // per table, per queue slot
+  age_t     [  Depth-1:0]              age_q;
+  slot_t                               tail_q;  // slot of the next record
+  logic     [     IdxW:0]              count_q;
 
-  slot_t               head;
-  logic                full;
+  slot_t                               head;
+  logic                                full;
 
   assign head = tail_q - count_q[IdxW-1:0];
   assign full = (count_q == (IdxW + 1)'(Depth));
@@ -64,22 +72,27 @@ module bkw_update
   // SWEEPS
   logic btb_swept;
   logic bim_swept;
+  logic tage_swept;
 
-  assign btb_swept = sweep_i.active[GRP_BTB];
-  assign bim_swept = sweep_i.active[GRP_BIM];
+  assign btb_swept  = sweep_i.active[GRP_BTB];
+  assign bim_swept  = sweep_i.active[GRP_BIM];
+  assign tage_swept = sweep_i.active[GRP_TAGE];
 
   // FORWARDING SOURCES
   btb_wr_t [Depth-1:0] btb_fwd;
   bim_wr_t [Depth-1:0] bim_fwd;
+  tage_wr_t [Depth-1:0][NumTage-1:0] tage_fwd;
 
   always_comb begin
     for (int k = 0; k < Depth; k++) begin
-      btb_fwd[k] = btb_q[tail_q-slot_t'(k+1)];
-      bim_fwd[k] = bim_q[tail_q-slot_t'(k+1)];
+      btb_fwd[k]  = btb_q[tail_q-slot_t'(k+1)];
+      bim_fwd[k]  = bim_q[tail_q-slot_t'(k+1)];
+      tage_fwd[k] = tage_q[tail_q-slot_t'(k+1)];
     end
   end
 
   // TRAINING RULES
+  slot_t   push_slot;
   btb_wr_t btb_rule_wr;
   bim_wr_t bim_rule_wr;
   logic    accept;
@@ -109,19 +122,47 @@ module bkw_update
       .wr_o   (bim_rule_wr)
   );
 
+  tage_wr_t [NumTage-1:0] tage_rule_wr;
+
+  bkw_tage_train #(
+      .Cfg     (Cfg),
+      .entry_t (entry_t),
+      .wr_req_t(tage_wr_t)
+  ) u_tage_train (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (tage_swept),
+      .entry_i  (train_entry_i),
+      .fwd_i    (tage_fwd),
+      .accept_i (push),
+      .wr_o     (tage_rule_wr),
+      .use_alt_o(use_alt_o)
+  );
+
   // RECORD FORMATION
-  logic btb_keep;
-  logic bim_keep;
+  logic               btb_keep;
+  logic               bim_keep;
+  logic [NumTage-1:0] tage_keep;
+  logic [NumTage-1:0] tage_head_pending;
+
+  always_comb begin
+    for (int t = 0; t < NumTage; t++) begin
+      tage_keep[t] = tage_rule_wr[t].valid && !tage_swept;
+      tage_head_pending[t] = tage_pending_q[t][head];
+    end
+  end
 
   // A sweep clears every pending bit of its table at the next edge, so the
   // oldest record is masked here to keep training open through the sweep.
   assign train_ready_o = !(full && ((btb_pending_q[head] && !btb_swept) ||
-                                    (bim_pending_q[head] && !bim_swept)));
+                                    (bim_pending_q[head] && !bim_swept) ||
+                                    ((tage_head_pending != '0) && !tage_swept)));
 
   assign accept = train_valid_i && train_ready_o;
   assign btb_keep = btb_rule_wr.valid && !btb_swept;
   assign bim_keep = bim_rule_wr.valid && !bim_swept;
-  assign push = accept && (btb_keep || bim_keep);
+  assign push = accept && (btb_keep || bim_keep || (tage_keep != '0));
+  assign push_slot = tail_q;
 
   // OLDEST PENDING WRITES
   logic  btb_found;
@@ -169,23 +210,83 @@ module bkw_update
                          (bim_issue && bim_forced && bim_collide);
 
   // LATE BANK STEERING
-  // No late table is written by the engine yet, so s1_blk_i is only sunk and
-  // the late stage is never taken by a forced write.
-  logic late_collide;
+  // The oldest pending write of each table is kept in registers, with its slot and whether it
+  // is forced, so that the late-arriving S1 bank meets only the final issue gate. The search
+  // for the next oldest write runs on registered state and is used one cycle later.
+  logic     [NumTage-1:0] tage_head_valid_q;
+  slot_t    [NumTage-1:0] tage_head_slot_q;
+  tage_wr_t [NumTage-1:0] tage_head_q;
+  logic     [NumTage-1:0] tage_head_forced_q;
 
-  assign late_collide = 1'b0;
-  assign stall_late_o = late_collide;
+  logic     [NumTage-1:0] tage_collide;
+  logic     [NumTage-1:0] tage_issue;
 
-  assign busy_o = btb_issue || bim_issue;
+  always_comb begin
+    for (int t = 0; t < NumTage; t++) begin
+      tage_collide[t] = tage_bank_i[t].valid && (tage_bank_i[t].bank == tage_head_q[t].row[0]);
+      tage_issue[t] = tage_head_valid_q[t] && !tage_swept &&
+                      (tage_head_forced_q[t] || !tage_collide[t]);
+      tage_wr_o[t] = tage_head_q[t];
+      tage_wr_o[t].valid = tage_issue[t];
+    end
+  end
 
-  // Only the bank bits and two sweep groups are read
+  assign stall_late_o = (tage_issue & tage_head_forced_q & tage_collide) != '0;
+
+  // NEXT OLDEST TAGE WRITE
+  logic     [NumTage-1:0] tage_next_found;
+  slot_t    [NumTage-1:0] tage_next_slot;
+  logic     [NumTage-1:0] tage_head_valid_d;
+  slot_t    [NumTage-1:0] tage_head_slot_d;
+  tage_wr_t [NumTage-1:0] tage_head_d;
+  logic     [NumTage-1:0] tage_head_forced_d;
+
+  always_comb begin
+    for (int t = 0; t < NumTage; t++) begin
+      logic [Depth-1:0] others;
+      others = tage_pending_q[t];
+      others[tage_head_slot_q[t]] = 1'b0;
+      {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others, head);
+
+      tage_head_valid_d[t] = tage_head_valid_q[t];
+      tage_head_slot_d[t] = tage_head_slot_q[t];
+      tage_head_d[t] = tage_head_q[t];
+      tage_head_forced_d[t] = tage_head_forced_q[t] ||
+                              (age_q[tage_head_slot_q[t]] == age_t'(ForceWait - 1));
+      if (tage_issue[t] || !tage_head_valid_q[t]) begin
+        if (tage_issue[t] && tage_next_found[t]) begin
+          tage_head_valid_d[t]  = 1'b1;
+          tage_head_slot_d[t]   = tage_next_slot[t];
+          tage_head_d[t]        = tage_q[tage_next_slot[t]][t];
+          tage_head_forced_d[t] = age_q[tage_next_slot[t]] >= age_t'(ForceWait - 1);
+        end else begin
+          tage_head_valid_d[t]  = push && tage_keep[t];
+          tage_head_slot_d[t]   = push_slot;
+          tage_head_d[t]        = tage_rule_wr[t];
+          tage_head_forced_d[t] = (ForceWait == 1);
+        end
+      end
+      if (tage_swept) begin
+        tage_head_valid_d[t] = 1'b0;
+      end
+    end
+  end
+
+  // BUSY
+  always_comb begin
+    group_busy_o           = '0;
+    group_busy_o[GRP_BTB]  = btb_issue;
+    group_busy_o[GRP_BIM]  = bim_issue;
+    group_busy_o[GRP_TAGE] = tage_issue != '0;
+  end
+
+  assign busy_o = group_busy_o != '0;
+
+  // The late banks come per table from the TAGE unit, so s1_blk_i is only sunk
   logic unused_inputs;
   assign unused_inputs = ^{s0_blk_i, s0_set, s0_row, s1_blk_i, sweep_i};
 
   // QUEUE UPDATE
-  slot_t push_slot;
-
-  assign push_slot = tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,6 +294,12 @@ module bkw_update
       bim_q <= '0;
       btb_pending_q <= '0;
       bim_pending_q <= '0;
+      tage_q <= '0;
+      tage_pending_q <= '0;
+      tage_head_valid_q <= '0;
+      tage_head_slot_q <= '0;
+      tage_head_q <= '0;
+      tage_head_forced_q <= '0;
       age_q <= '0;
       tail_q <= '0;
       count_q <= '0;
@@ -209,6 +316,15 @@ module bkw_update
       if (bim_issue) begin
         bim_pending_q[bim_slot] <= 1'b0;
       end
+      for (int t = 0; t < NumTage; t++) begin
+        if (tage_issue[t]) begin
+          tage_pending_q[t][tage_head_slot_q[t]] <= 1'b0;
+        end
+      end
+      tage_head_valid_q <= tage_head_valid_d;
+      tage_head_slot_q <= tage_head_slot_d;
+      tage_head_q <= tage_head_d;
+      tage_head_forced_q <= tage_head_forced_d;
 
       if (btb_swept) begin
         btb_pending_q <= '0;
@@ -222,6 +338,14 @@ module bkw_update
           bim_q[i].valid <= 1'b0;
         end
       end
+      if (tage_swept) begin
+        tage_pending_q <= '0;
+        for (int i = 0; i < Depth; i++) begin
+          for (int t = 0; t < NumTage; t++) begin
+            tage_q[i][t].valid <= 1'b0;
+          end
+        end
+      end
 
       // The new record replaces the oldest one once the queue is full.
       if (push) begin
@@ -231,6 +355,11 @@ module bkw_update
         bim_q[push_slot].valid <= bim_keep;
         btb_pending_q[push_slot] <= btb_keep;
         bim_pending_q[push_slot] <= bim_keep;
+        for (int t = 0; t < NumTage; t++) begin
+          tage_q[push_slot][t] <= tage_rule_wr[t];
+          tage_q[push_slot][t].valid <= tage_keep[t];
+          tage_pending_q[t][push_slot] <= tage_keep[t];
+        end
         age_q[push_slot] <= age_t'(1);
         tail_q <= tail_q + slot_t'(1);
         if (!full) begin
@@ -265,7 +394,8 @@ module bkw_update
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push && full |-> !btb_pending_q[head] && !bim_pending_q[head]);
+                   push && full |->
+                   !btb_pending_q[head] && !bim_pending_q[head] && tage_head_pending == '0);
 
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (IdxW + 1)'(Depth));
@@ -278,8 +408,9 @@ module bkw_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    bim_found && bim_forced |-> bim_issue || bim_swept);
 
-  a_no_late_stall :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !stall_late_o);
+  a_late_stall_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stall_late_o |-> (tage_issue & tage_head_forced_q) != '0);
 
   a_btb_bank_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -290,6 +421,48 @@ module bkw_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    bim_wr_o.valid && s0_blk_i.valid && s0_bim_bank == bim_wr_o.row[0]
                    |-> bim_forced && stall_early_o);
+
+  for (genvar t = 0; t < NumTage; t++) begin : gen_tage_checks
+    // The registered oldest write matches a search of the queue
+    logic  found;
+    slot_t slot;
+
+    assign {found, slot} = oldest_pending(tage_pending_q[t], head);
+
+    a_head_found :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tage_head_valid_q[t] == found);
+
+    a_head_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     found |-> tage_head_slot_q[t] == slot && tage_head_q[t] == tage_q[slot][t] &&
+                     tage_head_forced_q[t] == (age_q[slot] == age_t'(ForceWait)));
+
+    a_forced_lands_tage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tage_head_valid_q[t] && tage_head_forced_q[t] |-> tage_issue[t] || tage_swept);
+
+    a_tage_bank_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tage_wr_o[t].valid && tage_bank_i[t].valid &&
+                     tage_bank_i[t].bank == tage_wr_o[t].row[0]
+                     |-> tage_head_forced_q[t] && stall_late_o);
+
+    for (genvar i = 0; i < Depth; i++) begin : gen_slot
+      a_bound_tage :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       tage_pending_q[t][i] && age_q[i] == age_t'(ForceWait) |->
+                       (tage_issue[t] && tage_head_slot_q[t] == slot_t'(i)) || tage_swept);
+
+      a_order_tage :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       tage_issue[t] && tage_pending_q[t][i] |->
+                       slot_t'(slot_t'(i) - head) >= slot_t'(tage_head_slot_q[t] - head));
+
+      a_pending_valid_tage :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !(tage_pending_q[t][i] && !tage_q[i][t].valid));
+    end
+  end
 
   for (genvar i = 0; i < Depth; i++) begin : gen_slot_checks
     // Landing bound for every pending write

@@ -79,6 +79,7 @@ module tb_bpu;
       .ftq_wr_i       (dut.ftq_wr),
       .btb_wr_i       (dut.btb_wr),
       .bim_wr_i       (dut.bim_wr),
+      .tage_wr_i      (dut.tage_wr),
       .train_valid_i  (dut.train_valid),
       .train_ready_i  (dut.train_ready),
       .train_entry_i  (dut.train_entry),

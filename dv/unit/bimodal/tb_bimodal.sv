@@ -116,7 +116,8 @@ module tb_bimodal;
         bit taken;
         if (s < 2) begin
           hit = e.block.slot[s].valid && e.block.slot[s].br_type == BR_COND &&
-                e.outcome.slot[s].valid && int'(e.block.slot[s].off) == o;
+                e.outcome.slot[s].valid && int'(e.block.slot[s].off) == o &&
+                (!e.meta.tage.read || e.meta.tage.slot[s].provider == 0);
           taken = e.outcome.slot[s].taken;
         end else begin
           hit = e.outcome.extra.valid && e.outcome.extra.br_type == BR_COND &&
@@ -363,6 +364,24 @@ module tb_bimodal;
     train_entry = e;
     expect_train(1, 4'b0010, {5'h10, 5'h10, 5'b01000, 5'h10}, "branch before the trap is trained");
 
+    // a tagged provider takes the slot away from the bimodal table
+    e = cond_entry();
+    add_slot(e, 0, 4, BR_COND, 1);
+    add_slot(e, 1, 9, BR_COND, 1);
+    add_extra(e, 13, BR_COND, 1);
+    e.meta.tage.read = 1'b1;
+    e.meta.tage.slot[0].provider = 4'd3;
+    train_entry = e;
+    expect_train(1, 4'b1100, {5'b00010, 5'b00010, 5'h10, 5'h10},
+                 "slot with a tagged provider is left to TAGE");
+    e.meta.tage.slot[1].provider = 4'd8;
+    train_entry = e;
+    expect_train(1, 4'b1000, {5'b00010, 5'h10, 5'h10, 5'h10}, "extra branch always trains");
+    e.meta.tage.read = 1'b0;
+    train_entry = e;
+    expect_train(1, 4'b1110, {5'b00010, 5'b00010, 5'b00001, 5'h10},
+                 "provider is ignored when the tagged tables were not read");
+
     // slot without an outcome
     e = cond_entry();
     add_slot(e, 0, 5, BR_COND, 1);
@@ -418,7 +437,12 @@ module tb_bimodal;
           target: '0
       };
     end
-    e.outcome.trap = $urandom_range(0, 4) == 0;
+    e.outcome.trap   = $urandom_range(0, 4) == 0;
+    e.meta.tage.read = 1'($urandom());
+    for (int s = 0; s < 2; s++) begin
+      e.meta.tage.slot[s].provider = ($urandom_range(0, 1) == 0) ? '0 :
+          TageProvW'($urandom_range(1, 8));
+    end
     return e;
   endfunction
 

@@ -5,7 +5,7 @@ module tb_pm;
   localparam int unsigned SweepCycles = 512;
   localparam int unsigned WatchdogCycles = 5000;
   localparam int unsigned MaxReports = 20;
-  localparam logic [NumGroups-1:0] Swept = 6'b000011;  // BTB and bimodal groups
+  localparam logic [NumGroups-1:0] Swept = 6'b000111;  // BTB, bimodal and TAGE groups
 
   // DUT
   logic                           clk;

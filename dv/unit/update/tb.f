@@ -1,5 +1,6 @@
 ../../../rtl/bkw_pkg.sv
 bkw_btb_train.sv
 bkw_bim_train.sv
+bkw_tage_train.sv
 ../../../rtl/bkw_update.sv
 tb_update.sv

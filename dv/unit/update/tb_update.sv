@@ -8,21 +8,29 @@ module tb_update;
   localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned PoolSize = 6;
   localparam int unsigned MaxReports = 20;
+  localparam int unsigned NumTage = BKW_CFG.tage_tables;
+
+  typedef bkw_tage_wr_t [NumTage-1:0] tage_set_t;
+  typedef bkw_bank_use_t [NumTage-1:0] tage_bank_t;
 
   // DUT
-  logic           clk;
-  logic           rst_n;
-  logic           train_valid;
-  bkw_ftq_entry_t train_entry;
-  logic           train_ready;
-  bkw_rd_req_t    s0_blk;
-  bkw_rd_req_t    s1_blk;
-  bkw_sweep_t     sweep;
-  logic           stall_early;
-  logic           stall_late;
-  bkw_btb_wr_t    btb_wr;
-  bkw_bim_wr_t    bim_wr;
-  logic           busy;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           train_valid;
+  bkw_ftq_entry_t                 train_entry;
+  logic                           train_ready;
+  bkw_rd_req_t                    s0_blk;
+  bkw_rd_req_t                    s1_blk;
+  tage_bank_t                     tage_bank;
+  bkw_sweep_t                     sweep;
+  logic                           stall_early;
+  logic                           stall_late;
+  bkw_btb_wr_t                    btb_wr;
+  bkw_bim_wr_t                    bim_wr;
+  tage_set_t                      tage_wr;
+  tage_use_alt_t                  use_alt;
+  logic           [NumGroups-1:0] group_busy;
+  logic                           busy;
 
   bkw_update dut (
       .clk_i        (clk),
@@ -32,11 +40,15 @@ module tb_update;
       .train_ready_o(train_ready),
       .s0_blk_i     (s0_blk),
       .s1_blk_i     (s1_blk),
+      .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
       .bim_wr_o     (bim_wr),
+      .tage_wr_o    (tage_wr),
+      .use_alt_o    (use_alt),
+      .group_busy_o (group_busy),
       .busy_o       (busy)
   );
 
@@ -62,31 +74,38 @@ module tb_update;
 
   // MODEL
   typedef struct {
-    bkw_btb_wr_t btb;
-    bkw_bim_wr_t bim;
-    bit          btb_pending;
-    bit          bim_pending;
-    int          formed;
+    bkw_btb_wr_t      btb;
+    bkw_bim_wr_t      bim;
+    tage_set_t        tage;
+    bit               btb_pending;
+    bit               bim_pending;
+    bit [NumTage-1:0] tage_pending;
+    int               formed;
   } record_t;
 
-  record_t       queue         [      $];  // index 0 is the oldest record
+  record_t queue[$];  // index 0 is the oldest record
 
-  bit      [1:0] counter;
-  int            cycle;
+  bit [1:0] counter;
+  tage_use_alt_t tage_counter;
+  int cycle;
 
   // Coverage of the cases the run must reach
-  int            pushes;
-  int            evictions;
-  int            forced_stalls;
-  int            forced_free;
-  int            sweep_drops;
-  int            fwd_hits;
+  int pushes;
+  int evictions;
+  int forced_stalls;
+  int late_stalls;
+  int late_deferred;
+  int tage_writes;
+  int forced_free;
+  int sweep_drops;
+  int fwd_hits;
 
-  int            latency_hist  [Bound+1];
+  int latency_hist[Bound+1];
 
   function automatic void model_reset();
     queue.delete();
     counter = '0;
+    tage_counter = '0;
   endfunction
 
   function automatic int oldest_btb();
@@ -97,6 +116,16 @@ module tb_update;
   function automatic int oldest_bim();
     foreach (queue[i]) if (queue[i].bim_pending) return i;
     return -1;
+  endfunction
+
+  function automatic int oldest_tage(int t);
+    foreach (queue[i]) if (queue[i].tage_pending[t]) return i;
+    return -1;
+  endfunction
+
+  function automatic bit tage_left();
+    for (int t = 0; t < NumTage; t++) if (oldest_tage(t) >= 0) return 1;
+    return 0;
   endfunction
 
   // Rules of the stand-ins, written from their description
@@ -136,25 +165,53 @@ module tb_update;
     return wr;
   endfunction
 
+  function automatic tage_set_t model_tage_rule(bkw_ftq_entry_t entry);
+    tage_set_t wr = '0;
+    for (int t = 0; t < NumTage; t++) begin
+      wr[t].valid = entry.meta.tage.read && entry.meta.tage.tag[t][0];
+      wr[t].row = entry.meta.tage.index[t];
+      wr[t].lane_en = entry.meta.tage.tag[t][4:1];
+      wr[t].data[0].tag = entry.meta.tage.tag[t];
+      wr[t].data[1].ctr = tage_counter[TageCtrW-1:0];
+      for (int i = queue.size() - 1; i >= 0; i--) begin
+        if (queue[i].tage[t].valid && queue[i].tage[t].row == wr[t].row) begin
+          wr[t].data[0].tag = queue[i].tage[t].data[0].tag + 1'b1;
+          break;
+        end
+      end
+    end
+    return wr;
+  endfunction
+
   // One cycle of the model, checked against the outputs before the edge
   function automatic void model_step();
-    bit          btb_swept = sweep.active[GRP_BTB];
-    bit          bim_swept = sweep.active[GRP_BIM];
-    bit          expect_ready;
-    int          btb_index = oldest_btb();
-    int          bim_index = oldest_bim();
-    bit          btb_issue = 0;
-    bit          bim_issue = 0;
-    bit          btb_forced = 0;
-    bit          bim_forced = 0;
-    bit          btb_collide = 0;
-    bit          bim_collide = 0;
-    bit          expect_stall;
-    bkw_btb_wr_t btb_rule;
-    bkw_bim_wr_t bim_rule;
-    bit          btb_keep;
-    bit          bim_keep;
-    bit          accept;
+    bit                        btb_swept = sweep.active[GRP_BTB];
+    bit                        bim_swept = sweep.active[GRP_BIM];
+    bit                        tage_swept = sweep.active[GRP_TAGE];
+    int                        tage_index                          [NumTage];
+    bit          [NumTage-1:0] tage_issue = '0;
+    bit          [NumTage-1:0] tage_forced = '0;
+    bit          [NumTage-1:0] tage_collide = '0;
+    bit          [NumTage-1:0] tage_keep;
+    tage_set_t                 tage_rule;
+    bit                        expect_late;
+    bit                        any_keep;
+    bit                        expect_ready;
+    int                        btb_index = oldest_btb();
+    int                        bim_index = oldest_bim();
+    bit                        btb_issue = 0;
+    bit                        bim_issue = 0;
+    bit                        btb_forced = 0;
+    bit                        bim_forced = 0;
+    bit                        btb_collide = 0;
+    bit                        bim_collide = 0;
+    bit                        expect_stall;
+    bkw_btb_wr_t               btb_rule;
+    bkw_bim_wr_t               bim_rule;
+    bit                        btb_keep;
+    bit                        bim_keep;
+    bit                        accept;
+    bit                        push;
 
     // Forwarding sources, newest first
     for (int k = 0; k < Depth; k++) begin
@@ -169,20 +226,41 @@ module tb_update;
       end else begin
         check(!btb_seen.valid && !bim_seen.valid, $sformatf("empty forwarding source %0d", k));
       end
+      for (int t = 0; t < NumTage; t++) begin
+        bkw_tage_wr_t tage_seen = dut.u_tage_train.fwd_i[k][t];
+        if (k < queue.size()) begin
+          bkw_tage_wr_t expected = queue[queue.size()-1-k].tage[t];
+          check(tage_seen.valid == expected.valid && (!expected.valid || tage_seen == expected),
+                $sformatf("TAGE forwarding source %0d table %0d", k, t));
+        end else begin
+          check(!tage_seen.valid, $sformatf("empty TAGE forwarding source %0d", k));
+        end
+      end
     end
 
     // Training stage
     expect_ready = 1;
     if (queue.size() == Depth) begin
-      expect_ready = !(queue[0].btb_pending && !btb_swept) && !(queue[0].bim_pending && !bim_swept);
+      expect_ready = !(queue[0].btb_pending && !btb_swept) &&
+                     !(queue[0].bim_pending && !bim_swept) &&
+                     !(queue[0].tage_pending != '0 && !tage_swept);
     end
     check(train_ready == expect_ready, "train_ready");
+    check(use_alt == tage_counter, "use-alternate counter");
 
-    btb_rule = model_btb_rule(train_entry);
-    bim_rule = model_bim_rule(train_entry);
-    btb_keep = btb_rule.valid && !btb_swept;
-    bim_keep = bim_rule.valid && !bim_swept;
-    accept   = train_valid && expect_ready;
+    btb_rule  = model_btb_rule(train_entry);
+    bim_rule  = model_bim_rule(train_entry);
+    tage_rule = model_tage_rule(train_entry);
+    btb_keep  = btb_rule.valid && !btb_swept;
+    bim_keep  = bim_rule.valid && !bim_swept;
+    accept    = train_valid && expect_ready;
+    for (int t = 0; t < NumTage; t++) begin
+      tage_keep[t] = tage_rule[t].valid && !tage_swept;
+      if (accept && tage_rule[t].valid && tage_swept) sweep_drops++;
+      if (tage_rule[t].data[0].tag != train_entry.meta.tage.tag[t]) fwd_hits++;
+    end
+    any_keep = btb_keep || bim_keep || (tage_keep != '0);
+    push     = accept && any_keep;
     if (accept && btb_rule.valid && btb_swept) sweep_drops++;
     if (accept && bim_rule.valid && bim_swept) sweep_drops++;
     if (btb_rule.entry.tag != btb_tag(train_entry.block.start_pc)) fwd_hits++;
@@ -215,8 +293,32 @@ module tb_update;
     expect_stall = (btb_issue && btb_forced && btb_collide) ||
                    (bim_issue && bim_forced && bim_collide);
     check(stall_early == expect_stall, "stall_early");
-    check(!stall_late, "stall_late");
-    check(busy == (btb_issue || bim_issue), "busy");
+
+    // Late tables
+    expect_late = 0;
+    for (int t = 0; t < NumTage; t++) begin
+      tage_index[t] = oldest_tage(t);
+      if (tage_index[t] >= 0) begin
+        int age = cycle - queue[tage_index[t]].formed;
+        check(age >= 1 && age <= Bound, $sformatf("TAGE %0d write of age %0d", t, age));
+        tage_forced[t] = (age == Bound);
+        tage_collide[t] = tage_bank[t].valid &&
+                          tage_bank[t].bank == queue[tage_index[t]].tage[t].row[0];
+        tage_issue[t] = !tage_swept && (tage_forced[t] || !tage_collide[t]);
+        if (!tage_issue[t] && tage_collide[t]) late_deferred++;
+      end
+      check(tage_wr[t].valid == tage_issue[t], $sformatf("TAGE %0d write valid", t));
+      if (tage_issue[t] && tage_wr[t].valid) begin
+        check(tage_wr[t] == queue[tage_index[t]].tage[t], $sformatf("TAGE %0d write payload", t));
+      end
+      if (tage_issue[t] && tage_forced[t] && tage_collide[t]) expect_late = 1;
+    end
+    check(stall_late == expect_late, "stall_late");
+    if (expect_late) late_stalls++;
+    tage_writes += $countones(tage_issue);
+
+    check(busy == (btb_issue || bim_issue || tage_issue != '0), "busy");
+    check(group_busy == NumGroups'({tage_issue != '0, bim_issue, btb_issue}), "group busy");
     if (expect_stall) forced_stalls++;
     if ((btb_issue && btb_forced && !btb_collide) ||
         (bim_issue && bim_forced && !bim_collide)) begin
@@ -232,6 +334,12 @@ module tb_update;
       queue[bim_index].bim_pending = 0;
       latency_hist[cycle-queue[bim_index].formed]++;
     end
+    for (int t = 0; t < NumTage; t++) begin
+      if (tage_issue[t]) begin
+        queue[tage_index[t]].tage_pending[t] = 0;
+        latency_hist[cycle-queue[tage_index[t]].formed]++;
+      end
+    end
     foreach (queue[i]) begin
       if (btb_swept) begin
         queue[i].btb.valid   = 0;
@@ -241,11 +349,16 @@ module tb_update;
         queue[i].bim.valid   = 0;
         queue[i].bim_pending = 0;
       end
+      if (tage_swept) begin
+        for (int t = 0; t < NumTage; t++) queue[i].tage[t].valid = 0;
+        queue[i].tage_pending = '0;
+      end
     end
-    if (accept && (btb_keep || bim_keep)) begin
+    if (push) begin
       record_t rec;
       if (queue.size() == Depth) begin
-        check(!queue[0].btb_pending && !queue[0].bim_pending, "eviction of a pending record");
+        check(!queue[0].btb_pending && !queue[0].bim_pending && queue[0].tage_pending == '0,
+              "eviction of a pending record");
         void'(queue.pop_front());
         evictions++;
       end
@@ -255,15 +368,24 @@ module tb_update;
       rec.bim.valid = bim_keep;
       rec.btb_pending = btb_keep;
       rec.bim_pending = bim_keep;
+      rec.tage = tage_rule;
+      for (int t = 0; t < NumTage; t++) rec.tage[t].valid = tage_keep[t];
+      rec.tage_pending = tage_keep;
       rec.formed = cycle;
       queue.push_back(rec);
       pushes++;
     end
     if (btb_swept) begin
       counter = '0;
-    end else if (accept && (btb_keep || bim_keep)) begin
+    end else if (push) begin
       counter++;
     end
+    if (tage_swept) begin
+      tage_counter = '0;
+    end else if (push) begin
+      tage_counter++;
+    end
+
   endfunction
 
   // STIMULUS
@@ -279,7 +401,7 @@ module tb_update;
   int             train_percent;
   int             write_percent;
   int             sweep_left;
-  logic     [1:0] sweep_groups;
+  logic     [2:0] sweep_groups;
 
   function automatic vaddr_t random_pc();
     return vaddr_t'({$urandom(), $urandom()}) & ~vaddr_t'(1);
@@ -298,6 +420,12 @@ module tb_update;
     entry.outcome.slot[0].target = random_pc();
     entry.outcome.slot[1].valid = ($urandom_range(0, 99) < write_percent);
     entry.meta.bim = bkw_bim_row_t'({$urandom(), $urandom()});
+    entry.meta.tage.read = ($urandom_range(0, 3) != 0);
+    for (int t = 0; t < NumTage; t++) begin
+      entry.meta.tage.index[t] = TageIdxW'($urandom_range(0, 7));
+      entry.meta.tage.tag[t] = TageTagMaxW'($urandom());
+      entry.meta.tage.tag[t][0] = ($urandom_range(0, 99) < write_percent / 2);
+    end
     return entry;
   endfunction
 
@@ -315,6 +443,17 @@ module tb_update;
     return blk;
   endfunction
 
+  // Late banks that meet the oldest pending write of each table
+  function automatic tage_bank_t hostile_tage_bank();
+    tage_bank_t bank;
+    for (int t = 0; t < NumTage; t++) begin
+      int index = oldest_tage(t);
+      bank[t].valid = 1'b1;
+      bank[t].bank  = (index >= 0) ? queue[index].tage[t].row[0] : 1'($urandom());
+    end
+    return bank;
+  endfunction
+
   function automatic void drive_cycle();
     if (!(train_valid && !train_ready)) begin
       train_valid = ($urandom_range(0, 99) < train_percent);
@@ -322,24 +461,32 @@ module tb_update;
     end
 
     case (s0_mode)
-      S0_IDLE: s0_blk = '0;
+      S0_IDLE: begin
+        s0_blk = '0;
+        tage_bank = '0;
+      end
       S0_RANDOM: begin
         s0_blk.valid = 1'($urandom());
         s0_blk.pc = random_pc();
+        tage_bank = tage_bank_t'($urandom());
       end
-      default: s0_blk = hostile_blk();
+      default: begin
+        s0_blk = hostile_blk();
+        tage_bank = hostile_tage_bank();
+      end
     endcase
     s1_blk.valid = 1'($urandom());
     s1_blk.pc = random_pc();
 
     if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
       sweep_left   = $urandom_range(1, 40);
-      sweep_groups = 2'($urandom_range(1, 3));
+      sweep_groups = 3'($urandom_range(1, 7));
     end
     sweep.active = '0;
     if (sweep_left > 0) begin
       sweep.active[GRP_BTB] = sweep_groups[0];
       sweep.active[GRP_BIM] = sweep_groups[1];
+      sweep.active[GRP_TAGE] = sweep_groups[2];
       sweep.row = sweep.row + 1'b1;
       sweep_left--;
     end
@@ -351,6 +498,7 @@ module tb_update;
     train_valid = 1'b0;
     sweep = '0;
     s0_blk = '0;
+    tage_bank = '0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
@@ -366,6 +514,13 @@ module tb_update;
   endtask
 
   // DIRECTED CASES
+  function automatic bkw_ftq_entry_t writing_entry();
+    bkw_ftq_entry_t entry = random_entry();
+    entry.meta.tage.read = 1'b1;
+    for (int t = 0; t < NumTage; t++) entry.meta.tage.tag[t][0] = 1'b1;
+    return entry;
+  endfunction
+
   // One record under constant bank pressure lands exactly at formation plus eight.
   task automatic directed_bound();
     bkw_ftq_entry_t entry;
@@ -376,10 +531,11 @@ module tb_update;
     write_percent = 100;
 
     @(negedge clk);
-    entry = random_entry();
+    entry = writing_entry();
     train_valid = 1'b1;
     train_entry = entry;
     s0_blk = '0;
+    tage_bank = '0;
     sweep = '0;
     #4;
     model_step();
@@ -392,22 +548,33 @@ module tb_update;
       s0_blk.pc = random_pc();
       s0_blk.pc[15] = s0_blk.pc[5] ^ btb_set(entry.block.start_pc) [0];
       s0_blk.pc[14] = s0_blk.pc[5] ^ bim_row(entry.block.start_pc) [0];
+      for (int t = 0; t < NumTage; t++) begin
+        tage_bank[t] = '{valid: 1'b1, bank: entry.meta.tage.index[t][0]};
+      end
       #4;
       if (btb_wr.valid) begin
         landed_at = step;
         check(bim_wr.valid && stall_early, "forced writes raise stall_early");
+        check(tage_wr[0].valid && tage_wr[NumTage-1].valid && stall_late,
+              "forced TAGE writes raise stall_late");
+      end else begin
+        for (int t = 0; t < NumTage; t++) begin
+          check(!tage_wr[t].valid && !stall_late, "TAGE writes wait for a free bank");
+        end
       end
       model_step();
       cycle++;
       if (landed_at >= 0) break;
     end
-    check(landed_at == 8, $sformatf("forced write landed %0d cycles after formation", landed_at));
+    check(landed_at == 8, $sformatf("forced write landed %0d cycles after the handshake", landed_at
+          ));
 
-    // With the bank free the next record lands one cycle after formation
+    // With the bank free the next record lands one cycle after the handshake
     @(negedge clk);
     train_valid = 1'b1;
-    train_entry = random_entry();
+    train_entry = writing_entry();
     s0_blk = '0;
+    tage_bank = '0;
     #4;
     model_step();
     cycle++;
@@ -415,6 +582,9 @@ module tb_update;
     train_valid = 1'b0;
     #4;
     check(btb_wr.valid && bim_wr.valid && !stall_early, "free bank takes the write at once");
+    for (int t = 0; t < NumTage; t++) begin
+      check(tage_wr[t].valid && !stall_late, $sformatf("free TAGE %0d bank takes the write", t));
+    end
     model_step();
     cycle++;
   endtask
@@ -426,6 +596,7 @@ module tb_update;
     train_entry = '0;
     s0_blk = '0;
     s1_blk = '0;
+    tage_bank = '0;
     sweep = '0;
     cycle = 0;
     sweep_left = 0;
@@ -457,20 +628,24 @@ module tb_update;
     for (int n = 0; n < 2 * Bound; n++) begin
       run_cycle();
     end
-    check(oldest_btb() < 0 && oldest_bim() < 0, "writes left after the drain");
+    check(oldest_btb() < 0 && oldest_bim() < 0 && !tage_left(), "writes left after the drain");
 
     // Reached cases
     check(pushes > 1000, $sformatf("%0d records formed", pushes));
     check(evictions > 100, $sformatf("%0d records evicted", evictions));
     check(forced_stalls > 100, $sformatf("%0d forced stalls", forced_stalls));
     check(forced_free > 10, $sformatf("%0d forced writes to a free bank", forced_free));
+    check(late_stalls > 100, $sformatf("%0d forced late stalls", late_stalls));
+    check(late_deferred > 100, $sformatf("%0d TAGE writes held for S1", late_deferred));
+    check(tage_writes > 1000, $sformatf("%0d TAGE writes", tage_writes));
     check(sweep_drops > 10, $sformatf("%0d writes dropped by sweeps", sweep_drops));
     check(fwd_hits > 100, $sformatf("%0d rule outputs built from forwarding", fwd_hits));
     for (int age = 1; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
     end
-    $display("records %0d, evictions %0d, forced stalls %0d, sweep drops %0d, forwarded %0d",
-             pushes, evictions, forced_stalls, sweep_drops, fwd_hits);
+    $display(
+        "records %0d, evictions %0d, forced stalls %0d early %0d late, sweep drops %0d, forwarded %0d",
+        pushes, evictions, forced_stalls, late_stalls, sweep_drops, fwd_hits);
 
     if (failed != 0) begin
       $error("update engine mismatches");
