@@ -40,7 +40,7 @@ Given up to two slots, each with a direction, a stage forms its block as follows
 
 1. The taken slot is the first valid slot that is not a conditional branch or whose direction is taken.
 2. With a taken slot, the block ends at that slot's offset and its target is the slot's target.
-3. Without one, a cut block ends at slot 1 and continues at the instruction after slot 1.
+3. Without one, a cut block ends at slot 1 and continues at the instruction after slot 1. The cut flag of a block is set only in this case.
 4. Otherwise the block ends at offset 15 and continues at the next window, ``{pc[38:5] + 1, 5'b0}``.
 
 Speculative-state operation
@@ -50,7 +50,7 @@ Each block applies one operation to the speculative state:
 
 * ``taken``, with the branch address ``br_pc`` and the target, when the block ends in a taken branch;
 * ``call`` for ``BR_CALL`` and ``BR_INDCALL``, and ``ret`` for ``BR_RET``, of the taken branch, with the return address of the instruction after it;
-* ``imli_clear`` when a conditional slot up to the end of the block is predicted not taken and is backward (its target lies below its address);
+* ``imli_clear`` when a conditional slot up to the end of the block is predicted not taken and is backward (its target lies below its address, compared as unsigned numbers);
 * ``imli_inc`` when the taken branch is a backward conditional branch.
 
 Main BTB
@@ -124,9 +124,9 @@ S1 and S2 predictions
 
 S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return-stack top and for indirect branches from the indirect base table when it hits.
 
-S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE provider (or the bimodal base without one) corrected by the statistical corrector, and an indirect slot takes the tagged indirect target when a tagged table provides. Until the tagged tables, the corrector and the indirect predictor are built, S2's direction is the bimodal direction and its targets are S1's.
+S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE provider (or the bimodal base without one) corrected by the statistical corrector, and an indirect slot takes the tagged indirect target when a tagged table provides. The corrector and the indirect predictor are not built yet, so S2's direction is the TAGE direction for a block that read the tagged tables and the bimodal direction otherwise, and its targets are S1's.
 
-The block that S2 writes to the FTQ is the prediction. While the tables are swept, S1 sees no BTB way as valid and every bimodal lane at its initial value.
+The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read, and S1 sees no BTB way as valid and every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
 
 Speculative state
 -----------------
@@ -193,7 +193,7 @@ An entry holds the block as S2 predicted it, the context of the block, the metad
 * one extra outcome for a branch that the BTB did not know (offset, type, compressed, taken, target);
 * a truncated flag and a trap flag.
 
-A mispredict resolve at a slot records the slot's outcome. At any other offset it records the extra outcome, except for ``BR_NONE``, which sets the trap flag. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
+A mispredict resolve at a slot records the slot's outcome. At any other offset it records the extra outcome. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
 
 Training
 --------
