@@ -1,0 +1,396 @@
+// Formal harness of the update engine with both training rules cut to free records.
+module bkw_update_formal
+  import bkw_pkg::*;
+#(
+    parameter int unsigned NumTage = BKW_CFG.tage_tables,
+    parameter int unsigned QueueDepth = BKW_CFG.updq_entries,
+    parameter int unsigned ForceWait = BKW_CFG.force_wait,
+    parameter bit Invariants = 1'b1,  // induction helpers, not needed for BMC
+    localparam int unsigned NumTables = NumTage + 2  // BTB, bimodal, then TAGE
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          train_valid_i,
+    input logic          [NumTables-1:0] write_valid_i,
+    input logic          [NumTables-1:0] write_bank_i,
+    input bkw_rd_req_t                   s0_blk_i,
+    input bkw_rd_req_t                   s1_blk_i,
+    input bkw_bank_use_t [  NumTage-1:0] tage_bank_i,
+    input bkw_sweep_t                    sweep_i,
+    input logic          [NumTables-1:0] track_i
+);
+
+  // SIZES
+  function automatic bkw_cfg_t small_cfg();
+    bkw_cfg_t cfg;
+    cfg = BKW_CFG;
+    cfg.tage_tables = NumTage;
+    cfg.updq_entries = QueueDepth;
+    cfg.force_wait = ForceWait;
+    return cfg;
+  endfunction
+
+  localparam bkw_cfg_t Cfg = small_cfg();
+  localparam int unsigned Depth = Cfg.updq_entries;
+  localparam int unsigned Bound = Cfg.force_wait;
+  localparam int unsigned SeqW = 6;
+  localparam int unsigned AgeW = 4;
+
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic [$clog2(Depth)-1:0] slot_t;
+
+  // Each record carries its sequence number per table in place of the row data.
+  typedef struct packed {
+    logic btb_valid;
+    logic btb_bank;
+    seq_t btb_seq;
+    logic bim_valid;
+    logic bim_bank;
+    seq_t bim_seq;
+    logic [NumTage-1:0] tage_valid;
+    logic [NumTage-1:0] tage_bank;
+    seq_t [NumTage-1:0] tage_seq;
+  } record_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [0:0] set;
+    seq_t       seq;
+  } btb_write_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [0:0] row;
+    seq_t       seq;
+  } bim_write_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [0:0] row;
+    seq_t       seq;
+  } tage_write_t;
+
+  // START IN RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // DESIGN
+  seq_t          [NumTables-1:0] formed_q;  // records formed per table
+  seq_t          [NumTables-1:0] landed_q;  // records written or dropped per table
+  record_t                       record;
+  logic                          train_ready;
+  logic                          stall_early;
+  logic                          stall_late;
+  btb_write_t                    btb_wr;
+  bim_write_t                    bim_wr;
+  tage_write_t   [  NumTage-1:0] tage_wr;
+  tage_use_alt_t                 use_alt;
+  logic          [NumGroups-1:0] group_busy;
+  logic                          busy;
+
+  always_comb begin
+    record.btb_valid = write_valid_i[0];
+    record.btb_bank  = write_bank_i[0];
+    record.btb_seq   = formed_q[0];
+    record.bim_valid = write_valid_i[1];
+    record.bim_bank  = write_bank_i[1];
+    record.bim_seq   = formed_q[1];
+    for (int t = 0; t < NumTage; t++) begin
+      record.tage_valid[t] = write_valid_i[t+2];
+      record.tage_bank[t]  = write_bank_i[t+2];
+      record.tage_seq[t]   = formed_q[t+2];
+    end
+  end
+
+  bkw_update #(
+      .Cfg      (Cfg),
+      .entry_t  (record_t),
+      .rd_req_t (bkw_rd_req_t),
+      .sweep_t  (bkw_sweep_t),
+      .btb_wr_t (btb_write_t),
+      .bim_wr_t (bim_write_t),
+      .tage_wr_t(tage_write_t)
+  ) u_update (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .train_valid_i(train_valid_i),
+      .train_entry_i(record),
+      .train_ready_o(train_ready),
+      .s0_blk_i     (s0_blk_i),
+      .s1_blk_i     (s1_blk_i),
+      .tage_bank_i  (tage_bank_i),
+      .sweep_i      (sweep_i),
+      .stall_early_o(stall_early),
+      .stall_late_o (stall_late),
+      .btb_wr_o     (btb_wr),
+      .bim_wr_o     (bim_wr),
+      .tage_wr_o    (tage_wr),
+      .use_alt_o    (use_alt),
+      .group_busy_o (group_busy),
+      .busy_o       (busy)
+  );
+
+  // FTQ OBLIGATION
+  // A refused entry stays offered with the same content.
+  logic                 hold_q;
+  logic [NumTables-1:0] valid_before_q;
+  logic [NumTables-1:0] bank_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      valid_before_q <= '0;
+      bank_before_q <= '0;
+    end else begin
+      hold_q <= train_valid_i && !train_ready;
+      valid_before_q <= write_valid_i;
+      bank_before_q <= write_bank_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && hold_q) begin
+      assume (train_valid_i);
+      assume (write_valid_i == valid_before_q);
+      assume (write_bank_i == bank_before_q);
+    end
+  end
+
+  // TABLE VIEW
+  logic [NumTables-1:0] swept;
+  logic [NumTables-1:0] formed;
+  logic [NumTables-1:0] wr_valid;
+  logic [NumTables-1:0] wr_bank;
+  seq_t [NumTables-1:0] wr_seq;
+
+  always_comb begin
+    swept[0] = sweep_i.active[GRP_BTB];
+    swept[1] = sweep_i.active[GRP_BIM];
+    wr_valid[0] = btb_wr.valid;
+    wr_valid[1] = bim_wr.valid;
+    wr_bank[0] = btb_wr.set[0];
+    wr_bank[1] = bim_wr.row[0];
+    wr_seq[0] = btb_wr.seq;
+    wr_seq[1] = bim_wr.seq;
+    for (int t = 0; t < NumTage; t++) begin
+      swept[t+2] = sweep_i.active[GRP_TAGE];
+      wr_valid[t+2] = tage_wr[t].valid;
+      wr_bank[t+2] = tage_wr[t].row[0];
+      wr_seq[t+2] = tage_wr[t].seq;
+    end
+  end
+
+  for (genvar t = 0; t < NumTables; t++) begin : gen_table
+    logic             accept;
+    logic             tracking_q;
+    seq_t             tracked_seq_q;
+    logic             tracked_bank_q;
+    age_t             tracked_age_q;
+    logic             landing;
+    logic [Depth-1:0] pending;
+    logic [Depth-1:0] issued;
+    logic [Depth-1:0] stay_q;
+    logic             issue_from_pending;
+    seq_t [Depth-1:0] slot_seq;
+    logic [Depth-1:0] slot_bank;
+    seq_t             outstanding;
+
+    assign accept = train_valid_i && train_ready;
+    assign formed[t] = accept && write_valid_i[t] && !swept[t];
+    assign landing = wr_valid[t] && (wr_seq[t] == tracked_seq_q);
+    assign outstanding = formed_q[t] - landed_q[t];
+
+    // SEQUENCE COUNTERS
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        formed_q[t] <= '0;
+        landed_q[t] <= '0;
+      end else begin
+        if (formed[t]) begin
+          formed_q[t] <= formed_q[t] + seq_t'(1);
+        end
+        // A sweep drops every queued record of its table at once.
+        if (swept[t]) begin
+          landed_q[t] <= formed_q[t];
+        end else if (wr_valid[t]) begin
+          landed_q[t] <= landed_q[t] + seq_t'(1);
+        end
+      end
+    end
+
+    // TRACKED RECORD
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tracking_q <= 1'b0;
+        tracked_seq_q <= '0;
+        tracked_bank_q <= 1'b0;
+        tracked_age_q <= '0;
+      end else if (!tracking_q) begin
+        if (formed[t] && track_i[t]) begin
+          tracking_q <= 1'b1;
+          tracked_seq_q <= formed_q[t];
+          tracked_bank_q <= write_bank_i[t];
+          tracked_age_q <= age_t'(1);
+        end
+      end else if (landing || swept[t]) begin
+        tracking_q <= 1'b0;
+      end else if (tracked_age_q != '1) begin
+        tracked_age_q <= tracked_age_q + age_t'(1);
+      end
+    end
+
+    // QUEUE VIEW
+    if (t == 0) begin : gen_btb
+      assign pending = u_update.btb_pending_q;
+      assign issue_from_pending = u_update.btb_pending_q[u_update.btb_slot];
+      always_comb begin
+        issued = '0;
+        issued[u_update.btb_slot] = u_update.btb_issue;
+        for (int i = 0; i < Depth; i++) begin
+          slot_seq[i]  = u_update.btb_q[i].seq;
+          slot_bank[i] = u_update.btb_q[i].set[0];
+        end
+      end
+    end else if (t == 1) begin : gen_bim
+      assign pending = u_update.bim_pending_q;
+      assign issue_from_pending = u_update.bim_pending_q[u_update.bim_slot];
+      always_comb begin
+        issued = '0;
+        issued[u_update.bim_slot] = u_update.bim_issue;
+        for (int i = 0; i < Depth; i++) begin
+          slot_seq[i]  = u_update.bim_q[i].seq;
+          slot_bank[i] = u_update.bim_q[i].row[0];
+        end
+      end
+    end else begin : gen_tage
+      assign pending = u_update.tage_pending_q[t-2];
+      assign issue_from_pending = u_update.tage_pending_q[t-2][u_update.tage_head_slot_q[t-2]];
+      always_comb begin
+        issued = '0;
+        issued[u_update.tage_head_slot_q[t-2]] = u_update.tage_issue[t-2];
+        for (int i = 0; i < Depth; i++) begin
+          slot_seq[i]  = u_update.tage_q[i][t-2].seq;
+          slot_bank[i] = u_update.tage_q[i][t-2].row[0];
+        end
+      end
+
+      // The registered oldest write matches the pending bits.
+      slot_t head_slot;
+      assign head_slot = u_update.tage_head_slot_q[t-2];
+
+      always_comb begin
+        if (rst_ni && Invariants) begin
+          assert (u_update.tage_head_valid_q[t-2] == (pending != '0));
+          if (u_update.tage_head_valid_q[t-2]) begin
+            assert (pending[head_slot]);
+            assert (u_update.tage_head_q[t-2] == u_update.tage_q[head_slot][t-2]);
+            assert (u_update.tage_head_forced_q[t-2] ==
+                    (u_update.age_q[head_slot] == age_t'(Bound)));
+            for (int j = 0; j < Depth; j++) begin
+              if (pending[j]) begin
+                assert (slot_t'(head_slot - u_update.head) <= slot_t'(slot_t'(j) - u_update.head));
+              end
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stay_q <= '0;
+      end else begin
+        stay_q <= swept[t] ? '0 : pending & ~issued;
+      end
+    end
+
+    // PROPERTIES
+    always_comb begin
+      if (rst_ni) begin
+        // Writes of one table leave in record order, each exactly once
+        assert (!wr_valid[t] || (wr_seq[t] == landed_q[t]));
+        assert (!wr_valid[t] || (outstanding != '0));
+        assert (!wr_valid[t] || !swept[t]);
+        assert (outstanding <= seq_t'(Depth));
+
+        // Landing bound of the tracked record
+        assert (!tracking_q || (tracked_age_q <= age_t'(Bound)));
+        assert (!tracking_q || (tracked_age_q != age_t'(Bound)) || landing || swept[t]);
+        assert (!landing || !tracking_q || (wr_bank[t] == tracked_bank_q));
+
+        // A pending bit clears only by its own write or a sweep
+        assert ((stay_q & ~pending) == '0);
+        assert (!wr_valid[t] || issue_from_pending);
+      end
+    end
+
+    // REACHABILITY
+    always_comb begin
+      if (rst_ni) begin
+        cover (tracking_q && (tracked_age_q == age_t'(Bound)) && landing);
+        cover (tracking_q && swept[t]);
+        cover (formed[t] && (u_update.count_q == ($clog2(Depth) + 1)'(Depth)));
+      end
+    end
+
+    // INDUCTION INVARIANTS
+    // Pending records hold the outstanding sequence numbers in queue order,
+    // with ages that fall strictly from the oldest to the newest.
+    always_comb begin
+      if (rst_ni && Invariants) begin
+        assert ($countones(pending) == 32'(outstanding));
+        assert (!tracking_q || (seq_t'(tracked_seq_q - landed_q[t]) < outstanding));
+        for (int i = 0; i < Depth; i++) begin
+          if (pending[i]) begin
+            assert (slot_t'(slot_t'(i) - u_update.head) < u_update.count_q);
+            assert (seq_t'(slot_seq[i] - landed_q[t]) < outstanding);
+            assert (u_update.age_q[i] != '0);
+            if (tracking_q && (slot_seq[i] == tracked_seq_q)) begin
+              assert (32'(u_update.age_q[i]) == 32'(tracked_age_q));
+              assert (slot_bank[i] == tracked_bank_q);
+            end
+          end
+          for (int j = 0; j < Depth; j++) begin
+            if (pending[i] && pending[j] &&
+                (slot_t'(slot_t'(i) - u_update.head) < slot_t'(slot_t'(j) - u_update.head))) begin
+              assert (seq_t'(slot_seq[i] - landed_q[t]) < seq_t'(slot_seq[j] - landed_q[t]));
+              assert (u_update.age_q[i] > u_update.age_q[j]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_update.count_q <= ($clog2(Depth) + 1)'(Depth));
+      for (int i = 0; i < Depth; i++) begin
+        assert (u_update.age_q[i] <= age_t'(Bound));
+      end
+
+      // Records older than the bound have landed, so a queue deeper than the
+      // bound never refuses an entry.
+      if (Depth > Bound) begin
+        assert (train_ready);
+      end else begin
+        cover (train_valid_i && !train_ready);
+      end
+      cover (wr_valid == '1);
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{stall_early, stall_late, use_alt, group_busy, busy};
+
+endmodule

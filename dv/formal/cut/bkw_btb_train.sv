@@ -1,0 +1,27 @@
+// Cut BTB training rule that passes the BTB part of a free record through.
+module bkw_btb_train
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG,
+    parameter type entry_t = bkw_ftq_entry_t,
+    parameter type wr_req_t = bkw_btb_wr_t
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  entry_t                         entry_i,
+    input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,
+    input  logic                           accept_i,
+    output wr_req_t                        wr_o
+);
+
+  always_comb begin
+    wr_o.valid = entry_i.btb_valid;
+    wr_o.set   = entry_i.btb_bank;
+    wr_o.seq   = entry_i.btb_seq;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{clk_i, rst_ni, clear_i, fwd_i, accept_i};
+
+endmodule

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
+timeout 240
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang bkw_pkg.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
+prep -top bkw_ftq_formal
+splitcells
+opt -fast
+opt_clean
+
+[files]
+../../rtl/bkw_pkg.sv
+../../rtl/bkw_ftq.sv
+bkw_ftq_formal.sv
