@@ -553,7 +553,20 @@ package bkw_ref_pkg;
       foreach (bim[r]) bim[r] = bim_row_init();
     endfunction
 
+    // A fill that leaves another valid way holding the same branch
+    int unsigned btb_duplicates;
+
     function void write_btb(bkw_btb_wr_t wr);
+      if (wr.entry.br_type != BR_NONE) begin
+        for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
+          if (way != int'(wr.way) && btb[wr.set][way].br_type != BR_NONE &&
+              btb[wr.set][way].tag == wr.entry.tag && btb[wr.set][way].priv == wr.entry.priv &&
+              btb[wr.set][way].asid_hash == wr.entry.asid_hash &&
+              btb[wr.set][way].off == wr.entry.off) begin
+            btb_duplicates++;
+          end
+        end
+      end
       btb[wr.set][wr.way] = wr.entry;
     endfunction
 
@@ -643,6 +656,7 @@ package bkw_ref_pkg;
     int unsigned traps;
     int unsigned btb_fills;
     int unsigned btb_replacements;
+    bit no_btb_duplicates;  // a duplicate BTB fill counts as a mismatch
     int unsigned forwarded;
     int unsigned dropped_by_sweep;
     int unsigned tage_reads;
@@ -658,6 +672,7 @@ package bkw_ref_pkg;
 
     function new();
       tables = new();
+      no_btb_duplicates = $test$plusargs("no_btb_duplicates");
       hist = new();
       predictions = 0;
       writes = 0;
@@ -744,6 +759,8 @@ package bkw_ref_pkg;
                taken_slot1, truncations, traps);
       $display("ref: %0d BTB fills, %0d replacements, %0d forwarded, %0d dropped by a sweep",
                btb_fills, btb_replacements, forwarded, dropped_by_sweep);
+      $display("ref: %0d BTB writes left a second way holding the same branch",
+               tables.btb_duplicates);
       if (!tage_on) begin
         $display("ref: TAGE not compared, tage_wr is not observed");
         return;
@@ -1709,6 +1726,7 @@ package bkw_ref_pkg;
     // OBSERVED TABLE WRITES
     function void btb_write(bkw_btb_wr_t seen);
       exp_btb_t expected;
+      int unsigned duplicates;
       if (sweep_now[GRP_BTB]) return;
       writes++;
       if (btb_expected.size() == 0 || btb_expected[0].cycle >= cycle) begin
@@ -1736,7 +1754,10 @@ package bkw_ref_pkg;
           check("btb_wr.target", expected.ftq_idx, expected.start_pc, expected.wr.entry.target,
                 seen.entry.target);
       end
+      duplicates = tables.btb_duplicates;
       tables.write_btb(seen);
+      if (no_btb_duplicates && tables.btb_duplicates != duplicates)
+        mismatch("btb_wr fills a second way for a branch the set holds", -1, '0, 0, seen);
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
