@@ -17,6 +17,8 @@ Units
      - main BTB lookup and slot selection, and its training rule
    * - ``bkw_bimodal``, ``bkw_bim_train``
      - bimodal table and its training rule
+   * - ``bkw_tage``, ``bkw_tage_train``
+     - eight tagged TAGE tables with S1 hashing and S2 provider selection, and their training rule with its state
    * - ``bkw_hist``
      - global ring, path history, folds, IMLI counter, leaving bits and the one update function
    * - ``bkw_ftq``
@@ -95,10 +97,22 @@ Connections
      - ``logic``, ``bkw_ftq_entry_t``, ``logic``
      - ftq, update
      - the entry at the train pointer once committed
-   * - ``btb_wr``, ``bim_wr``
-     - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``
+   * - ``btb_wr``, ``bim_wr``, ``tage_wr``
+     - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``, ``bkw_tage_wr_t [7:0]``
      - update, tables
      - one write per table and cycle
+   * - ``tage_req``
+     - ``bkw_tage_req_t``
+     - pipe, tage
+     - S1's block with the folds and path of its snapshot, valid when it reads the tagged tables
+   * - ``tage_bank``
+     - ``bkw_bank_use_t [7:0]``
+     - tage, update
+     - the bank of each tagged table that S1's block reads
+   * - ``tage_meta``, ``tage_base_dir``, ``use_alt``
+     - ``bkw_tage_meta_t``, ``logic [1:0]``, ``tage_use_alt_t``
+     - tage, pipe, update
+     - S2's TAGE result, the bimodal directions of S2's block, and the use-alternate counter of the training state
    * - ``stall_early``, ``stall_late``
      - ``logic``
      - update, pipe
@@ -111,7 +125,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``s1_redirect_o``, ``s2_redirect_o``.
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``.
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
 
@@ -127,7 +141,11 @@ Ports of each unit
 
 ``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``.
 
-``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``busy_o``.
+``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
+
+``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
+
+``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [15:0][7:0]``, newest record first), ``accept_i``, ``wr_o``, ``use_alt_o``.
 
 ``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``group_busy_i`` (per group), ``sweep_o``, ``clk_en_o`` (per group).
 
