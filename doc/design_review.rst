@@ -74,7 +74,7 @@ First review
      - Each TAGE entry spanned two macros, and the random trace gave about 2.75 tagged enables per conditional branch
      - high
      - Counter, useful bit and low tag bits share one column. Allocation is throttled and aging paced. The forced-write path is in the update engine now
-     - ``unit-update``, ``top_r12`` (forced writes). The write-rate figure waits for the tagged tables
+     - ``unit-update``, ``unit-tage``, ``top_r12`` (forced writes). The write rate is measured by every top-level test and misses the 0.3 target on three of five traces, which the README lists
    * - R13
      - A one-block loop mispredicts at cycle r and its next instances read the same entry before the write lands near r+12
      - high
@@ -112,9 +112,9 @@ Second review
      - A one-block loop misses the BTB twice before the first fill lands. The second training no longer sees the first fill and fills a second way, and counters lose updates the same way
      - high
      - Training queue records stay as forwarding sources after they land, so training always sees the 16 newest records. Older writes can still be missed when more than 16 records are formed while an entry is in flight, and that remainder is listed as a known weakness
-     - ``unit-update`` (retention), ``unit-btb`` (forwarded fills), ``top_tight_loop``
+     - ``unit-update`` (retention), ``unit-btb`` (forwarded fills), ``top_tight_loop`` (a second way filled for a held branch fails the test)
    * - S5
      - A micro-BTB hit that TAGE predicts taken against a not-taken bimodal entry is squashed by S1 and restored by S2, two bubbles for a correct hit
      - medium
      - When the BTB confirms the micro-BTB's branch and target, S1 keeps the micro-BTB's directions and only S2 may change them
-     - ``unit-bpu_smoke``, bubble measurement of the top-level tests. The TAGE half of the case waits for the tagged tables
+     - ``unit-bpu_smoke`` and the bubble measurement of the top-level tests. No directed test builds the exact case of a TAGE-taken, bimodal-not-taken branch on a micro-BTB hit yet
