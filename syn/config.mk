@@ -1,0 +1,34 @@
+# DESIGN
+BKW_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = bkw_bpu
+export DESIGN_NICKNAME = bkw_bpu
+
+# The flow starts from our own synthesized netlist and its constraints.
+export SYNTH_NETLIST_FILES = $(BKW_HOME)/build/synth/bkw_bpu.v
+export SDC_FILE = $(BKW_HOME)/syn/bkw_bpu.sdc
+
+# MACROS
+# RAM shapes that synthesis found in the design, listed beside the netlist
+BKW_MACROS = $(shell cat $(BKW_HOME)/build/synth/macros.txt)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(BKW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BKW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros come as abstracts only, so the final layout leaves them empty.
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The macro libraries hold one corner, so both corners share them.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export DIE_AREA = 0 0 440 440
+export CORE_AREA = 5 5 435 435
+export PLACE_DENSITY = 0.60
