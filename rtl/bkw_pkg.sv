@@ -3,79 +3,79 @@ package bkw_pkg;
 
   // CONFIGURATION
   typedef struct packed {
-    int unsigned va_bits;             // Sv39 virtual address
-    int unsigned block_bytes;         // fetch window
-    int unsigned ftq_entries;
-    int unsigned ubtb_entries;
-    int unsigned btb_sets;
-    int unsigned btb_ways;
-    int unsigned btb_tag_bits;
-    int unsigned btb_short_bits;      // target bits 12:1 in ways 0 and 1
-    int unsigned btb_long_bits;       // target bits 20:1 in ways 2 and 3
-    int unsigned bim_entries;
-    int unsigned bim_share;           // entries per hysteresis bit
-    int unsigned tage_tables;
-    int unsigned tage_entries;
-    int unsigned tage_ctr_bits;
-    logic [7:0][15:0] tage_hist_len;  // index 0 is the shortest history
-    logic [7:0][3:0] tage_tag_bits;
-    int unsigned sc_tables;           // global-history corrector tables
-    int unsigned sc_entries;
-    int unsigned sc_bias_entries;
-    int unsigned sc_ctr_bits;
+    int unsigned      va_bits;             // Sv39 virtual address
+    int unsigned      block_bytes;         // fetch window
+    int unsigned      ftq_entries;
+    int unsigned      ubtb_entries;
+    int unsigned      btb_sets;
+    int unsigned      btb_ways;
+    int unsigned      btb_tag_bits;
+    int unsigned      btb_short_bits;      // target bits 12:1 in ways 0 and 1
+    int unsigned      btb_long_bits;       // target bits 20:1 in ways 2 and 3
+    int unsigned      bim_entries;
+    int unsigned      bim_share;           // entries per hysteresis bit
+    int unsigned      tage_tables;
+    int unsigned      tage_entries;
+    int unsigned      tage_ctr_bits;
+    logic [7:0][15:0] tage_hist_len;       // index 0 is the shortest history
+    logic [7:0][3:0]  tage_tag_bits;
+    int unsigned      sc_tables;           // global-history corrector tables
+    int unsigned      sc_entries;
+    int unsigned      sc_bias_entries;
+    int unsigned      sc_ctr_bits;
     logic [3:0][15:0] sc_hist_len;
-    int unsigned imli_bits;
-    int unsigned imli_oh_entries;
-    int unsigned ind_tables;
-    int unsigned ind_entries;
-    int unsigned ind_tag_bits;
-    int unsigned ind_region_entries;
+    int unsigned      imli_bits;
+    int unsigned      imli_oh_entries;
+    int unsigned      ind_tables;
+    int unsigned      ind_entries;
+    int unsigned      ind_tag_bits;
+    int unsigned      ind_region_entries;
     logic [3:0][15:0] ind_hist_len;
-    int unsigned ghist_bits;
-    int unsigned path_bits;
-    int unsigned ras_entries;
-    int unsigned ras_spec_entries;
-    int unsigned updq_entries;
-    int unsigned force_wait;          // cycles before a queued write takes its bank
-    int unsigned ecb_entries;
+    int unsigned      ghist_bits;
+    int unsigned      path_bits;
+    int unsigned      ras_entries;
+    int unsigned      ras_spec_entries;
+    int unsigned      updq_entries;
+    int unsigned      force_wait;          // cycles before a queued write takes its bank
+    int unsigned      ecb_entries;
   } bkw_cfg_t;
 
   localparam bkw_cfg_t BKW_CFG = '{
-    va_bits: 39,
-    block_bytes: 32,
-    ftq_entries: 48,
-    ubtb_entries: 32,
-    btb_sets: 1024,
-    btb_ways: 4,
-    btb_tag_bits: 8,
-    btb_short_bits: 12,
-    btb_long_bits: 20,
-    bim_entries: 8192,
-    bim_share: 4,
-    tage_tables: 8,
-    tage_entries: 2048,
-    tage_ctr_bits: 3,
-    tage_hist_len: {16'd640, 16'd310, 16'd150, 16'd73, 16'd35, 16'd17, 16'd8, 16'd4},
-    tage_tag_bits: {4'd10, 4'd10, 4'd9, 4'd9, 4'd8, 4'd8, 4'd7, 4'd7},
-    sc_tables: 4,
-    sc_entries: 256,
-    sc_bias_entries: 512,
-    sc_ctr_bits: 5,
-    sc_hist_len: {16'd48, 16'd24, 16'd12, 16'd6},
-    imli_bits: 8,
-    imli_oh_entries: 256,
-    ind_tables: 4,
-    ind_entries: 64,
-    ind_tag_bits: 9,
-    ind_region_entries: 16,
-    ind_hist_len: {16'd64, 16'd32, 16'd16, 16'd8},
-    ghist_bits: 1024,
-    path_bits: 32,
-    ras_entries: 32,
-    ras_spec_entries: 64,
-    updq_entries: 16,
-    force_wait: 8,
-    ecb_entries: 4
+      va_bits: 39,
+      block_bytes: 32,
+      ftq_entries: 48,
+      ubtb_entries: 32,
+      btb_sets: 1024,
+      btb_ways: 4,
+      btb_tag_bits: 8,
+      btb_short_bits: 12,
+      btb_long_bits: 20,
+      bim_entries: 8192,
+      bim_share: 4,
+      tage_tables: 8,
+      tage_entries: 2048,
+      tage_ctr_bits: 3,
+      tage_hist_len: {16'd640, 16'd310, 16'd150, 16'd73, 16'd35, 16'd17, 16'd8, 16'd4},
+      tage_tag_bits: {4'd10, 4'd10, 4'd9, 4'd9, 4'd8, 4'd8, 4'd7, 4'd7},
+      sc_tables: 4,
+      sc_entries: 256,
+      sc_bias_entries: 512,
+      sc_ctr_bits: 5,
+      sc_hist_len: {16'd48, 16'd24, 16'd12, 16'd6},
+      imli_bits: 8,
+      imli_oh_entries: 256,
+      ind_tables: 4,
+      ind_entries: 64,
+      ind_tag_bits: 9,
+      ind_region_entries: 16,
+      ind_hist_len: {16'd64, 16'd32, 16'd16, 16'd8},
+      ghist_bits: 1024,
+      path_bits: 32,
+      ras_entries: 32,
+      ras_spec_entries: 64,
+      updq_entries: 16,
+      force_wait: 8,
+      ecb_entries: 4
   };
 
   // DERIVED WIDTHS
@@ -126,7 +126,7 @@ package bkw_pkg;
   typedef logic [VaW-1:0] vaddr_t;
   typedef logic [OffW-1:0] off_t;
   typedef logic [FtqIdxW-1:0] ftq_idx_t;
-  typedef logic [FtqIdxW:0] ftq_ptr_t;        // index plus wrap bit
+  typedef logic [FtqIdxW:0] ftq_ptr_t;  // index plus wrap bit
   typedef logic [GhistPtrW-1:0] ghist_ptr_t;
   typedef logic [PathW-1:0] path_t;
   typedef logic [ImliW-1:0] imli_t;
@@ -178,17 +178,15 @@ package bkw_pkg;
 
   typedef struct packed {
     ftq_idx_t ftq_idx;
-    off_t     off;            // halfword of the instruction in its block
+    off_t     off;         // halfword of the instruction in its block
     br_type_e br_type;
     logic     rvc;
     logic     taken;
-    vaddr_t   target;         // next PC after the instruction
+    vaddr_t   target;      // next PC after the instruction
     logic     mispredict;
   } bkw_resolve_t;
 
-  typedef struct packed {
-    ftq_idx_t ftq_idx;
-  } bkw_commit_t;
+  typedef struct packed {ftq_idx_t ftq_idx;} bkw_commit_t;
 
   typedef struct packed {
     maint_op_e op;
@@ -203,55 +201,55 @@ package bkw_pkg;
 
   // PREDICTION TYPES
   typedef struct packed {
-    logic     valid;
-    off_t     off;
-    br_type_e br_type;
-    logic     rvc;
+    logic               valid;
+    off_t               off;
+    br_type_e           br_type;
+    logic               rvc;
     logic [BtbWayW-1:0] way;
-    vaddr_t   target;         // rebuilt full target
+    vaddr_t             target;   // rebuilt full target
   } bkw_slot_t;
 
   typedef struct packed {
     logic [BKW_CFG.btb_ways-1:0] way_valid;
-    logic [BKW_CFG.btb_ways-1:0] way_hit;    // tag and context match this block
+    logic [BKW_CFG.btb_ways-1:0] way_hit;  // tag and context match this block
     logic [BKW_CFG.btb_ways-1:0][OffW-1:0] way_off;
   } bkw_btb_meta_t;
 
   typedef logic [BimLanes-1:0][BimLaneW-1:0] bkw_bim_row_t;  // per lane {hyst, pred[3:0]}
 
   typedef struct packed {
-    vaddr_t      start_pc;
-    off_t        end_off;
-    logic        taken;
-    logic        taken_slot;  // 0 or 1 when taken
-    vaddr_t      target;
-    logic        cut;         // block ends at slot 1 because a third branch follows
+    vaddr_t          start_pc;
+    off_t            end_off;
+    logic            taken;
+    logic            taken_slot;  // 0 or 1 when taken
+    vaddr_t          target;
+    logic            cut;         // block ends at slot 1 because a third branch follows
     bkw_slot_t [1:0] slot;
-    priv_t       priv;
-    asid_hash_t  asid_hash;
+    priv_t           priv;
+    asid_hash_t      asid_hash;
   } bkw_block_t;
 
   // Per-slot TAGE metadata, filled once the tagged tables exist
   typedef struct packed {
-    logic [TageProvW-1:0] provider;   // 0 is the bimodal base
-    logic [TageProvW-1:0] alt;
-    logic [TageCtrW-1:0]  provider_ctr;
-    logic [TageCtrW-1:0]  alt_ctr;
+    logic [TageProvW-1:0]           provider;      // 0 is the bimodal base
+    logic [TageProvW-1:0]           alt;
+    logic [TageCtrW-1:0]            provider_ctr;
+    logic [TageCtrW-1:0]            alt_ctr;
     logic [BKW_CFG.tage_tables-1:0] useful;
     logic [BKW_CFG.tage_tables-1:0] hit;
-    logic                 alt_used;
-    logic                 tage_taken;
+    logic                           alt_used;
+    logic                           tage_taken;
   } bkw_tage_slot_meta_t;
 
   typedef struct packed {
-    logic                                            read;  // the tagged tables were read
+    logic                                            read;   // the tagged tables were read
     logic [BKW_CFG.tage_tables-1:0][TageIdxW-1:0]    index;
     logic [BKW_CFG.tage_tables-1:0][TageTagMaxW-1:0] tag;
-    bkw_tage_slot_meta_t [1:0] slot;
+    bkw_tage_slot_meta_t [1:0]                       slot;
   } bkw_tage_meta_t;
 
   typedef struct packed {
-    logic [BKW_CFG.sc_tables+2:0][ScCtrW-1:0] ctr;   // bias, global tables, IMLI-SIC, IMLI-OH
+    logic [BKW_CFG.sc_tables+2:0][ScCtrW-1:0] ctr;  // bias, global tables, IMLI-SIC, IMLI-OH
     logic signed [ScSumW-1:0] sum;
     logic sc_taken;
     logic overridden;
@@ -259,7 +257,7 @@ package bkw_pkg;
 
   typedef struct packed {
     bkw_sc_slot_meta_t [1:0] slot;
-    logic [1:0][1:0] oh_bits;       // IMLI-OH outcomes at j and j-1 per slot
+    logic [1:0][1:0]         oh_bits;  // IMLI-OH outcomes at j and j-1 per slot
   } bkw_sc_meta_t;
 
   typedef struct packed {
@@ -342,10 +340,10 @@ package bkw_pkg;
   } bkw_outcome_t;
 
   typedef struct packed {
-    bkw_block_t   block;     // prediction, end and target corrected by resolves
+    bkw_block_t   block;    // prediction, end and target corrected by resolves
     bkw_meta_t    meta;
-    bkw_spec_t    ckpt;      // state before the block's own insertion
-    bkw_leave_t   leave;     // bits leaving at the block's insertion
+    bkw_spec_t    ckpt;     // state before the block's own insertion
+    bkw_leave_t   leave;    // bits leaving at the block's insertion
     bkw_outcome_t outcome;
   } bkw_ftq_entry_t;
 
@@ -357,14 +355,14 @@ package bkw_pkg;
     off_t                off;
     br_type_e            br_type;
     logic                rvc;
-    logic [BtbLongW-1:0] target;   // ways 0 and 1 keep the low BtbShortW bits
+    logic [BtbLongW-1:0] target;     // ways 0 and 1 keep the low BtbShortW bits
   } bkw_btb_entry_t;
 
   typedef struct packed {
-    logic           valid;
-    logic [BtbSetW-1:0] set;       // bank is set[0]
+    logic               valid;
+    logic [BtbSetW-1:0] set;    // bank is set[0]
     logic [BtbWayW-1:0] way;
-    bkw_btb_entry_t entry;
+    bkw_btb_entry_t     entry;
   } bkw_btb_wr_t;
 
   typedef struct packed {
@@ -381,10 +379,10 @@ package bkw_pkg;
   } bkw_tage_entry_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic [TageIdxW-1:0]    row;   // bank is row[0]
-    logic [3:0]             lane_en;   // slot 0 low, slot 0 high, slot 1 low, slot 1 high
-    bkw_tage_entry_t [1:0]  data;
+    logic                  valid;
+    logic [TageIdxW-1:0]   row;      // bank is row[0]
+    logic [3:0]            lane_en;  // slot 0 low, slot 0 high, slot 1 low, slot 1 high
+    bkw_tage_entry_t [1:0] data;
   } bkw_tage_wr_t;
 
   // Which bank of a table a pipeline stage reads this cycle
@@ -402,7 +400,7 @@ package bkw_pkg;
 
   // Late-table request of the block in S1
   typedef struct packed {
-    logic       valid;       // S1 holds a block that reads the tagged tables
+    logic       valid;  // S1 holds a block that reads the tagged tables
     vaddr_t     pc;
     bkw_folds_t folds;
     path_t      path;
@@ -418,43 +416,43 @@ package bkw_pkg;
 
   // UNIT INTERFACES
   typedef struct packed {
-    logic        hit;
-    logic        taken_slot;
-    off_t        end_off;
-    br_type_e    br_type;
-    logic        rvc;
-    vaddr_t      target;
-    logic        imli_clear;
-    logic        imli_inc;
+    logic     hit;
+    logic     taken_slot;
+    off_t     end_off;
+    br_type_e br_type;
+    logic     rvc;
+    vaddr_t   target;
+    logic     imli_clear;
+    logic     imli_inc;
   } bkw_ubtb_resp_t;
 
   typedef struct packed {
-    logic        valid;
-    vaddr_t      pc;
-    priv_t       priv;
-    asid_hash_t  asid_hash;
-    logic        taken;
-    logic        taken_slot;
-    off_t        end_off;
-    br_type_e    br_type;
-    logic        rvc;
-    vaddr_t      target;
-    logic        imli_clear;
-    logic        imli_inc;
+    logic       valid;
+    vaddr_t     pc;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+    logic       taken;
+    logic       taken_slot;
+    off_t       end_off;
+    br_type_e   br_type;
+    logic       rvc;
+    vaddr_t     target;
+    logic       imli_clear;
+    logic       imli_inc;
   } bkw_ubtb_train_t;
 
   typedef struct packed {
-    logic          valid;      // the last read was a real table read
+    logic            valid;  // the last read was a real table read
     bkw_slot_t [1:0] slot;
-    logic          cut;
-    bkw_btb_meta_t meta;
+    logic            cut;
+    bkw_btb_meta_t   meta;
   } bkw_btb_resp_t;
 
   typedef struct packed {
-    logic       valid;
-    vaddr_t     target;        // restart address
-    bkw_spec_t  ckpt;
-    bkw_leave_t leave;
+    logic         valid;
+    vaddr_t       target;  // restart address
+    bkw_spec_t    ckpt;
+    bkw_leave_t   leave;
     bkw_spec_op_t op;
   } bkw_redirect_t;
 
@@ -493,8 +491,10 @@ package bkw_pkg;
 
   // Two global-history bits per taken branch
   function automatic logic [1:0] ghist_bits(vaddr_t br_pc, vaddr_t target);
-    return {br_pc[2] ^ br_pc[4] ^ br_pc[6] ^ target[3] ^ target[5],
-            br_pc[1] ^ br_pc[3] ^ br_pc[5] ^ target[2] ^ target[4]};
+    return {
+      br_pc[2] ^ br_pc[4] ^ br_pc[6] ^ target[3] ^ target[5],
+      br_pc[1] ^ br_pc[3] ^ br_pc[5] ^ target[2] ^ target[4]
+    };
   endfunction
 
   function automatic path_t path_next(path_t path, vaddr_t br_pc);

@@ -117,7 +117,9 @@ module bkw_pm
   a_row_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rst_ni && state_q == PM_SWEEP && row_q != LastRow |=>
-                   state_q == PM_SWEEP && row_q == $past(row_q) + SweepRowW'(1));
+                   state_q == PM_SWEEP && row_q == $past(
+      row_q
+  ) + SweepRowW'(1));
 
   a_sweep_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
