@@ -20,6 +20,7 @@ module bkw_ftq
     input  logic           [1:0] commit_valid_i,
     input  bkw_commit_t    [1:0] commit_i,
     output bkw_redirect_t        redirect_o,
+    output bkw_hist_upd_t        repair_o,         // history repair, a cycle after redirect_o
     output logic                 train_valid_o,
     output bkw_ftq_entry_t       train_entry_o,
     input  logic                 train_ready_i
@@ -83,14 +84,17 @@ module bkw_ftq
   endfunction
 
   // STATE
-  // The issue and train pointers have one-hot copies that drive the fetch
+  // The issue and stage pointers have one-hot copies that drive the fetch
   // and training read multiplexers straight from flops.
   ftq_ptr_t alloc_q;
   ftq_ptr_t issue_q;
   ftq_ptr_t commit_q;
   ftq_ptr_t train_q;
+  ftq_ptr_t stage_q;  // next entry to stage for training
   ftq_onehot_t issue_onehot_q;
-  ftq_onehot_t train_onehot_q;
+  ftq_onehot_t stage_onehot_q;
+  logic stage_valid_q;
+  bkw_ftq_entry_t stage_entry_q;
   bkw_ftq_entry_t entries[Depth];
   logic [1:0] backward[Depth];  // slot valid and target below the slot
 
@@ -278,6 +282,41 @@ module bkw_ftq
   assign redirect_o.leave = win[1] ? resolve_leave[1] : resolve_leave[0];
   assign redirect_o.op = win[1] ? resolve_op[1] : resolve_op[0];
 
+  // DEFERRED REPAIR
+  // Each port registers its own checkpoint, leaving bits and operation, and the
+  // registered winner picks one in the next cycle. This keeps the 1,000-bit
+  // winner select off the resolve path.
+  logic repair_valid_q;
+  logic repair_port_q;
+  bkw_spec_t [1:0] repair_ckpt_q;
+  bkw_leave_t [1:0] repair_leave_q;
+  bkw_spec_op_t [1:0] repair_op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_valid_q <= 1'b0;
+      repair_port_q  <= 1'b0;
+    end else begin
+      repair_valid_q <= redirect_valid;
+      repair_port_q  <= win[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (resolve_valid_i[p]) begin
+        repair_ckpt_q[p]  <= resolve_ckpt[p];
+        repair_leave_q[p] <= resolve_leave[p];
+        repair_op_q[p]    <= resolve_op[p];
+      end
+    end
+  end
+
+  assign repair_o.valid = repair_valid_q;
+  assign repair_o.base  = repair_ckpt_q[repair_port_q];
+  assign repair_o.leave = repair_leave_q[repair_port_q];
+  assign repair_o.op    = repair_op_q[repair_port_q];
+
   // ENTRY UPDATE
   // Entry data carries no reset because the outcome is cleared on every
   // allocation and nothing reads an entry before it is allocated. Each entry
@@ -378,7 +417,6 @@ module bkw_ftq
   ftq_ptr_t train_d;
   ftq_onehot_t issue_onehot_next;
   ftq_onehot_t issue_onehot_d;
-  ftq_onehot_t train_onehot_d;
 
   assign train_fire = train_valid_o && train_ready_i;
   assign issue_next = fetch_fire ? ptr_inc(issue_q) : issue_q;
@@ -416,7 +454,6 @@ module bkw_ftq
     end
 
     train_d = train_fire ? ptr_inc(train_q) : train_q;
-    train_onehot_d = train_fire ? onehot_inc(train_onehot_q) : train_onehot_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,28 +463,53 @@ module bkw_ftq
       commit_q <= '0;
       train_q <= '0;
       issue_onehot_q <= ftq_onehot_t'(1);
-      train_onehot_q <= ftq_onehot_t'(1);
     end else begin
       alloc_q <= alloc_d;
       issue_q <= issue_d;
       commit_q <= commit_d;
       train_q <= train_d;
       issue_onehot_q <= issue_onehot_d;
-      train_onehot_q <= train_onehot_d;
     end
   end
 
-  // TRAINING READ-OUT
-  assign train_valid_o = train_q != commit_q;
+  // TRAINING STAGE
+  // The stage reads an entry only once the registered commit pointer has
+  // passed it. Every branch of an entry resolves by its commit cycle and a
+  // committed entry never changes, so the staged copy cannot go stale.
+  bkw_ftq_entry_t stage_read;
+  logic stage_load;
+
+  assign stage_load = (stage_q != commit_q) && (!stage_valid_q || train_fire);
 
   always_comb begin
-    train_entry_o = '0;
+    stage_read = '0;
     for (int unsigned e = 0; e < Depth; e++) begin
-      if (train_onehot_q[e]) begin
-        train_entry_o |= entries[e];
+      if (stage_onehot_q[e]) begin
+        stage_read |= entries[e];
       end
     end
   end
+
+  // The staged entry is reset too because the training rules check their
+  // entry input whether or not it is valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      stage_onehot_q <= ftq_onehot_t'(1);
+      stage_valid_q <= 1'b0;
+      stage_entry_q <= '0;
+    end else if (stage_load) begin
+      stage_q <= ptr_inc(stage_q);
+      stage_onehot_q <= onehot_inc(stage_onehot_q);
+      stage_valid_q <= 1'b1;
+      stage_entry_q <= stage_read;
+    end else if (train_fire) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  assign train_valid_o = stage_valid_q;
+  assign train_entry_o = stage_entry_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -490,8 +552,14 @@ module bkw_ftq
   a_issue_onehot :
   assert property (issue_onehot_q == ftq_onehot_t'(1) << ptr_idx(issue_q));
 
-  a_train_onehot :
-  assert property (train_onehot_q == ftq_onehot_t'(1) << ptr_idx(train_q));
+  a_stage_onehot :
+  assert property (stage_onehot_q == ftq_onehot_t'(1) << ptr_idx(stage_q));
+
+  a_stage_ahead :
+  assert property (stage_q == (stage_valid_q ? ptr_inc(train_q) : train_q));
+
+  a_stage_committed :
+  assert property (ptr_dist(stage_q, train_q) <= commit_pos);
 
   a_alloc_ready :
   assert property (wr_i.valid |-> alloc_ready_o);

@@ -24,6 +24,7 @@ module tb_ftq;
   logic [1:0] commit_valid;
   bkw_commit_t [1:0] commit;
   bkw_redirect_t redirect;
+  bkw_hist_upd_t repair;
   logic train_valid;
   bkw_ftq_entry_t train_entry;
   logic train_ready;
@@ -42,6 +43,7 @@ module tb_ftq;
       .commit_valid_i (commit_valid),
       .commit_i       (commit),
       .redirect_o     (redirect),
+      .repair_o       (repair),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready)
@@ -116,6 +118,10 @@ module tb_ftq;
   int issue_n;
   int commit_n;
   int train_n;
+  int stage_n;  // entries copied to the training stage
+  bkw_hist_upd_t repair_expected;  // from the redirect of the last cycle
+  bit stage_valid;
+  bkw_ftq_entry_t stage_entry;
   int unsigned serial;
   int unsigned committed[$];
 
@@ -137,10 +143,12 @@ module tb_ftq;
   } stimulus_t;
 
   function automatic void model_reset();
-    alloc_n  = 0;
-    issue_n  = 0;
+    alloc_n = 0;
+    issue_n = 0;
     commit_n = 0;
-    train_n  = 0;
+    train_n = 0;
+    stage_n = 0;
+    stage_valid = 0;
     committed.delete();
   endfunction
 
@@ -247,6 +255,8 @@ module tb_ftq;
     taken_slot_e slot;
 
     if (in_reset) begin
+      repair_expected = '0;
+      check(!repair.valid, "repair_o.valid high in reset");
       check(!fetch_valid, "fetch_valid_o high in reset");
       check(!train_valid, "train_valid_o high in reset");
       check(!redirect.valid, "redirect_o.valid high in reset");
@@ -270,9 +280,17 @@ module tb_ftq;
     check(int'(alloc_idx) == alloc_n % Depth, "alloc_idx_o");
 
     // Training
-    check(train_valid == (train_n != commit_n), "train_valid_o");
-    if (train_valid && train_n != commit_n) begin
-      check(train_entry == model_entry[train_n%Depth], "train_entry_o");
+    check(train_valid == stage_valid, "train_valid_o");
+    if (train_valid && stage_valid) begin
+      check(train_entry == stage_entry, "train_entry_o");
+    end
+
+    // Repair, one cycle after its redirect
+    check(repair.valid == repair_expected.valid, "repair_o.valid");
+    if (repair.valid && repair_expected.valid) begin
+      check(repair.base == repair_expected.base, "repair_o.base");
+      check(repair.leave == repair_expected.leave, "repair_o.leave");
+      check(repair.op == repair_expected.op, "repair_o.op");
     end
 
     // Redirect
@@ -286,6 +304,16 @@ module tb_ftq;
       check(redirect.ckpt == entry.ckpt, "redirect_o.ckpt");
       check(redirect.leave == entry.leave, "redirect_o.leave");
       check(redirect.op == expect_op(stimulus.resolve[win]), "redirect_o.op");
+    end
+    repair_expected = '0;
+    if (win >= 0) begin
+      entry = model_entry[stimulus.resolve[win].ftq_idx];
+      repair_expected = '{
+          valid: 1'b1,
+          base: entry.ckpt,
+          leave: entry.leave,
+          op: expect_op(stimulus.resolve[win])
+      };
     end
   endfunction
 
@@ -303,10 +331,16 @@ module tb_ftq;
     int commit_start;
     bit fetch_fire;
     bit train_fire;
+    bit stage_load;
+    bkw_ftq_entry_t stage_next;
 
     commit_start = commit_n;
     fetch_fire = (issue_n != alloc_n) && stimulus.fetch_ready;
-    train_fire = (train_n != commit_n) && stimulus.train_ready;
+    train_fire = stage_valid && stimulus.train_ready;
+
+    // The stage copies an entry committed before this cycle
+    stage_load = (stage_n != commit_n) && (!stage_valid || train_fire);
+    stage_next = model_entry[stage_n%Depth];
 
     // Resolves
     effect[0] = classify_resolve(stimulus.resolve_valid[0], stimulus.resolve[0], 1);
@@ -415,6 +449,14 @@ module tb_ftq;
       end
       if (train_entry.outcome.trap) seen[TrapTrained]++;
       train_n++;
+    end
+
+    if (stage_load) begin
+      stage_entry = stage_next;
+      stage_valid = 1;
+      stage_n++;
+    end else if (train_fire) begin
+      stage_valid = 0;
     end
   endfunction
 
