@@ -95,6 +95,7 @@ module bkw_bpu
   logic                                  alloc_ready;
   ftq_idx_t                              alloc_idx;
   bkw_redirect_t                         be_redirect;
+  bkw_hist_upd_t                         be_repair;
   logic                                  train_valid;
   logic                                  train_ready;
   bkw_ftq_entry_t                        train_entry;
@@ -156,11 +157,12 @@ module bkw_bpu
   bkw_hist #(
       .Cfg(Cfg)
   ) u_hist (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .upd_i  (hist_upd),
-      .spec_o (spec),
-      .leave_o(leave)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .repair_i(be_repair),
+      .upd_i   (hist_upd),
+      .spec_o  (spec),
+      .leave_o (leave)
   );
 
   // EARLY TABLES
@@ -222,6 +224,7 @@ module bkw_bpu
       .commit_valid_i (commit_valid_i),
       .commit_i       (commit_i),
       .redirect_o     (be_redirect),
+      .repair_o       (be_repair),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready)

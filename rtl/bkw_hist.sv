@@ -6,6 +6,7 @@ module bkw_hist
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
+    input  bkw_hist_upd_t repair_i,  // back-end repair, applied before upd_i
     input  bkw_hist_upd_t upd_i,
     output bkw_spec_t     spec_o,
     output bkw_leave_t    leave_o
@@ -38,161 +39,151 @@ module bkw_hist
   logic [RingPairs-1:0][1:0] ring_q;  // pair k holds {ring[2k+1], ring[2k]}
   bkw_spec_t spec_q;
   bkw_spec_t spec_d;
+  bkw_spec_t current;  // spec_q with a pending back-end repair applied
 
-  // UPDATE
-  bkw_spec_t base;
-  logic push;
-  logic [1:0] push_bits;
-  pair_idx_t push_pair;
-  imli_t imli_cleared;
-  bkw_folds_t folds_next;
+  // UPDATE STEPS
+  // Step 0 applies the back-end repair registered in the redirect cycle, and
+  // step 1 the update of this cycle on top of it. S0 takes its base from
+  // spec_o, so both steps chain within one cycle.
+  bkw_hist_upd_t [1:0] step_upd;
+  bkw_spec_t [1:0] step_spec;
+  logic [1:0] step_push;
+  logic [1:0][1:0] step_bits;
+  pair_idx_t [1:0] step_pair;
 
-  assign base = upd_i.base;
-  assign push = upd_i.op.taken;
-  assign push_bits = ghist_bits(upd_i.op.br_pc, upd_i.op.target);
-  assign push_pair = base.ptr[GhistPtrW-1:1];
-  assign imli_cleared = upd_i.op.imli_clear ? '0 : base.imli;
+  assign step_upd[0] = repair_i;
+  assign step_upd[1] = upd_i;
 
-  always_comb begin
-    spec_d = spec_q;
-    if (upd_i.valid) begin
-      spec_d.ptr   = push ? base.ptr + ghist_ptr_t'(2) : base.ptr;
-      spec_d.path  = push ? path_next(base.path, upd_i.op.br_pc) : base.path;
-      spec_d.folds = folds_next;
-      spec_d.ras   = base.ras;
-      if (upd_i.op.imli_inc && imli_cleared != ImliMax) begin
-        spec_d.imli = imli_cleared + imli_t'(1);
+  for (genvar u = 0; u < 2; u++) begin : gen_step
+    bkw_spec_t base;
+    bkw_spec_t next;
+    imli_t imli_cleared;
+    bkw_folds_t folds_next;
+
+    assign base = step_upd[u].base;
+    assign step_push[u] = step_upd[u].op.taken;
+    assign step_bits[u] = ghist_bits(step_upd[u].op.br_pc, step_upd[u].op.target);
+    assign step_pair[u] = base.ptr[GhistPtrW-1:1];
+    assign imli_cleared = step_upd[u].op.imli_clear ? '0 : base.imli;
+
+    always_comb begin
+      next.ptr   = step_push[u] ? base.ptr + ghist_ptr_t'(2) : base.ptr;
+      next.path  = step_push[u] ? path_next(base.path, step_upd[u].op.br_pc) : base.path;
+      next.folds = folds_next;
+      next.ras   = base.ras;
+      if (step_upd[u].op.imli_inc && imli_cleared != ImliMax) begin
+        next.imli = imli_cleared + imli_t'(1);
       end else begin
-        spec_d.imli = imli_cleared;
+        next.imli = imli_cleared;
       end
     end
-  end
 
-  // FOLDS
-  logic [Cfg.tage_tables-1:0][TageIdxW-1:0] tage_idx_next;
-  logic [Cfg.tage_tables-1:0][TageTagMaxW-1:0] tage_tag0_next;
-  logic [Cfg.tage_tables-1:0][TageTagMaxW-1:0] tage_tag1_next;
-  logic [Cfg.ind_tables-1:0][IndIdxW-1:0] ind_idx_next;
-  logic [Cfg.ind_tables-1:0][IndTagW-1:0] ind_tag0_next;
-  logic [Cfg.ind_tables-1:0][IndTagW-1:0] ind_tag1_next;
-  logic [Cfg.sc_tables-1:0][ScIdxW-1:0] sc_idx_next;
+    assign step_spec[u] = next;
 
-  // Each fold is pushed at its own width and zero-extended, which keeps the
-  // unused high bits of every field at zero whatever the base holds.
-  always_comb begin
-    folds_next = '0;
-    for (int unsigned t = 0; t < Cfg.tage_tables; t++) begin
-      folds_next.tage_idx[t]  = tage_idx_next[t];
-      folds_next.tage_tag0[t] = tage_tag0_next[t];
-      folds_next.tage_tag1[t] = tage_tag1_next[t];
+    // FOLDS
+    // Each fold is pushed at its own width and zero-extended, which keeps the
+    // unused high bits of every field at zero whatever the base holds.
+    for (genvar t = 0; t < Cfg.tage_tables; t++) begin : gen_tage_fold
+      localparam int unsigned Len = hist_len(t);
+      localparam int unsigned TagW = tage_tag_width(t);
+
+      logic [TagW-1:0] tag0;
+      logic [TagW-2:0] tag1;
+
+      bkw_hist_fold #(
+          .Width(TageIdxW),
+          .Len  (Len)
+      ) u_idx (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.tage_idx[t]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[t]),
+          .fold_o (folds_next.tage_idx[t])
+      );
+
+      bkw_hist_fold #(
+          .Width(TagW),
+          .Len  (Len)
+      ) u_tag0 (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.tage_tag0[t][TagW-1:0]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[t]),
+          .fold_o (tag0)
+      );
+
+      bkw_hist_fold #(
+          .Width(TagW - 1),
+          .Len  (Len)
+      ) u_tag1 (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.tage_tag1[t][TagW-2:0]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[t]),
+          .fold_o (tag1)
+      );
+
+      assign folds_next.tage_tag0[t] = TageTagMaxW'(tag0);
+      assign folds_next.tage_tag1[t] = TageTagMaxW'(tag1);
     end
-    for (int unsigned t = 0; t < Cfg.ind_tables; t++) begin
-      folds_next.ind_idx[t]  = ind_idx_next[t];
-      folds_next.ind_tag0[t] = ind_tag0_next[t];
-      folds_next.ind_tag1[t] = ind_tag1_next[t];
+
+    for (genvar t = 0; t < Cfg.ind_tables; t++) begin : gen_ind_fold
+      localparam int unsigned Len = hist_len(IndBase + t);
+
+      logic [IndTagW-2:0] tag1;
+
+      bkw_hist_fold #(
+          .Width(IndIdxW),
+          .Len  (Len)
+      ) u_idx (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.ind_idx[t]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[IndBase+t]),
+          .fold_o (folds_next.ind_idx[t])
+      );
+
+      bkw_hist_fold #(
+          .Width(IndTagW),
+          .Len  (Len)
+      ) u_tag0 (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.ind_tag0[t]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[IndBase+t]),
+          .fold_o (folds_next.ind_tag0[t])
+      );
+
+      bkw_hist_fold #(
+          .Width(IndTagW - 1),
+          .Len  (Len)
+      ) u_tag1 (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.ind_tag1[t][IndTagW-2:0]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[IndBase+t]),
+          .fold_o (tag1)
+      );
+
+      assign folds_next.ind_tag1[t] = IndTagW'(tag1);
     end
-    for (int unsigned t = 0; t < Cfg.sc_tables; t++) begin
-      folds_next.sc_idx[t] = sc_idx_next[t];
+
+    for (genvar t = 0; t < Cfg.sc_tables; t++) begin : gen_sc_fold
+      bkw_hist_fold #(
+          .Width(ScIdxW),
+          .Len  (hist_len(ScBase + t))
+      ) u_idx (
+          .push_i (step_push[u]),
+          .fold_i (base.folds.sc_idx[t]),
+          .bits_i (step_bits[u]),
+          .leave_i(step_upd[u].leave[ScBase+t]),
+          .fold_o (folds_next.sc_idx[t])
+      );
     end
   end
 
-  for (genvar t = 0; t < Cfg.tage_tables; t++) begin : gen_tage_fold
-    localparam int unsigned Len = hist_len(t);
-    localparam int unsigned TagW = tage_tag_width(t);
-
-    logic [TagW-1:0] tag0;
-    logic [TagW-2:0] tag1;
-
-    bkw_hist_fold #(
-        .Width(TageIdxW),
-        .Len  (Len)
-    ) u_idx (
-        .push_i (push),
-        .fold_i (base.folds.tage_idx[t]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[t]),
-        .fold_o (tage_idx_next[t])
-    );
-
-    bkw_hist_fold #(
-        .Width(TagW),
-        .Len  (Len)
-    ) u_tag0 (
-        .push_i (push),
-        .fold_i (base.folds.tage_tag0[t][TagW-1:0]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[t]),
-        .fold_o (tag0)
-    );
-
-    bkw_hist_fold #(
-        .Width(TagW - 1),
-        .Len  (Len)
-    ) u_tag1 (
-        .push_i (push),
-        .fold_i (base.folds.tage_tag1[t][TagW-2:0]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[t]),
-        .fold_o (tag1)
-    );
-
-    assign tage_tag0_next[t] = TageTagMaxW'(tag0);
-    assign tage_tag1_next[t] = TageTagMaxW'(tag1);
-  end
-
-  for (genvar t = 0; t < Cfg.ind_tables; t++) begin : gen_ind_fold
-    localparam int unsigned Len = hist_len(IndBase + t);
-
-    logic [IndTagW-2:0] tag1;
-
-    bkw_hist_fold #(
-        .Width(IndIdxW),
-        .Len  (Len)
-    ) u_idx (
-        .push_i (push),
-        .fold_i (base.folds.ind_idx[t]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[IndBase+t]),
-        .fold_o (ind_idx_next[t])
-    );
-
-    bkw_hist_fold #(
-        .Width(IndTagW),
-        .Len  (Len)
-    ) u_tag0 (
-        .push_i (push),
-        .fold_i (base.folds.ind_tag0[t]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[IndBase+t]),
-        .fold_o (ind_tag0_next[t])
-    );
-
-    bkw_hist_fold #(
-        .Width(IndTagW - 1),
-        .Len  (Len)
-    ) u_tag1 (
-        .push_i (push),
-        .fold_i (base.folds.ind_tag1[t][IndTagW-2:0]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[IndBase+t]),
-        .fold_o (tag1)
-    );
-
-    assign ind_tag1_next[t] = IndTagW'(tag1);
-  end
-
-  for (genvar t = 0; t < Cfg.sc_tables; t++) begin : gen_sc_fold
-    bkw_hist_fold #(
-        .Width(ScIdxW),
-        .Len  (hist_len(ScBase + t))
-    ) u_idx (
-        .push_i (push),
-        .fold_i (base.folds.sc_idx[t]),
-        .bits_i (push_bits),
-        .leave_i(upd_i.leave[ScBase+t]),
-        .fold_o (sc_idx_next[t])
-    );
-  end
+  assign current = repair_i.valid ? step_spec[0] : spec_q;
+  assign spec_d  = upd_i.valid ? step_spec[1] : current;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,27 +194,39 @@ module bkw_hist
     end
   end
 
+  // The repair writes the pair just below the one that the update of the same
+  // cycle writes, so the two ring writes never collide.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_q <= '0;
-    end else if (upd_i.valid && push) begin
-      ring_q[push_pair] <= push_bits;
+    end else begin
+      for (int unsigned u = 0; u < 2; u++) begin
+        if (step_upd[u].valid && step_push[u]) begin
+          ring_q[step_pair[u]] <= step_bits[u];
+        end
+      end
     end
   end
 
-  assign spec_o = spec_q;
+  assign spec_o = current;
 
   // LEAVING BITS
   // Bits below a restored pointer stay valid only while the wrong path wrote
   // at most 384 bits past it (ring size less the longest history), which
   // allows 192 blocks in flight. An odd length straddles two pairs and takes
-  // the high bit of the older pair and the low bit of the newer one.
+  // the high bit of the older pair and the low bit of the newer one. The ring
+  // write of a pending repair lands at the end of the cycle, which is safe
+  // because every history is at least four bits long and never reads that pair.
   pair_idx_t ptr_pair;
 
-  assign ptr_pair = spec_q.ptr[GhistPtrW-1:1];
+  assign ptr_pair = current.ptr[GhistPtrW-1:1];
 
   for (genvar j = 0; j < NumLens; j++) begin : gen_leave
     localparam int unsigned Len = hist_len(j);
+
+    if (Len < 4) begin : gen_len_check
+      $error("bkw_hist needs histories of at least four bits");
+    end
 
     if (Len % 2 == 0) begin : gen_even
       pair_idx_t pair;
@@ -308,6 +311,19 @@ module bkw_hist
   a_base_fold_unused_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_i.valid |-> (upd_i.base.folds & ~FoldUsed) == '0);
+
+  a_repair_ptr_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid |-> repair_i.base.ptr[0] == 1'b0);
+
+  a_repair_fold_unused_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid |-> (repair_i.base.folds & ~FoldUsed) == '0);
+
+  // Only S0 can update in a repair cycle, and it builds on the repaired state
+  a_repair_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid && upd_i.valid |-> upd_i.base.ptr == current.ptr);
 
   // Closed-form check of the folds, simulation only
   a_fold_shadow :

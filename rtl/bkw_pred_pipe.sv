@@ -99,10 +99,11 @@ module bkw_pred_pipe
 
   assign be_valid = be_redirect_i.valid;
 
-  // The sweep row and the BTB's own read flag are meant for the tables.
+  // The sweep row and the BTB's own read flag are meant for the tables. The
+  // history takes the back-end repair straight from the FTQ.
   logic unused_inputs;
 
-  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid};
+  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid, be_redirect_i};
 
   assign s2_fire       = s2_valid_q && alloc_ready_i;
   assign s2_ready      = !s2_valid_q || s2_fire;
@@ -342,15 +343,12 @@ module bkw_pred_pipe
     !be_valid && !s2_redirect_o && !s1_redirect_o && s0_fire
   };
 
+  // A back-end redirect leaves the history alone in its own cycle. The FTQ
+  // registers the repair and the history applies it in the next cycle, ahead of
+  // the update of that cycle.
   always_comb begin
     unique case (1'b1)
-      hist_source[3]:
-      hist_upd_o = '{
-          valid: 1'b1,
-          base: be_redirect_i.ckpt,
-          leave: be_redirect_i.leave,
-          op: be_redirect_i.op
-      };
+      hist_source[3]: hist_upd_o = '0;
       hist_source[2]:
       hist_upd_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_pred.op};
       hist_source[1]:

@@ -95,6 +95,7 @@ module tb_hist;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   bkw_hist_upd_t upd = '0;
+  bkw_hist_upd_t repair = '0;
   bkw_spec_t spec;
   bkw_leave_t leave;
 
@@ -103,10 +104,11 @@ module tb_hist;
   bkw_hist #(
       .Cfg(BKW_CFG)
   ) u_dut (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .upd_i  (upd),
-      .spec_o (spec),
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .repair_i(repair),
+      .upd_i(upd),
+      .spec_o(spec),
       .leave_o(leave)
   );
 
@@ -156,6 +158,9 @@ module tb_hist;
   int unsigned clear_pct;
   int unsigned inc_pct;
   int unsigned repairs = 0;
+  int unsigned deferred_repairs = 0;
+  int unsigned chained_repairs = 0;
+  model_t repaired;  // state expected on spec_o while repair is driven
   int unsigned oldest_repairs = 0;
   int unsigned saturations = 0;
 
@@ -184,6 +189,7 @@ module tb_hist;
   task automatic reset_all();
     rst_n = 1'b0;
     upd = '0;
+    repair = '0;
     current = '0;
     snap_model.delete();
     snap_spec.delete();
@@ -232,6 +238,56 @@ module tb_hist;
     if (depth == Snapshots - 1) oldest_repairs++;
   endtask
 
+  // Repair through repair_i. The repaired state shows on spec_o in the same
+  // cycle, and a chained update builds on it as S0 does.
+  task automatic step_deferred(int unsigned depth, bkw_spec_op_t op, bit chain);
+    int unsigned   keep = snap_model.size() - depth;
+    bkw_ras_ckpt_t ras = random_ras();
+    repair.valid = 1'b1;
+    repair.base = snap_spec[keep-1];
+    repair.base.ras = ras;
+    repair.leave = snap_leave[keep-1];
+    repair.op = op;
+    current = model_apply(snap_model[keep-1], op, ras);
+    repaired = current;
+    while (snap_model.size() > keep) begin
+      void'(snap_model.pop_back());
+      void'(snap_spec.pop_back());
+      void'(snap_leave.pop_back());
+    end
+
+    upd.valid = 1'b0;
+    if (chain) begin
+      bkw_spec_op_t  own = random_op();
+      bkw_ras_ckpt_t own_ras = random_ras();
+      snap_model.push_back(current);
+      snap_spec.push_back(model_spec(current));
+      snap_leave.push_back(model_leave(current));
+      if (snap_model.size() > Snapshots) begin
+        void'(snap_model.pop_front());
+        void'(snap_spec.pop_front());
+        void'(snap_leave.pop_front());
+      end
+      upd.valid = 1'b1;
+      upd.base = model_spec(current);
+      upd.base.ras = own_ras;
+      upd.leave = model_leave(current);
+      upd.op = own;
+      current = model_apply(current, own, own_ras);
+      chained_repairs++;
+    end
+    repairs++;
+    deferred_repairs++;
+    if (depth == Snapshots - 1) oldest_repairs++;
+  endtask
+
+  // The repair is held for one clock edge only, so spec_o shows the register
+  // again at the check after it.
+  always @(posedge clk) begin
+    if (rst_n && repair.valid) check_model(repaired);
+    repair <= '0;
+  end
+
   // Random payload with valid low must leave the state alone
   task automatic step_idle();
     logic [$bits(bkw_hist_upd_t)-1:0] noise;
@@ -246,6 +302,7 @@ module tb_hist;
     for (int unsigned n = 0; n < cycles; n++) begin
       int unsigned  pick = $urandom_range(99);
       bkw_spec_op_t op = random_op();
+      repair = '0;
       if (pick < idle_pct) begin
         step_idle();
       end else if (pick < idle_pct + repair_pct && snap_model.size() > 0) begin
@@ -258,7 +315,13 @@ module tb_hist;
           default: depth = snap_model.size() - 1 - $urandom_range(3);
         endcase
         if (depth >= snap_model.size()) depth = 0;
-        step_repair(depth, op);
+        case ($urandom_range(
+            2
+        ))
+          0: step_repair(depth, op);
+          1: step_deferred(depth, op, 1'b0);
+          default: step_deferred(depth, op, 1'b1);
+        endcase
       end else begin
         step_normal(op);
       end
@@ -382,9 +445,11 @@ module tb_hist;
     set_mix(90, 15, 0, 5, 60);
     run_phase(PhaseCycles);
 
-    $display("repairs %0d, from the oldest snapshot %0d, saturated cycles %0d", repairs,
-             oldest_repairs, saturations);
-    if (repairs == 0 || oldest_repairs == 0 || saturations == 0) begin
+    $display(
+        "repairs %0d (%0d deferred, %0d chained), from the oldest snapshot %0d, saturated cycles %0d",
+        repairs, deferred_repairs, chained_repairs, oldest_repairs, saturations);
+    if (repairs == 0 || deferred_repairs == 0 || chained_repairs == 0 || oldest_repairs == 0 ||
+        saturations == 0) begin
       failed++;
       $display("FAIL coverage: a scenario did not occur");
     end
