@@ -73,6 +73,29 @@ module bkw_ubtb
     resp_o.imli_inc = lookup_info.imli_inc;
   end
 
+  // TRAINING REGISTER
+  // Training is registered before its lookup to keep the S2 prediction off the
+  // write enables, so S0 sees a write two cycles after the S2 block.
+  logic   train_valid_q;
+  // The valid field of the payload copy is replaced by train_valid_q.
+  // verilator lint_off UNUSEDSIGNAL
+  train_t train_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_i.valid && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) begin
+      train_q <= train_i;
+    end
+  end
+
   // TRAINING LOOKUP
   key_t train_key;
   info_t train_info;
@@ -81,18 +104,18 @@ module bkw_ubtb
   logic train_hit;
 
   assign train_key = '{
-          pc: train_i.pc[VaW-1:HalfW],
-          priv: train_i.priv,
-          asid_hash: train_i.asid_hash
+          pc: train_q.pc[VaW-1:HalfW],
+          priv: train_q.priv,
+          asid_hash: train_q.asid_hash
       };
   assign train_info = '{
-          taken_slot: train_i.taken_slot,
-          end_off: train_i.end_off,
-          br_type: train_i.br_type,
-          rvc: train_i.rvc,
-          target: train_i.target,
-          imli_clear: train_i.imli_clear,
-          imli_inc: train_i.imli_inc
+          taken_slot: train_q.taken_slot,
+          end_off: train_q.end_off,
+          br_type: train_q.br_type,
+          rvc: train_q.rvc,
+          target: train_q.target,
+          imli_clear: train_q.imli_clear,
+          imli_inc: train_q.imli_inc
       };
 
   always_comb begin
@@ -122,19 +145,19 @@ module bkw_ubtb
     victim[victim_q] = 1'b1;
   end
 
-  assign fill = train_i.valid && train_i.taken && !train_hit;
+  assign fill = train_valid_q && train_q.taken && !train_hit;
   assign use_victim = fill && (free == '0);
 
   always_comb begin
     write_en = '0;
     clear_en = '0;
-    if (train_i.valid && train_i.taken) begin
+    if (train_valid_q && train_q.taken) begin
       if (train_hit) begin
         write_en = (stored_info != train_info) ? train_match : '0;
       end else begin
         write_en = (free != '0) ? first_free : victim;
       end
-    end else if (train_i.valid) begin
+    end else if (train_valid_q) begin
       clear_en = train_match;
     end
   end
@@ -177,7 +200,7 @@ module bkw_ubtb
   else $error("several micro-BTB entries match one lookup");
 
   a_train_unique :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> $onehot0(train_match))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_valid_q |-> $onehot0(train_match))
   else $error("several micro-BTB entries match one training block");
 
   a_write_onehot :

@@ -121,6 +121,7 @@ module tb_ubtb;
   bkw_rd_req_t next_lookup = '0;
   bkw_ubtb_train_t next_train = '0;
   bit next_flush = 0;
+  bkw_ubtb_train_t pending = '0;  // registered training, written at the next edge
 
   task automatic step();
     bkw_ubtb_resp_t exp;
@@ -136,8 +137,13 @@ module tb_ubtb;
       $display("  exp %p", exp);
     end
     @(posedge clk);
-    if (flush) model.flush();
-    else model.train(train);
+    if (flush) begin
+      model.flush();
+      pending = '0;
+    end else begin
+      if (pending.valid) model.train(pending);
+      pending = train;
+    end
     next_lookup = '0;
     next_train  = '0;
     next_flush  = 0;
@@ -167,9 +173,15 @@ module tb_ubtb;
     return '{valid: 1'b1, pc: pool[key], priv: 2'd0, asid_hash: 4'h7};
   endfunction
 
-  task automatic fill(int key);
-    next_train = block_of(key, 1'b1);
+  // Training is registered first, so one idle cycle lets it land.
+  task automatic train_block(bkw_ubtb_train_t t);
+    next_train = t;
     step();
+    step();
+  endtask
+
+  task automatic fill(int key);
+    train_block(block_of(key, 1'b1));
   endtask
 
   task automatic probe(int key, bit hit, string what);
@@ -193,8 +205,7 @@ module tb_ubtb;
     probe(1, 0, "second victim is entry 1");
 
     // not taken invalidates, the hole is reused before the victim
-    next_train = block_of(5, 1'b0);
-    step();
+    train_block(block_of(5, 1'b0));
     probe(5, 0, "not-taken block invalidates its entry");
     fill(34);
     probe(2, 1, "lowest invalid entry used before the victim");
@@ -205,8 +216,7 @@ module tb_ubtb;
     t = block_of(7, 1'b1);
     t.target = 39'h11_2233_4450;
     t.end_off = 4'd9;
-    next_train = t;
-    step();
+    train_block(t);
     next_lookup = read_of(7);
     step();
     check(resp.hit && resp.target == 39'h11_2233_4450 && resp.end_off == 4'd9,
@@ -230,17 +240,21 @@ module tb_ubtb;
     step();
     check(!resp.hit, "no hit without a lookup");
 
-    // a write is seen from the next cycle
+    // a write is seen two cycles after its training
     next_train  = block_of(40, 1'b1);
     next_lookup = read_of(40);
     step();
     check(!resp.hit, "training is not seen in its own cycle");
-    probe(40, 1, "training seen one cycle later");
+    probe(40, 0, "training not seen in the next cycle");
+    probe(40, 1, "training seen two cycles later");
 
     // flush clears the entries and the victim pointer
+    next_train = block_of(42, 1'b1);
+    step();
     next_flush = 1;
     next_train = block_of(41, 1'b1);
     step();
+    probe(42, 0, "registered training is dropped by a flush");
     probe(41, 0, "training in the flush cycle is dropped");
     for (int k = 0; k < Entries; k++) probe(k, 0, "flushed entry misses");
     for (int k = 0; k <= Entries; k++) fill(k);
