@@ -117,7 +117,7 @@ Micro-BTB
 
 The micro-BTB holds 32 taken blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, and the ``imli_clear`` and ``imli_inc`` bits of the block's operation. S0 hits when an entry matches the PC and the current privilege and ASID hash. A hit predicts a taken block as stored, except that a return takes the return-stack top once the return stack exists. A miss predicts a block that ends at offset 15 and falls through, with no operation.
 
-The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2, so a lookup always sees the entries as they are. When the block is taken, a matching entry is overwritten if it differs, and otherwise a new entry goes to the lowest invalid index or, with none invalid, to a victim pointer that advances after each such use. When the block is not taken, a matching entry is invalidated. S0 sees a write from the following cycle on. The micro-BTB only affects bubbles and never the block written to the FTQ.
+The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2, so a lookup always sees the entries as they are. When the block is taken, a matching entry is overwritten if it differs, and otherwise a new entry goes to the lowest invalid index or, with none invalid, to a victim pointer that advances after each such use. When the block is not taken, a matching entry is invalidated. The training request is registered, so a write reaches S0 two cycles after its block left S2. The micro-BTB only affects bubbles and never the block written to the FTQ.
 
 S1 and S2 predictions
 ---------------------
@@ -180,7 +180,7 @@ Every stage keeps a snapshot of the speculative state as it was before its block
 * ``imli_clear`` when a conditional slot of the entry before the resolved offset is backward, or when the resolved instruction is a not-taken backward conditional branch (a not-taken branch is backward when its BTB slot's target lies below it);
 * ``taken``, ``call``, ``ret`` and ``imli_inc`` from the resolved branch, with ``br_pc`` at the resolved offset and the resolved target.
 
-A ``BR_NONE`` redirect has no taken branch. The repaired state is registered in the cycle of the redirect and S0 starts from it in the next cycle. The reset state is all zero: ring, pointer, path, folds and IMLI counter.
+A ``BR_NONE`` redirect has no taken branch. In the cycle of the redirect each resolve port's checkpoint, leaving bits and operation are registered with the winner. In the next cycle the history manager applies the repair and then S0's own operation on top of it, so S0 starts from the repaired state without the checkpoint multiplexers in the resolve cycle. The reset state is all zero: ring, pointer, path, folds and IMLI counter.
 
 FTQ
 ---

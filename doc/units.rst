@@ -96,7 +96,7 @@ Connections
    * - ``train_valid``, ``train_entry``, ``train_ready``
      - ``logic``, ``bkw_ftq_entry_t``, ``logic``
      - ftq, update
-     - the entry at the train pointer once committed
+     - the entry at the train pointer, staged in a register one cycle after its commit
    * - ``btb_wr``, ``bim_wr``, ``tage_wr``
      - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``, ``bkw_tage_wr_t [7:0]``
      - update, tables
@@ -137,9 +137,9 @@ Ports of each unit
 
 ``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [15:0]``, newest first), ``wr_o``.
 
-``bkw_hist``: ``upd_i``, ``spec_o``, ``leave_o``.
+``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 
-``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``.
+``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``.
 
 ``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
 
