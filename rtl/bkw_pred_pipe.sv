@@ -125,16 +125,34 @@ module bkw_pred_pipe
   vaddr_t     s0_fall_through;
   vaddr_t     s0_branch_pc;
 
-  assign s0_pc = boot_q ? ctx_i.boot_addr : pc_q;
-  assign s0_asid_hash = asid_hash(ctx_i.asid);
-  assign tables_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
+  // CONTEXT
+  // S0 uses the context of the previous cycle, which keeps the input budget off
+  // the micro-BTB compare. The back end changes the context only together with a
+  // redirect, and S0 restarts one cycle later, so it always sees the new value.
+  // The copy loads during reset too, so the first block has the current context.
+  priv_t      ctx_priv_q;
+  asid_hash_t ctx_asid_hash_q;
 
-  assign ubtb_lookup_o = '{valid: 1'b1, pc: s0_pc, priv: ctx_i.priv, asid_hash: s0_asid_hash};
-  assign s0_blk_o = ubtb_lookup_o;
+  always_ff @(posedge clk_i) begin
+    ctx_priv_q      <= ctx_i.priv;
+    ctx_asid_hash_q <= asid_hash(ctx_i.asid);
+  end
+
+  // The boot address stays out of the micro-BTB lookup. The micro-BTB is empty
+  // after reset, so a forced miss in the boot cycle changes nothing.
+  logic ubtb_hit;
+
+  assign s0_pc = boot_q ? ctx_i.boot_addr : pc_q;
+  assign s0_asid_hash = ctx_asid_hash_q;
+  assign tables_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
+  assign ubtb_hit = ubtb_resp_i.hit && !boot_q;
+
+  assign ubtb_lookup_o = '{valid: !boot_q, pc: pc_q, priv: ctx_priv_q, asid_hash: s0_asid_hash};
+  assign s0_blk_o = '{valid: 1'b1, pc: s0_pc, priv: ctx_priv_q, asid_hash: s0_asid_hash};
   assign early_rd_o = '{
           valid: s0_fire && !tables_swept,
           pc: s0_pc,
-          priv: ctx_i.priv,
+          priv: ctx_priv_q,
           asid_hash: s0_asid_hash
       };
 
@@ -144,7 +162,7 @@ module bkw_pred_pipe
 
   always_comb begin
     s0_pred = '0;
-    if (ubtb_resp_i.hit) begin
+    if (ubtb_hit) begin
       s0_pred.taken = 1'b1;
       s0_pred.taken_slot = ubtb_resp_i.taken_slot;
       s0_pred.end_off = ubtb_resp_i.end_off;
@@ -409,11 +427,11 @@ module bkw_pred_pipe
     if (s0_fire) begin
       s1_q <= '{
           pc: s0_pc,
-          priv: ctx_i.priv,
+          priv: ctx_priv_q,
           asid_hash: s0_asid_hash,
           read: !tables_swept,
           pred: s0_pred,
-          ubtb_type: ubtb_resp_i.hit ? ubtb_resp_i.br_type : BR_NONE,
+          ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
           snap: spec_i,
           leave: leave_i
       };
