@@ -38,21 +38,24 @@ module bkw_update
   typedef logic [IdxW-1:0] slot_t;
   typedef logic [AgeW-1:0] age_t;
 
-  // Oldest slot from head whose bit is set, with a found flag on top
-  function automatic logic [IdxW:0] oldest_pending(logic [Depth-1:0] pending, slot_t head);
+  localparam slot_t LastSlot = slot_t'(Depth - 1);
+
+  // Highest set bit, with a found flag on top
+  function automatic logic [IdxW:0] oldest_pending(logic [Depth-1:0] pending);
     logic [IdxW:0] result;
-    slot_t slot;
     result = '0;
-    for (int k = Depth - 1; k >= 0; k--) begin
-      slot = head + slot_t'(k);
-      if (pending[slot]) begin
-        result = {1'b1, slot};
+    for (int k = 0; k < Depth; k++) begin
+      if (pending[k]) begin
+        result = {1'b1, slot_t'(k)};
       end
     end
     return result;
   endfunction
 
   // QUEUE STATE
+  // The queue is kept in age order, newest record in slot 0, and shifts by one slot for every
+  // new record. The record in the last slot falls out then, which train_ready_o allows only
+  // when it has no pending write.
   btb_wr_t  [  Depth-1:0]              btb_q;
   bim_wr_t  [  Depth-1:0]              bim_q;
   logic     [  Depth-1:0]              btb_pending_q;
@@ -60,39 +63,17 @@ module bkw_update
   tage_wr_t [  Depth-1:0][NumTage-1:0] tage_q;
   logic     [NumTage-1:0][  Depth-1:0] tage_pending_q;  // per table, per queue slot
   age_t     [  Depth-1:0]              age_q;
-  slot_t                               tail_q;  // slot of the next record
-  logic     [     IdxW:0]              count_q;
-
-  slot_t                               head;
-  logic                                full;
-
-  assign head = tail_q - count_q[IdxW-1:0];
-  assign full = (count_q == (IdxW + 1)'(Depth));
 
   // SWEEPS
-  logic btb_swept;
-  logic bim_swept;
-  logic tage_swept;
+  logic                                btb_swept;
+  logic                                bim_swept;
+  logic                                tage_swept;
 
   assign btb_swept  = sweep_i.active[GRP_BTB];
   assign bim_swept  = sweep_i.active[GRP_BIM];
   assign tage_swept = sweep_i.active[GRP_TAGE];
 
-  // FORWARDING SOURCES
-  btb_wr_t [Depth-1:0] btb_fwd;
-  bim_wr_t [Depth-1:0] bim_fwd;
-  tage_wr_t [Depth-1:0][NumTage-1:0] tage_fwd;
-
-  always_comb begin
-    for (int k = 0; k < Depth; k++) begin
-      btb_fwd[k]  = btb_q[tail_q-slot_t'(k+1)];
-      bim_fwd[k]  = bim_q[tail_q-slot_t'(k+1)];
-      tage_fwd[k] = tage_q[tail_q-slot_t'(k+1)];
-    end
-  end
-
   // TRAINING RULES
-  slot_t   push_slot;
   btb_wr_t btb_rule_wr;
   bim_wr_t bim_rule_wr;
   logic    accept;
@@ -107,7 +88,7 @@ module bkw_update
       .rst_ni  (rst_ni),
       .clear_i (btb_swept),
       .entry_i (train_entry_i),
-      .fwd_i   (btb_fwd),
+      .fwd_i   (btb_q),
       .accept_i(push),
       .wr_o    (btb_rule_wr)
   );
@@ -118,7 +99,7 @@ module bkw_update
       .wr_req_t(bim_wr_t)
   ) u_bim_train (
       .entry_i(train_entry_i),
-      .fwd_i  (bim_fwd),
+      .fwd_i  (bim_q),
       .wr_o   (bim_rule_wr)
   );
 
@@ -133,7 +114,7 @@ module bkw_update
       .rst_ni   (rst_ni),
       .clear_i  (tage_swept),
       .entry_i  (train_entry_i),
-      .fwd_i    (tage_fwd),
+      .fwd_i    (tage_q),
       .accept_i (push),
       .wr_o     (tage_rule_wr),
       .use_alt_o(use_alt_o)
@@ -143,26 +124,25 @@ module bkw_update
   logic               btb_keep;
   logic               bim_keep;
   logic [NumTage-1:0] tage_keep;
-  logic [NumTage-1:0] tage_head_pending;
+  logic [NumTage-1:0] tage_last_pending;
 
   always_comb begin
     for (int t = 0; t < NumTage; t++) begin
       tage_keep[t] = tage_rule_wr[t].valid && !tage_swept;
-      tage_head_pending[t] = tage_pending_q[t][head];
+      tage_last_pending[t] = tage_pending_q[t][LastSlot];
     end
   end
 
   // A sweep clears every pending bit of its table at the next edge, so the
-  // oldest record is masked here to keep training open through the sweep.
-  assign train_ready_o = !(full && ((btb_pending_q[head] && !btb_swept) ||
-                                    (bim_pending_q[head] && !bim_swept) ||
-                                    ((tage_head_pending != '0) && !tage_swept)));
+  // last record is masked here to keep training open through the sweep.
+  assign train_ready_o = !((btb_pending_q[LastSlot] && !btb_swept) ||
+                           (bim_pending_q[LastSlot] && !bim_swept) ||
+                           ((tage_last_pending != '0) && !tage_swept));
 
   assign accept = train_valid_i && train_ready_o;
   assign btb_keep = btb_rule_wr.valid && !btb_swept;
   assign bim_keep = bim_rule_wr.valid && !bim_swept;
   assign push = accept && (btb_keep || bim_keep || (tage_keep != '0));
-  assign push_slot = tail_q;
 
   // OLDEST PENDING WRITES
   logic  btb_found;
@@ -170,8 +150,8 @@ module bkw_update
   slot_t btb_slot;
   slot_t bim_slot;
 
-  assign {btb_found, btb_slot} = oldest_pending(btb_pending_q, head);
-  assign {bim_found, bim_slot} = oldest_pending(bim_pending_q, head);
+  assign {btb_found, btb_slot} = oldest_pending(btb_pending_q);
+  assign {bim_found, bim_slot} = oldest_pending(bim_pending_q);
 
   // EARLY BANK STEERING
   logic [BtbSetW-1:0] s0_set;
@@ -212,7 +192,8 @@ module bkw_update
   // LATE BANK STEERING
   // The oldest pending write of each table is kept in registers, with its slot and whether it
   // is forced, so that the late-arriving S1 bank meets only the final issue gate. The search
-  // for the next oldest write runs on registered state and is used one cycle later.
+  // for the next oldest write runs on registered state and is used one cycle later. The slot
+  // moves up by one with every new record, like the queue.
   logic     [NumTage-1:0] tage_head_valid_q;
   slot_t    [NumTage-1:0] tage_head_slot_q;
   tage_wr_t [NumTage-1:0] tage_head_q;
@@ -246,22 +227,22 @@ module bkw_update
       logic [Depth-1:0] others;
       others = tage_pending_q[t];
       others[tage_head_slot_q[t]] = 1'b0;
-      {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others, head);
+      {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others);
 
       tage_head_valid_d[t] = tage_head_valid_q[t];
-      tage_head_slot_d[t] = tage_head_slot_q[t];
+      tage_head_slot_d[t] = tage_head_slot_q[t] + slot_t'(push);
       tage_head_d[t] = tage_head_q[t];
       tage_head_forced_d[t] = tage_head_forced_q[t] ||
                               (age_q[tage_head_slot_q[t]] == age_t'(ForceWait - 1));
       if (tage_issue[t] || !tage_head_valid_q[t]) begin
         if (tage_issue[t] && tage_next_found[t]) begin
           tage_head_valid_d[t]  = 1'b1;
-          tage_head_slot_d[t]   = tage_next_slot[t];
+          tage_head_slot_d[t]   = tage_next_slot[t] + slot_t'(push);
           tage_head_d[t]        = tage_q[tage_next_slot[t]][t];
           tage_head_forced_d[t] = age_q[tage_next_slot[t]] >= age_t'(ForceWait - 1);
         end else begin
           tage_head_valid_d[t]  = push && tage_keep[t];
-          tage_head_slot_d[t]   = push_slot;
+          tage_head_slot_d[t]   = '0;
           tage_head_d[t]        = tage_rule_wr[t];
           tage_head_forced_d[t] = (ForceWait == 1);
         end
@@ -287,6 +268,62 @@ module bkw_update
   assign unused_inputs = ^{s0_blk_i, s0_set, s0_row, s1_blk_i, sweep_i};
 
   // QUEUE UPDATE
+  btb_wr_t  [  Depth-1:0]              btb_next;
+  bim_wr_t  [  Depth-1:0]              bim_next;
+  tage_wr_t [  Depth-1:0][NumTage-1:0] tage_next;
+  logic     [  Depth-1:0]              btb_pending_next;
+  logic     [  Depth-1:0]              bim_pending_next;
+  logic     [NumTage-1:0][  Depth-1:0] tage_pending_next;
+  age_t     [  Depth-1:0]              age_next;
+
+  always_comb begin
+    btb_next = btb_q;
+    bim_next = bim_q;
+    tage_next = tage_q;
+    btb_pending_next = btb_pending_q;
+    bim_pending_next = bim_pending_q;
+    tage_pending_next = tage_pending_q;
+
+    for (int i = 0; i < Depth; i++) begin
+      age_next[i] = age_q[i];
+      if (age_q[i] != age_t'(ForceWait)) begin
+        age_next[i] = age_q[i] + age_t'(1);
+      end
+    end
+
+    if (btb_issue) begin
+      btb_pending_next[btb_slot] = 1'b0;
+    end
+    if (bim_issue) begin
+      bim_pending_next[bim_slot] = 1'b0;
+    end
+    for (int t = 0; t < NumTage; t++) begin
+      if (tage_issue[t]) begin
+        tage_pending_next[t][tage_head_slot_q[t]] = 1'b0;
+      end
+    end
+
+    if (btb_swept) begin
+      btb_pending_next = '0;
+      for (int i = 0; i < Depth; i++) begin
+        btb_next[i].valid = 1'b0;
+      end
+    end
+    if (bim_swept) begin
+      bim_pending_next = '0;
+      for (int i = 0; i < Depth; i++) begin
+        bim_next[i].valid = 1'b0;
+      end
+    end
+    if (tage_swept) begin
+      tage_pending_next = '0;
+      for (int i = 0; i < Depth; i++) begin
+        for (int t = 0; t < NumTage; t++) begin
+          tage_next[i][t].valid = 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,78 +338,53 @@ module bkw_update
       tage_head_q <= '0;
       tage_head_forced_q <= '0;
       age_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
     end else begin
-      for (int i = 0; i < Depth; i++) begin
-        if (age_q[i] != age_t'(ForceWait)) begin
-          age_q[i] <= age_q[i] + age_t'(1);
-        end
-      end
-
-      if (btb_issue) begin
-        btb_pending_q[btb_slot] <= 1'b0;
-      end
-      if (bim_issue) begin
-        bim_pending_q[bim_slot] <= 1'b0;
-      end
-      for (int t = 0; t < NumTage; t++) begin
-        if (tage_issue[t]) begin
-          tage_pending_q[t][tage_head_slot_q[t]] <= 1'b0;
-        end
-      end
       tage_head_valid_q <= tage_head_valid_d;
       tage_head_slot_q <= tage_head_slot_d;
       tage_head_q <= tage_head_d;
       tage_head_forced_q <= tage_head_forced_d;
 
-      if (btb_swept) begin
-        btb_pending_q <= '0;
-        for (int i = 0; i < Depth; i++) begin
-          btb_q[i].valid <= 1'b0;
-        end
-      end
-      if (bim_swept) begin
-        bim_pending_q <= '0;
-        for (int i = 0; i < Depth; i++) begin
-          bim_q[i].valid <= 1'b0;
-        end
-      end
-      if (tage_swept) begin
-        tage_pending_q <= '0;
-        for (int i = 0; i < Depth; i++) begin
-          for (int t = 0; t < NumTage; t++) begin
-            tage_q[i][t].valid <= 1'b0;
-          end
-        end
-      end
-
-      // The new record replaces the oldest one once the queue is full.
       if (push) begin
-        btb_q[push_slot] <= btb_rule_wr;
-        btb_q[push_slot].valid <= btb_keep;
-        bim_q[push_slot] <= bim_rule_wr;
-        bim_q[push_slot].valid <= bim_keep;
-        btb_pending_q[push_slot] <= btb_keep;
-        bim_pending_q[push_slot] <= bim_keep;
+        for (int i = 1; i < Depth; i++) begin
+          btb_q[i] <= btb_next[i-1];
+          bim_q[i] <= bim_next[i-1];
+          tage_q[i] <= tage_next[i-1];
+          btb_pending_q[i] <= btb_pending_next[i-1];
+          bim_pending_q[i] <= bim_pending_next[i-1];
+          for (int t = 0; t < NumTage; t++) begin
+            tage_pending_q[t][i] <= tage_pending_next[t][i-1];
+          end
+          age_q[i] <= age_next[i-1];
+        end
+
+        btb_q[0] <= btb_rule_wr;
+        btb_q[0].valid <= btb_keep;
+        bim_q[0] <= bim_rule_wr;
+        bim_q[0].valid <= bim_keep;
+        btb_pending_q[0] <= btb_keep;
+        bim_pending_q[0] <= bim_keep;
         for (int t = 0; t < NumTage; t++) begin
-          tage_q[push_slot][t] <= tage_rule_wr[t];
-          tage_q[push_slot][t].valid <= tage_keep[t];
-          tage_pending_q[t][push_slot] <= tage_keep[t];
+          tage_q[0][t] <= tage_rule_wr[t];
+          tage_q[0][t].valid <= tage_keep[t];
+          tage_pending_q[t][0] <= tage_keep[t];
         end
-        age_q[push_slot] <= age_t'(1);
-        tail_q <= tail_q + slot_t'(1);
-        if (!full) begin
-          count_q <= count_q + (IdxW + 1)'(1);
-        end
+        age_q[0] <= age_t'(1);
+      end else begin
+        btb_q <= btb_next;
+        bim_q <= bim_next;
+        tage_q <= tage_next;
+        btb_pending_q <= btb_pending_next;
+        bim_pending_q <= bim_pending_next;
+        tage_pending_q <= tage_pending_next;
+        age_q <= age_next;
       end
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (Depth != 2 ** IdxW) begin : gen_depth_check
-    $error("bkw_update needs a power-of-two queue depth");
+  if (Depth < 2) begin : gen_depth_check
+    $error("bkw_update needs a queue of at least two records");
   end
   if (ForceWait < 1) begin : gen_wait_check
     $error("bkw_update needs a force wait of at least one cycle");
@@ -394,11 +406,8 @@ module bkw_update
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push && full |->
-                   !btb_pending_q[head] && !bim_pending_q[head] && tage_head_pending == '0);
-
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= (IdxW + 1)'(Depth));
+                   push |->
+                   !btb_pending_q[LastSlot] && !bim_pending_q[LastSlot] && tage_last_pending == '0);
 
   a_forced_lands_btb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -427,7 +436,7 @@ module bkw_update
     logic  found;
     slot_t slot;
 
-    assign {found, slot} = oldest_pending(tage_pending_q[t], head);
+    assign {found, slot} = oldest_pending(tage_pending_q[t]);
 
     a_head_found :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tage_head_valid_q[t] == found);
@@ -447,22 +456,31 @@ module bkw_update
                      tage_bank_i[t].bank == tage_wr_o[t].row[0]
                      |-> tage_head_forced_q[t] && stall_late_o);
 
+    // Nothing older than the issued write is pending
+    a_order_tage :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tage_issue[t] |-> (tage_pending_q[t] >> tage_head_slot_q[t]) == Depth'(1));
+
     for (genvar i = 0; i < Depth; i++) begin : gen_slot
       a_bound_tage :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        tage_pending_q[t][i] && age_q[i] == age_t'(ForceWait) |->
                        (tage_issue[t] && tage_head_slot_q[t] == slot_t'(i)) || tage_swept);
 
-      a_order_tage :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       tage_issue[t] && tage_pending_q[t][i] |->
-                       slot_t'(slot_t'(i) - head) >= slot_t'(tage_head_slot_q[t] - head));
-
       a_pending_valid_tage :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !(tage_pending_q[t][i] && !tage_q[i][t].valid));
     end
   end
+
+  // Per-table order
+  a_order_btb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_issue |-> (btb_pending_q >> btb_slot) == Depth'(1));
+
+  a_order_bim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bim_issue |-> (bim_pending_q >> bim_slot) == Depth'(1));
 
   for (genvar i = 0; i < Depth; i++) begin : gen_slot_checks
     // Landing bound for every pending write
@@ -475,17 +493,6 @@ module bkw_update
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      bim_pending_q[i] && age_q[i] == age_t'(ForceWait) |->
                      (bim_issue && bim_slot == slot_t'(i)) || bim_swept);
-
-    // Per-table order: nothing older than the issued record is still waiting
-    a_order_btb :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     btb_issue && btb_pending_q[i] |->
-                     slot_t'(slot_t'(i) - head) >= slot_t'(btb_slot - head));
-
-    a_order_bim :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     bim_issue && bim_pending_q[i] |->
-                     slot_t'(slot_t'(i) - head) >= slot_t'(bim_slot - head));
 
     a_pending_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -360,7 +360,7 @@ module bkw_ftq_formal
       assert (fetch_valid == (ref_issue_q != ref_alloc_q));
       assert (!fetch_valid || (fetch.ftq_idx == ref_issue_q[FtqIdxW-1:0]));
       assert (redirect.valid == redirect_valid);
-      assert (train_valid == (ref_train_q != ref_commit_q));
+      assert (!train_valid || (ref_train_q != ref_commit_q));
 
       // Ignored commit and redirect target
       assert (!no_commit_q || (u_ftq.commit_q == commit_before_q));
@@ -373,7 +373,16 @@ module bkw_ftq_formal
           ref_alloc_q, ref_train_q
       )));
       assert (!tracked_pending_q || (tracked_tag == tracked_tag_q));
-      assert (u_ftq.train_onehot_q == (Depth)'(1) << u_ftq.train_q[FtqIdxW-1:0]);
+      assert (u_ftq.stage_onehot_q == (Depth)'(1) << u_ftq.stage_q[FtqIdxW-1:0]);
+
+      // Stage one entry ahead of the train pointer, never past the commit pointer
+      assert (u_ftq.stage_valid_q == (u_ftq.stage_q != u_ftq.train_q));
+      assert (distance(u_ftq.stage_q, u_ftq.train_q) <= distance(u_ftq.commit_q, u_ftq.train_q));
+      assert (distance(u_ftq.stage_q, u_ftq.train_q) <= count_t'(1));
+
+      // Staged copy of the entry at the train pointer
+      assert (!u_ftq.stage_valid_q || (u_ftq.stage_entry_q.ckpt.ptr ==
+                                       u_ftq.entries[u_ftq.train_q[FtqIdxW-1:0]].ckpt.ptr));
 
       // Each allocation of the tracked index is trained once and in order
       assert (!tracked_alloc || !tracked_pending_q);

@@ -298,7 +298,7 @@ module bkw_update_formal
                     (u_update.age_q[head_slot] == age_t'(Bound)));
             for (int j = 0; j < Depth; j++) begin
               if (pending[j]) begin
-                assert (slot_t'(head_slot - u_update.head) <= slot_t'(slot_t'(j) - u_update.head));
+                assert (head_slot >= slot_t'(j));
               end
             end
           end
@@ -310,7 +310,14 @@ module bkw_update_formal
       if (!rst_ni) begin
         stay_q <= '0;
       end else begin
-        stay_q <= swept[t] ? '0 : pending & ~issued;
+        // Records move up by one slot whenever a new one enters the queue.
+        if (swept[t]) begin
+          stay_q <= '0;
+        end else if (u_update.push) begin
+          stay_q <= (pending & ~issued) << 1;
+        end else begin
+          stay_q <= pending & ~issued;
+        end
       end
     end
 
@@ -339,7 +346,7 @@ module bkw_update_formal
       if (rst_ni) begin
         cover (tracking_q && (tracked_age_q == age_t'(Bound)) && landing);
         cover (tracking_q && swept[t]);
-        cover (formed[t] && (u_update.count_q == ($clog2(Depth) + 1)'(Depth)));
+        cover (formed[t] && (u_update.age_q[Depth-1] != '0));
       end
     end
 
@@ -352,7 +359,6 @@ module bkw_update_formal
         assert (!tracking_q || (seq_t'(tracked_seq_q - landed_q[t]) < outstanding));
         for (int i = 0; i < Depth; i++) begin
           if (pending[i]) begin
-            assert (slot_t'(slot_t'(i) - u_update.head) < u_update.count_q);
             assert (seq_t'(slot_seq[i] - landed_q[t]) < outstanding);
             assert (u_update.age_q[i] != '0);
             if (tracking_q && (slot_seq[i] == tracked_seq_q)) begin
@@ -361,8 +367,7 @@ module bkw_update_formal
             end
           end
           for (int j = 0; j < Depth; j++) begin
-            if (pending[i] && pending[j] &&
-                (slot_t'(slot_t'(i) - u_update.head) < slot_t'(slot_t'(j) - u_update.head))) begin
+            if (pending[i] && pending[j] && (i > j)) begin
               assert (seq_t'(slot_seq[i] - landed_q[t]) < seq_t'(slot_seq[j] - landed_q[t]));
               assert (u_update.age_q[i] > u_update.age_q[j]);
             end
@@ -374,7 +379,6 @@ module bkw_update_formal
 
   always_comb begin
     if (rst_ni) begin
-      assert (u_update.count_q <= ($clog2(Depth) + 1)'(Depth));
       for (int i = 0; i < Depth; i++) begin
         assert (u_update.age_q[i] <= age_t'(Bound));
       end

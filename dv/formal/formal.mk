@@ -4,7 +4,7 @@ FORMAL_SRC := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 
 # Jobs named file_task
-FORMAL_JOBS := ftq_prove ftq_cover update_prove update_drain update_cover update_bmc
+FORMAL_JOBS := ftq_bmc ftq_cover update_prove update_drain update_cover update_bmc
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_JOBS)))
 

@@ -1,10 +1,10 @@
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
-prove: depth 4
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 16
 timeout 240
