@@ -63,6 +63,7 @@ clean:
 include dv/tests/traces.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # Synthesis targets, kept last so that 'all' stays the default goal
 -include tools/synth.mk
