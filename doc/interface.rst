@@ -155,7 +155,7 @@ Timing
    * - maintenance, power
      - Requests are registered before use. ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` come from flops. Input delay at most 1.2 ns.
    * - context
-     - ``priv`` and ``asid`` are registered every cycle, also during reset, and S0 uses the value of the previous cycle. Because the back end changes them only together with a redirect, which restarts S0 in the next cycle, every block sees the context of its own path. ``boot_addr`` is sampled in the first cycle after reset. Input delay at most 1.2 ns.
+     - ``priv`` and ``asid`` are registered every cycle, also during reset, and S0 uses the value of the previous cycle. Because the back end changes them only together with a redirect, which restarts S0 in the next cycle, every block sees the context of its own path. ``boot_addr`` is registered the same way, and the first block starts at its value in the last cycle of reset. Input delay at most 1.2 ns.
 
 Every output is driven from a flop or through a multiplexer whose select comes from a flop, so the output delay budget of 1.0 ns holds for all of them.
 

@@ -130,19 +130,23 @@ module bkw_pred_pipe
   // the micro-BTB compare. The back end changes the context only together with a
   // redirect, and S0 restarts one cycle later, so it always sees the new value.
   // The copy loads during reset too, so the first block has the current context.
+  // The boot address is registered the same way, so S0 starts from its value in
+  // the last cycle of reset.
   priv_t      ctx_priv_q;
   asid_hash_t ctx_asid_hash_q;
+  vaddr_t     boot_addr_q;
 
   always_ff @(posedge clk_i) begin
     ctx_priv_q      <= ctx_i.priv;
     ctx_asid_hash_q <= asid_hash(ctx_i.asid);
+    boot_addr_q     <= ctx_i.boot_addr;
   end
 
   // The boot address stays out of the micro-BTB lookup. The micro-BTB is empty
   // after reset, so a forced miss in the boot cycle changes nothing.
   logic ubtb_hit;
 
-  assign s0_pc = boot_q ? ctx_i.boot_addr : pc_q;
+  assign s0_pc = boot_q ? boot_addr_q : pc_q;
   assign s0_asid_hash = ctx_asid_hash_q;
   assign tables_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
   assign ubtb_hit = ubtb_resp_i.hit && !boot_q;
