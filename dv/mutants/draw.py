@@ -52,6 +52,8 @@ UNIT_TESTS = {
     "bkw_sram_1rw": "unit-sram",
     "bkw_rf_1r1w": "unit-wrappers",
     "bkw_reset_sync": "unit-wrappers",
+    "bkw_tage": "unit-tage",
+    "bkw_tage_train": "unit-tage",
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
 }
