@@ -93,7 +93,7 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | first prediction after a mispredict in the next cycle | no late restart in any test | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.06 to 0.72 on the traces, missed on three of five | `make test` |
-| mutants killed or proved equivalent | MUTANTS_RESULT | `make mutants` |
+| mutants killed or proved equivalent | 26 killed, 3 proved equivalent, 1 waived of 30 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
 | line and branch coverage at least 90% | 99.5% of lines and 98.1% of branches from the top-level tests, 100% and 100% with the unit tests merged, 23 of 25 cover points reached | `make coverage` |
 | 400 MHz at the ASAP7 slow corner | missed: worst setup slack -515 ps by synthesis's layout estimate, 357,000 cells, 69,000 um2 | `make synth` |
