@@ -227,6 +227,51 @@ module tb_bimodal;
     check(row == InitRow, "a write during a sweep is dropped");
   endtask
 
+  // RESET IN MID-TRAFFIC
+  // Reset lands with a read and a write in flight. The held row shows the initial lanes from
+  // the reset on, a read in the first sweep cycle is dropped, and after the sweep the row
+  // written before the reset reads initial.
+  task automatic reset_mid_traffic();
+    next_wr = '{valid: 1'b1, row: 9'(row_of(PcA)), lane_en: 4'b1111, data: 20'hFFFFF};
+    step();
+    next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
+    step();
+    check(row == 20'hFFFFF, "read before the reset sees the write");
+    @(negedge clk);
+    rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
+    wr = '{valid: 1'b1, row: 9'(row_of(PcA) ^ 1), lane_en: 4'b1111, data: '0};
+    #2;
+    rst_ni = 1'b0;
+    #1;
+    check(row == InitRow, "reset shows the initial row at once");
+    repeat (2) begin
+      @(negedge clk);
+      #1;
+      check(row == InitRow, "initial row held in reset");
+    end
+    rd = '0;
+    wr = '0;
+    rst_ni = 1'b1;
+    held_exp = InitRow;
+    busy_prev_read = 0;
+
+    // The write offered during reset is not modelled, and the sweep clears its row either way.
+    next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
+    next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'd0};
+    step();
+    check(row == InitRow, "read in the first sweep cycle gives the initial row");
+    for (int r = 1; r < SweepRows; r++) begin
+      next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'(r)};
+      step();
+    end
+    next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
+    step();
+    check(row == InitRow, "first read after the post-reset sweep reads initial");
+    next_rd = '{valid: 1'b1, pc: PcA ^ 39'h20, priv: '0, asid_hash: '0};
+    step();
+    check(row == InitRow, "the other bank reads initial too");
+  endtask
+
   // RANDOM TABLE TRAFFIC
   vaddr_t pool[8];
 
@@ -483,6 +528,7 @@ module tb_bimodal;
 
     full_sweep();
     directed_table();
+    reset_mid_traffic();
     random_table();
     directed_training();
     random_training();

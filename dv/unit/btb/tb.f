@@ -3,4 +3,5 @@
 ../../../rtl/bkw_sram_1rw.sv
 ../../../rtl/bkw_btb.sv
 ../../../rtl/bkw_btb_train.sv
+../../../rtl/bkw_pred_form.sv
 tb_btb.sv

@@ -45,6 +45,29 @@ module tb_btb;
       .wr_o    (train_wr)
   );
 
+  // Block formation from the slots of the held response
+  vaddr_t form_pc;
+  bkw_slot_t [1:0] form_slot;
+  logic [1:0] form_dir;
+  logic form_cut;
+  logic form_taken;
+  logic form_taken_slot;
+  off_t form_end_off;
+  vaddr_t form_target;
+  bkw_spec_op_t form_op;
+
+  bkw_pred_form form (
+      .pc_i        (form_pc),
+      .slot_i      (form_slot),
+      .dir_i       (form_dir),
+      .cut_i       (form_cut),
+      .taken_o     (form_taken),
+      .taken_slot_o(form_taken_slot),
+      .end_off_o   (form_end_off),
+      .target_o    (form_target),
+      .op_o        (form_op)
+  );
+
   always #5 clk = ~clk;
 
   // WATCHDOG
@@ -172,6 +195,97 @@ module tb_btb;
     check(ok, what);
   endfunction
 
+  // BLOCK FORMATION MODEL
+  typedef struct packed {
+    logic   taken;
+    logic   taken_slot;
+    off_t   end_off;
+    vaddr_t target;
+    logic   taken_op;
+    vaddr_t br_pc;
+    vaddr_t op_target;
+    logic   call;
+    logic   ret;
+    vaddr_t ret_addr;
+    logic   imli_clear;
+    logic   imli_inc;
+  } form_t;
+
+  int formed_cuts = 0;
+  int formed_clears = 0;
+  int formed_wraps = 0;
+
+  function automatic form_t form_model(vaddr_t pc, bkw_slot_t [1:0] slot, logic [1:0] dir,
+                                       logic cut);
+    form_t f = '0;
+    int pick = -1;
+    for (int s = 0; s < 2; s++) begin
+      if (pick < 0 && slot[s].valid && (slot[s].br_type != BR_COND || dir[s])) pick = s;
+    end
+    if (pick >= 0) begin
+      vaddr_t br = {pc[38:5], slot[pick].off, 1'b0};
+      f.taken = 1'b1;
+      f.taken_slot = 1'(pick);
+      f.end_off = slot[pick].off;
+      f.target = slot[pick].target;
+      f.taken_op = 1'b1;
+      f.br_pc = br;
+      f.op_target = slot[pick].target;
+      f.call = slot[pick].br_type inside {BR_CALL, BR_INDCALL};
+      f.ret = slot[pick].br_type == BR_RET;
+      if (f.call) f.ret_addr = br + (slot[pick].rvc ? 39'd2 : 39'd4);
+      f.imli_inc = slot[pick].br_type == BR_COND && slot[pick].target < br;
+    end else if (cut) begin
+      f.end_off = slot[1].off;
+      f.target  = {pc[38:5], slot[1].off, 1'b0} + (slot[1].rvc ? 39'd2 : 39'd4);
+    end else begin
+      f.end_off = 4'd15;
+      f.target  = {pc[38:5] + 34'd1, 5'b0};
+    end
+    for (int s = 0; s < 2; s++) begin
+      vaddr_t br = {pc[38:5], slot[s].off, 1'b0};
+      if (slot[s].valid && slot[s].br_type == BR_COND && !dir[s] && slot[s].off <= f.end_off &&
+          slot[s].target < br) begin
+        f.imli_clear = 1'b1;
+      end
+    end
+    return f;
+  endfunction
+
+  // The valid flag of the operation is left out, because the rules define only its effects.
+  function automatic void check_form(string what);
+    form_t exp = form_model(form_pc, form_slot, form_dir, form_cut);
+    form_t got = '{
+        taken: form_taken,
+        taken_slot: form_taken_slot,
+        end_off: form_end_off,
+        target: form_target,
+        taken_op: form_op.taken,
+        br_pc: form_op.br_pc,
+        op_target: form_op.target,
+        call: form_op.call,
+        ret: form_op.ret,
+        ret_addr: form_op.ret_addr,
+        imli_clear: form_op.imli_clear,
+        imli_inc: form_op.imli_inc
+    };
+    // The branch address and target of an operation without a taken branch, and the return
+    // address of one without a call, are left unchecked.
+    if (!exp.taken_op) begin
+      got.br_pc = '0;
+      got.op_target = '0;
+    end
+    if (!exp.call) got.ret_addr = '0;
+    check(got == exp, what);
+    if (got != exp && failed <= MaxReports) begin
+      $display("  got %p", got);
+      $display("  exp %p", exp);
+    end
+    if (form_cut && !exp.taken) formed_cuts++;
+    if (exp.imli_clear) formed_clears++;
+    if (form_cut && !exp.taken && exp.target[38:5] != form_pc[38:5]) formed_wraps++;
+  endfunction
+
   // CYCLE DRIVER
   // Inputs change at the falling edge. The response of a read is checked at the falling edge
   // after it, and the model takes the writes of a cycle after its read was predicted.
@@ -181,6 +295,7 @@ module tb_btb;
   bkw_btb_wr_t next_wr = '0;
   bkw_sweep_t next_sweep = '0;
   bit busy_prev_read = 0;
+  vaddr_t held_pc = '0;
 
   task automatic step();
     bkw_btb_resp_t exp;
@@ -205,6 +320,13 @@ module tb_btb;
       held_exp = (rd.valid && !sweeping) ? exp : '0;
     end
     compare_resp(held_exp, "BTB response");
+    if (rd.valid && !sweeping) held_pc = rd.pc;
+    form_pc   = held_pc;
+    form_slot = resp.slot;
+    form_cut  = resp.cut;
+    form_dir  = 2'($urandom());
+    #1;
+    check_form("block formed from the held response");
     next_rd = '0;
     next_wr = '0;
     next_sweep = '0;
@@ -339,6 +461,217 @@ module tb_btb;
     check(!resp.valid && resp.meta.way_valid == '0, "sweep voids the held response");
     get(WinA, 2'd1, 4'h3);
     check(resp.valid && resp.meta.way_valid == '0, "swept row reads empty");
+  endtask
+
+  // MULTI-HIT, CUT AND LATE START OFFSETS
+  localparam vaddr_t WinB = 39'h3C_0F0F_1A40;
+
+  task automatic put_way(int way, int off, br_type_e kind, logic rvc, vaddr_t target);
+    put(WinB, way, off, kind, rvc, target, 2'd2, 4'hA);
+  endtask
+
+  task automatic get_at(int start);
+    get(WinB | 39'(start << 1), 2'd2, 4'hA);
+  endtask
+
+  // Forms the block of the held response with the given directions
+  task automatic form_with(logic [1:0] dir, vaddr_t pc);
+    form_pc   = pc;
+    form_slot = resp.slot;
+    form_cut  = resp.cut;
+    form_dir  = dir;
+    #1;
+    check_form("directed block formation");
+  endtask
+
+  task automatic directed_multihit();
+    // all four ways at one offset leave one slot, from way 3
+    put_way(0, 6, BR_COND, 1'b0, WinB + 39'h100);
+    put_way(1, 6, BR_JUMP, 1'b1, WinB + 39'h200);
+    put_way(2, 6, BR_CALL, 1'b0, WinB + 39'h300);
+    put_way(3, 6, BR_IND, 1'b1, WinB + 39'h400);
+    get_at(0);
+    check(
+        resp.slot[0].valid && resp.slot[0].way == 2'd3 && resp.slot[0].br_type == BR_IND &&
+          resp.slot[0].target == WinB + 39'h400 && !resp.slot[1].valid && !resp.cut,
+        "four hits at one offset give one slot from way 3");
+
+    // a duplicate below two more offsets still cuts after the second offset
+    put_way(2, 4, BR_COND, 1'b0, WinB + 39'h300);
+    put_way(1, 4, BR_COND, 1'b0, WinB - 39'h80);
+    put_way(0, 9, BR_COND, 1'b0, WinB + 39'h100);
+    put_way(3, 12, BR_JUMP, 1'b0, WinB + 39'h1_0000);
+    get_at(0);
+    check(
+        resp.slot[0].off == 4'd4 && resp.slot[0].way == 2'd2 && resp.slot[1].off == 4'd9 &&
+          resp.slot[1].way == 2'd0 && resp.cut,
+        "duplicate at slot 0, cut by the third offset");
+    form_with(2'b00, WinB);
+    check(!form_taken && form_end_off == 4'd9 && form_target == slot_pc(WinB, 4'd9) + 39'd4,
+          "cut block ends at slot 1 and continues after it");
+
+    // a duplicate at the second offset is no third branch
+    put_way(3, 9, BR_RET, 1'b1, WinB + 39'h20);
+    get_at(0);
+    check(
+        resp.slot[0].way == 2'd2 && resp.slot[1].off == 4'd9 && resp.slot[1].way == 2'd3 &&
+          resp.slot[1].br_type == BR_RET && !resp.cut,
+        "duplicate at slot 1 does not cut");
+
+    // a higher way that misses on context does not shadow a hit
+    put(WinB, 3, 4, BR_JUMP, 1'b0, WinB + 39'h40, 2'd3, 4'hA);
+    get_at(0);
+    check(
+        resp.slot[0].off == 4'd4 && resp.slot[0].way == 2'd2 && resp.slot[1].off == 4'd9 &&
+          resp.slot[1].way == 2'd0 && !resp.cut,
+        "a way of another context shadows nothing");
+
+    // start offsets near the end of the window
+    put_way(0, 14, BR_COND, 1'b0, WinB - 39'h200);
+    put_way(1, 15, BR_COND, 1'b0, WinB - 39'h100);
+    put_way(2, 13, BR_JUMP, 1'b1, WinB + 39'h40);
+    put_way(3, 15, BR_COND, 1'b0, WinB - 39'h300);
+    get_at(14);
+    check(
+        resp.slot[0].off == 4'd14 && resp.slot[0].way == 2'd0 && resp.slot[1].off == 4'd15 &&
+          resp.slot[1].way == 2'd3 && !resp.cut,
+        "start 14 takes offsets 14 and 15");
+    form_with(2'b00, WinB | 39'(14 << 1));
+    check(!form_taken && form_end_off == 4'd15 && form_target == next_window(WinB
+          ) && form_op.imli_clear, "start 14, both backward slots not taken, falls through");
+    get_at(15);
+    check(resp.slot[0].off == 4'd15 && resp.slot[0].way == 2'd3 && !resp.slot[1].valid && !resp.cut,
+          "start 15 keeps the higher way at offset 15");
+    form_with(2'b01, WinB | 39'(15 << 1));
+    check(
+        form_taken && form_end_off == 4'd15 && form_target == WinB - 39'h300 &&
+          form_op.imli_inc && !form_op.imli_clear,
+        "start 15, taken backward branch");
+
+    // cut at offset 15 and 14 with 4-byte slot 1 crosses into the next window
+    put_way(2, 2, BR_COND, 1'b0, WinB + 39'h40);
+    put_way(1, 10, BR_COND, 1'b0, WinB + 39'h80);
+    get_at(0);
+    check(resp.slot[0].off == 4'd2 && resp.slot[1].off == 4'd10 && resp.cut,
+          "offsets 2, 10, 14 and 15 cut after 10");
+    get_at(3);
+    check(resp.slot[0].off == 4'd10 && resp.slot[1].off == 4'd14 && resp.cut,
+          "start 3 cuts after 14");
+    form_with(2'b00, WinB | 39'(3 << 1));
+    check(form_end_off == 4'd14 && form_target == next_window(WinB),
+          "4-byte slot 1 at 14 continues at the next window");
+    put_way(2, 11, BR_COND, 1'b0, WinB + 39'h80);
+    get_at(11);
+    check(resp.slot[0].off == 4'd11 && resp.slot[1].off == 4'd14 && resp.cut,
+          "start 11 cuts after 14");
+    put_way(0, 14, BR_COND, 1'b1, WinB + 39'h80);
+    put_way(2, 12, BR_COND, 1'b0, WinB + 39'h80);
+    get_at(11);
+    check(resp.slot[0].off == 4'd12 && resp.slot[1].off == 4'd14 && resp.cut,
+          "start 11 cuts after the compressed slot 1 at 14");
+    form_with(2'b00, WinB | 39'(11 << 1));
+    check(form_end_off == 4'd14 && form_target == (WinB | 39'(15 << 1)),
+          "2-byte slot 1 at 14 continues at offset 15");
+    put_way(2, 13, BR_COND, 1'b0, WinB + 39'h80);
+    put_way(0, 14, BR_COND, 1'b0, WinB + 39'h80);
+    put_way(3, 5, BR_COND, 1'b0, WinB + 39'h80);
+    put_way(1, 15, BR_COND, 1'b0, WinB + 39'h80);
+    get_at(0);
+    check(resp.slot[0].off == 4'd5 && resp.slot[1].off == 4'd13 && resp.cut,
+          "four offsets cut after the second");
+    get_at(13);
+    check(resp.slot[0].off == 4'd13 && resp.slot[1].off == 4'd14 && resp.cut,
+          "start 13 cuts after 14");
+    get_at(14);
+    check(resp.slot[0].off == 4'd14 && resp.slot[1].off == 4'd15 && !resp.cut,
+          "start 14 leaves two slots");
+    form_with(2'b00, WinB | 39'(14 << 1));
+    check(form_end_off == 4'd15 && form_target == next_window(WinB) && !form_op.imli_clear,
+          "forward not-taken slots fall through without a clear");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Reset lands with a read and a write in flight. The response is void from the reset on, the
+  // sweep that follows reset runs, and the first read after it sees empty ways.
+  task automatic reset_mid_traffic();
+    put_way(0, 3, BR_JUMP, 1'b0, WinB + 39'h40);
+    get_at(0);
+    check(resp.valid && resp.slot[0].valid, "read before the reset hits");
+    @(negedge clk);
+    rd = '{valid: 1'b1, pc: WinB, priv: 2'd2, asid_hash: 4'hA};
+    wr = '0;
+    #2;
+    rst_ni = 1'b0;
+    #1;
+    check(
+        !resp.valid && resp.meta.way_valid == '0 && resp.meta.way_hit == '0 &&
+          !resp.slot[0].valid && !resp.slot[1].valid && !resp.cut,
+        "reset voids the held response at once");
+    repeat (2) begin
+      @(negedge clk);
+      #1;
+      check(!resp.valid && !resp.slot[0].valid, "response stays void in reset");
+    end
+    rd = '0;
+    rst_ni = 1'b1;
+    held_exp = '0;
+    busy_prev_read = 0;
+
+    // first cycle after reset: a read meets the first sweep row and is dropped
+    next_rd = '{valid: 1'b1, pc: WinB, priv: 2'd2, asid_hash: 4'hA};
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'd0;
+    step();
+    check(!resp.valid && !resp.slot[0].valid, "read in the first sweep cycle gives nothing");
+    for (int row = 1; row < SweepRows; row++) begin
+      next_sweep.active[GRP_BTB] = 1'b1;
+      next_sweep.row = 9'(row);
+      step();
+    end
+    get_at(0);
+    check(resp.valid && resp.meta.way_valid == '0 && !resp.slot[0].valid,
+          "first read after the post-reset sweep sees empty ways");
+  endtask
+
+  // SWEEP MEETS FILL
+  task automatic sweep_meets_fill();
+    int row = btb_model::set_of(WinB) >> 1;
+
+    // a fill in a sweep cycle is dropped, one cycle later it lands
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'(row);
+    next_wr.valid = 1'b1;
+    next_wr.set = 10'(btb_model::set_of(WinB));
+    next_wr.way = 2'd1;
+    next_wr.entry = '{
+        tag: btb_model::tag_of(WinB),
+        priv: 2'd2,
+        asid_hash: 4'hA,
+        off: 4'd7,
+        br_type: BR_JUMP,
+        rvc: 1'b0,
+        target: 20'h00123
+    };
+    step();
+    get_at(0);
+    check(resp.valid && resp.meta.way_valid == '0, "fill in the sweep cycle of its row is dropped");
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'(row ^ 1);
+    next_wr.valid = 1'b1;
+    next_wr.set = 10'(btb_model::set_of(WinB));
+    next_wr.way = 2'd1;
+    next_wr.entry.off = 4'd7;
+    next_wr.entry.br_type = BR_JUMP;
+    next_wr.entry.tag = btb_model::tag_of(WinB);
+    next_wr.entry.priv = 2'd2;
+    next_wr.entry.asid_hash = 4'hA;
+    step();
+    get_at(0);
+    check(resp.meta.way_valid == '0, "fill in a sweep of another row is dropped too");
+    put_way(1, 7, BR_JUMP, 1'b0, WinB + 39'h60);
+    get_at(0);
+    check(resp.slot[0].valid && resp.slot[0].way == 2'd1 && resp.slot[0].target == WinB + 39'h60,
+          "fill after the sweep lands");
   endtask
 
   // RANDOM TRAFFIC
@@ -929,7 +1262,16 @@ module tb_btb;
 
     full_sweep();
     directed_lookup();
+    directed_multihit();
+    sweep_meets_fill();
+    reset_mid_traffic();
     random_traffic();
+    check(formed_cuts > 20 && formed_clears > 20 && formed_wraps > 0, $sformatf(
+          "block formation reached cut blocks (%0d), clears (%0d), cuts into the next window (%0d)",
+          formed_cuts,
+          formed_clears,
+          formed_wraps
+          ));
     directed_training();
     random_training();
 

@@ -421,10 +421,71 @@ module tb_hist;
     upd = '0;
   endtask
 
+  // S1 OVERRIDE, THEN A BACK-END REDIRECT
+  // S0 updates for blocks A, B and C, S1 overrides B, the back end redirects in the next
+  // cycle (no update), and the repair of that redirect lands one cycle later with S0's own
+  // update chained on it. The history is long enough that every leaving bit is in use.
+  task automatic advance();
+    @(negedge clk);
+    cycle++;
+    check_model(current);
+  endtask
+
+  function automatic bkw_spec_op_t taken_op();
+    return plain_op(1'b1, random_pc(), random_pc(), 1'($urandom()), 1'($urandom()));
+  endfunction
+
+  task automatic override_then_redirect(int unsigned repair_depth);
+    for (int n = 0; n < 3; n++) begin
+      step_normal(taken_op());
+      advance();
+    end
+    step_repair(1, taken_op());
+    advance();
+    repair = '0;
+    step_idle();
+    advance();
+    step_deferred(repair_depth, taken_op(), 1'b1);
+    advance();
+    repair = '0;
+    for (int n = 0; n < 3; n++) begin
+      step_normal(taken_op());
+      advance();
+    end
+  endtask
+
+  task automatic directed_override_redirect();
+    reset_all();
+    set_mix(100, 0, 0, 20, 50);
+    for (int n = 0; n < 400; n++) begin
+      step_normal(taken_op());
+      advance();
+    end
+    // the redirect repairs the overridden block itself, then an older one, then a not-taken one
+    override_then_redirect(0);
+    override_then_redirect(1);
+    override_then_redirect(2);
+    for (int n = 0; n < 3; n++) begin
+      step_normal(taken_op());
+      advance();
+    end
+    step_repair(1, taken_op());
+    advance();
+    repair = '0;
+    step_idle();
+    advance();
+    step_deferred(0, plain_op(1'b0, random_pc(), random_pc(), 1'b1, 1'b0), 1'b1);
+    advance();
+    repair = '0;
+    upd = '0;
+    advance();
+  endtask
+
   // MAIN
   initial begin
     reset_all();
     directed();
+    directed_override_redirect();
 
     // Random phases start from a fresh reset
     reset_all();

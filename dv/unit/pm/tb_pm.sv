@@ -3,7 +3,7 @@ module tb_pm;
   import bkw_pkg::*;
 
   localparam int unsigned SweepCycles = 512;
-  localparam int unsigned WatchdogCycles = 5000;
+  localparam int unsigned WatchdogCycles = 9000;
   localparam int unsigned MaxReports = 20;
   localparam logic [NumGroups-1:0] Swept = 6'b000111;  // BTB, bimodal and TAGE groups
 
@@ -97,6 +97,78 @@ module tb_pm;
     rst_n = 1'b1;
   endtask
 
+  // MAINTENANCE AND POWER PROBES
+  // These follow the interface rules for maintenance and reduced mode, which the controller
+  // does not serve yet, so they run only on request.
+  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100;  // TAGE, corrector, indirect
+  localparam int unsigned DoneBound = 1100;
+
+  task automatic quiet_inputs();
+    maint_valid = 1'b0;
+    maint = '0;
+    pwr_req = 1'b0;
+    group_busy = '0;
+  endtask
+
+  // A fence.i after the post-reset sweep is accepted, sweeps the BTB group and finishes in time
+  task automatic probe_maint();
+    int accepted = -1;
+    int done = -1;
+    bit btb_swept = 0;
+    quiet_inputs();
+    apply_reset(2);
+    repeat (SweepCycles + 2) @(negedge clk);
+    maint_valid = 1'b1;
+    maint.op = MAINT_FENCE_I;
+    for (int n = 0; n < 64 && accepted < 0; n++) begin
+      @(posedge clk);
+      if (maint_ready) accepted = n;
+      @(negedge clk);
+    end
+    maint_valid = 1'b0;
+    check(accepted >= 0, "fence.i is accepted after the post-reset sweep");
+    for (int n = 0; n <= DoneBound && done < 0; n++) begin
+      @(negedge clk);
+      if (sweep.active[GRP_BTB]) btb_swept = 1;
+      if (maint_done) done = n;
+    end
+    check(done >= 0, "maint_done pulses within 1,100 cycles of acceptance");
+    check(btb_swept, "fence.i sweeps the BTB group");
+  endtask
+
+  // With pwr_req high as reset ends, the power-down groups stay out of the sweep and the
+  // acknowledge rises once the other groups are swept
+  task automatic probe_pwr_at_reset();
+    int ack = -1;
+    int swept_cycles = 0;
+    quiet_inputs();
+    pwr_req = 1'b1;
+    apply_reset(2);
+    for (int n = 0; n < SweepCycles + 64 && ack < 0; n++) begin
+      @(negedge clk);
+      #1;
+      if (n < SweepCycles && (sweep.active & PowerGroups) != '0) swept_cycles++;
+      if (pwr_ack) ack = n;
+    end
+    check(swept_cycles == 0, $sformatf(
+          "power-down groups parked in the post-reset sweep (swept in %0d cycles)", swept_cycles));
+    check(ack >= 0, "pwr_ack rises after the post-reset sweep of the other groups");
+
+    // Wake sweeps the parked groups, then the acknowledge falls. The controller lowers its
+    // request only after it has seen the acknowledge.
+    if (ack >= 0) begin
+      pwr_req = 1'b0;
+      ack = 1;
+      for (int n = 0; n < 2 * SweepCycles && ack != 0; n++) begin
+        @(negedge clk);
+        if (n == 4)
+          check((sweep.active & PowerGroups & Swept) != '0, "wake sweeps the parked groups");
+        ack = pwr_ack;
+      end
+      check(ack == 0, "pwr_ack falls after the wake sweep");
+    end
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -122,6 +194,9 @@ module tb_pm;
     for (int n = 0; n < SweepCycles + 100; n++) begin
       check_cycle(n);
     end
+
+    if ($test$plusargs("probe_pm_maint")) probe_maint();
+    if ($test$plusargs("probe_pm_pwr_at_reset")) probe_pwr_at_reset();
 
     if (failed != 0) begin
       $error("sweep controller mismatches");

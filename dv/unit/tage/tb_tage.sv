@@ -396,6 +396,155 @@ module tb_tage;
     check(meta == '0, "read without a request gives zero metadata");
   endtask
 
+  // EQUAL TAGS IN SEVERAL TABLES
+  // Tables 1 and 2 and tables 7 and 8 share their tag widths, so equal folds give equal tags.
+  function automatic bkw_tage_req_t equal_tag_request();
+    bkw_tage_req_t req = hand_request();
+    req.folds.tage_tag0[1] = req.folds.tage_tag0[0];
+    req.folds.tage_tag1[1] = req.folds.tage_tag1[0];
+    req.folds.tage_tag0[7] = req.folds.tage_tag0[6];
+    req.folds.tage_tag1[7] = req.folds.tage_tag1[6];
+    for (int t = 0; t < NumTables; t++) begin
+      if (tag_of(req, t) == 0)
+        $fatal(1, "equal-tag request hits the swept tables in table %0d", t + 1);
+    end
+    if (tag_of(req, 0) != tag_of(req, 1) || tag_of(req, 6) != tag_of(req, 7)) begin
+      $fatal(1, "equal-tag request does not give equal tags");
+    end
+    return req;
+  endfunction
+
+  task automatic clear_lanes(bkw_tage_req_t req);
+    for (int t = 0; t < NumTables; t++) begin
+      next_wr[t] = lane_write(req, t, 0, 0, 1'b0, 1'b0);
+      next_wr[t].lane_en = 4'b1111;
+      next_wr[t].data[1] = next_wr[t].data[0];
+    end
+    step();
+  endtask
+
+  task automatic directed_equal_tags();
+    bkw_tage_req_t req = equal_tag_request();
+
+    // tables 7 and 8 both hit slot 0, a weak table 8 without useful bit yields to table 7
+    clear_lanes(req);
+    next_wr[6] = lane_write(req, 6, 0, 3, 1'b0, 1'b1);
+    next_wr[7] = lane_write(req, 7, 0, -1, 1'b0, 1'b1);
+    step();
+    read_hand(req, 2'b00, 4'sd0);
+    check(meta.slot[0].provider == 8 && meta.slot[0].alt == 7 && meta.slot[0].hit == 8'b1100_0000,
+          "equal tags in tables 7 and 8, provider 8 and alternate 7");
+    check(meta.slot[0].alt_used && meta.slot[0].tage_taken && meta.slot[0].alt_ctr == 3'd3,
+          "weak table 8 yields to a taken table 7");
+    next_use_alt = -4'sd1;
+    step();
+    check(!meta.slot[0].alt_used && !meta.slot[0].tage_taken,
+          "negative use-alternate keeps the weak not-taken table 8");
+
+    // every table hits, provider 8 and alternate 7
+    for (int t = 0; t < 6; t++) next_wr[t] = lane_write(req, t, 0, -4, 1'b1, 1'b1);
+    step();
+    read_hand(req, 2'b11, 4'sd0);
+    check(meta.slot[0].provider == 8 && meta.slot[0].alt == 7 && meta.slot[0].hit == '1,
+          "all tables hit, provider 8 and alternate 7");
+
+    // tables 1 and 8 only: the alternate skips the six misses
+    for (int t = 1; t < 7; t++) next_wr[t] = lane_write(req, t, 0, 2, 1'b0, 1'b0);
+    step();
+    read_hand(req, 2'b11, 4'sd0);
+    check(
+        meta.slot[0].provider == 8 && meta.slot[0].alt == 1 && meta.slot[0].alt_used &&
+          !meta.slot[0].tage_taken,
+        "tables 1 and 8, a weak provider takes table 1's direction");
+
+    // equal tags in tables 1 and 2 on slot 1 leave slot 0 alone
+    next_wr[0] = lane_write(req, 0, 1, 1, 1'b0, 1'b1);
+    next_wr[1] = lane_write(req, 1, 1, 0, 1'b1, 1'b1);
+    step();
+    read_hand(req, 2'b00, 4'sd0);
+    check(
+        meta.slot[1].provider == 2 && meta.slot[1].alt == 1 && !meta.slot[1].alt_used &&
+          meta.slot[1].tage_taken,
+        "equal tags in tables 1 and 2, a useful weak provider is kept");
+    check(meta.slot[0].provider == 8 && meta.slot[0].alt == 1, "slot 0 unchanged by slot 1 writes");
+    clear_lanes(req);
+  endtask
+
+  // BANKS OF ONE TABLE
+  // The row index differs in bit 0 only, so both rows share their row in bank and differ in bank.
+  task automatic directed_banks();
+    bkw_tage_req_t req = hand_request();
+    bkw_tage_req_t pair = hand_request();
+    for (int t = 0; t < NumTables; t++) pair.folds.tage_idx[t] ^= 10'd1;
+    clear_lanes(req);
+    clear_lanes(pair);
+
+    // read one bank while the other bank of every table takes a hitting write
+    next_s1 = req;
+    next_rd = 1'b1;
+    for (int t = 0; t < NumTables; t++) begin
+      next_wr[t] = lane_write(pair, t, 0, 3, 1'b1, 1'b1);
+      check(index_of(pair, t) == (index_of(req, t) ^ 1), "paired rows differ in the bank bit");
+    end
+    step();
+    next_s1 = '0;
+    next_dir = 2'b00;
+    next_use_alt = 4'sd0;
+    step();
+    check(meta.read && meta.slot[0].hit == '0, "read beside writes to the other banks misses");
+    read_hand(pair, 2'b00, 4'sd0);
+    check(meta.slot[0].hit == '1 && meta.slot[0].provider == 8,
+          "the other banks hold the writes of that cycle");
+    read_hand(req, 2'b00, 4'sd0);
+    check(meta.slot[0].hit == '0, "the first banks were left alone");
+    clear_lanes(pair);
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Reset lands with a held read and a new read in flight. The metadata is zero from the reset
+  // on, a read in the first sweep cycle reads nothing, and after the sweep no lane hits.
+  task automatic reset_mid_traffic();
+    bkw_tage_req_t req = hand_request();
+    next_wr[3] = lane_write(req, 3, 0, 2, 1'b1, 1'b1);
+    step();
+    read_hand(req, 2'b00, 4'sd0);
+    check(meta.read && meta.slot[0].provider == 4, "read before the reset hits table 4");
+    @(negedge clk);
+    s1 = req;
+    rd = 1'b1;
+    wr = '0;
+    #2;
+    rst_ni = 1'b0;
+    #1;
+    check(meta == '0, "reset clears the metadata at once");
+    repeat (2) begin
+      @(negedge clk);
+      #1;
+      check(meta == '0, "metadata stays zero in reset");
+    end
+    rd = 1'b0;
+    s1 = '0;
+    rst_ni = 1'b1;
+    held_read = 0;
+    prev_rd = 0;
+
+    next_s1 = req;
+    next_rd = 1'b1;
+    next_sweep.active[GRP_TAGE] = 1'b1;
+    next_sweep.row = 9'd0;
+    step();
+    next_s1 = '0;
+    for (int r = 1; r < SweepRows; r++) begin
+      next_sweep.active[GRP_TAGE] = 1'b1;
+      next_sweep.row = 9'(r);
+      step();
+      if (r == 1) check(meta == '0, "read in the first sweep cycle gives no metadata");
+    end
+    read_hand(req, 2'b01, 4'sd0);
+    check(meta.read && meta.slot[0].hit == '0 && meta.slot[0].tage_taken,
+          "first read after the post-reset sweep hits nothing");
+  endtask
+
   // RANDOM TABLE TRAFFIC
   bkw_tage_req_t contexts[NumContexts];
 
@@ -911,6 +1060,9 @@ module tb_tage;
 
     full_sweep();
     directed_table();
+    directed_equal_tags();
+    directed_banks();
+    reset_mid_traffic();
     random_table();
     directed_training();
     random_training();

@@ -262,6 +262,101 @@ module tb_ubtb;
     probe(1, 1, "entry 1 kept");
   endtask
 
+  // TRAININGS THAT MEET ON ONE ENTRY
+  task automatic flush_all();
+    next_flush = 1;
+    step();
+    step();
+  endtask
+
+  task automatic directed_meets();
+    bkw_ubtb_train_t first;
+    bkw_ubtb_train_t second;
+    bkw_ubtb_train_t other_priv;
+
+    // the same block twice in a row makes one entry, so 31 more blocks fit without a victim
+    flush_all();
+    first = block_of(40, 1'b1);
+    second = block_of(40, 1'b1);
+    second.target = first.target ^ 39'h40;
+    next_train = first;
+    step();
+    next_train = second;
+    step();
+    step();
+    next_lookup = read_of(40);
+    step();
+    check(resp.hit && resp.target == second.target,
+          "second training of a block overwrites the first");
+    for (int k = 0; k < Entries - 1; k++) fill(k);
+    for (int k = 0; k < Entries - 1; k++) probe(k, 1, "block kept beside the retrained one");
+    next_lookup = read_of(40);
+    step();
+    check(resp.hit && resp.target == second.target, "retrained block holds one entry");
+
+    // taken then not taken in consecutive cycles leaves no entry, and the reverse one entry
+    flush_all();
+    next_train = block_of(41, 1'b1);
+    step();
+    next_train = block_of(41, 1'b0);
+    step();
+    step();
+    probe(41, 0, "not-taken training right after a fill invalidates it");
+    next_train = block_of(41, 1'b0);
+    step();
+    next_train = block_of(41, 1'b1);
+    step();
+    step();
+    probe(41, 1, "fill right after a not-taken training lands");
+
+    // one start PC in two privilege levels holds two entries, each with its own block
+    flush_all();
+    first = block_of(42, 1'b1);
+    other_priv = block_of(42, 1'b1);
+    other_priv.priv = 2'd3;
+    other_priv.target = first.target ^ 39'h1000;
+    train_block(first);
+    train_block(other_priv);
+    next_lookup = read_of(42);
+    step();
+    check(resp.hit && resp.target == first.target, "lookup in the first privilege");
+    next_lookup = read_of(42);
+    next_lookup.priv = 2'd3;
+    step();
+    check(resp.hit && resp.target == other_priv.target, "lookup in the second privilege");
+    other_priv.taken = 1'b0;
+    train_block(other_priv);
+    probe(42, 1, "invalidation in one privilege leaves the other");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Reset lands while a training is registered and another is offered. Neither is written,
+  // every entry is invalid from the reset on, and a fill in the first cycle after reset lands.
+  task automatic reset_mid_traffic();
+    for (int k = 0; k < 4; k++) fill(k);
+    next_train = block_of(5, 1'b1);
+    step();
+    @(negedge clk);
+    train  = block_of(6, 1'b1);
+    lookup = read_of(0);
+    #2;
+    rst_ni = 1'b0;
+    #1;
+    check(!resp.hit, "reset invalidates every entry at once");
+    @(negedge clk);
+    @(negedge clk);
+    train  = '0;
+    rst_ni = 1'b1;
+    model.flush();
+    pending = '0;
+    for (int k = 0; k < 7; k++) probe(k, 0, "entry written before the reset misses");
+    next_train  = block_of(7, 1'b1);
+    next_lookup = read_of(7);
+    step();
+    probe(7, 0, "first fill after reset is registered");
+    probe(7, 1, "first fill after reset lands");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_traffic();
     for (int n = 0; n < RandomCycles; n++) begin
@@ -292,6 +387,8 @@ module tb_ubtb;
     rst_ni = 1'b1;
 
     directed();
+    directed_meets();
+    reset_mid_traffic();
     random_traffic();
 
     $display("%0d passed, %0d failed", passed, failed);
