@@ -13,22 +13,36 @@ module bkw_pred_form
     output bkw_spec_op_t       op_o
 );
 
+  typedef logic [VaW-1:WinLsb] window_t;
+  typedef logic [WinLsb:0] low_sum_t;
+
   // SLOT DECODE
+  window_t        window;
+  window_t        window_next;
   logic     [1:0] is_cond;
   logic     [1:0] takes;
   vaddr_t   [1:0] branch_pc;
+  low_sum_t [1:0] low_sum;
+  vaddr_t   [1:0] after_branch;
   logic     [1:0] backward;
   off_t           chosen_off;
   br_type_e       chosen_type;
-  logic           chosen_rvc;
   vaddr_t         chosen_target;
+
+  // The address after a branch only carries into the window bits, so the
+  // window increment is formed from pc_i alone and the slot picks it. This
+  // keeps a full-width adder off the path of the BTB output.
+  assign window      = pc_i[VaW-1:WinLsb];
+  assign window_next = window + 1'b1;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      is_cond[s]   = slot_i[s].valid && (slot_i[s].br_type == BR_COND);
-      takes[s]     = slot_i[s].valid && (!is_cond[s] || dir_i[s]);
+      low_sum[s] = {1'b0, slot_i[s].off, 1'b0} + (slot_i[s].rvc ? low_sum_t'(2) : low_sum_t'(4));
+      is_cond[s] = slot_i[s].valid && (slot_i[s].br_type == BR_COND);
+      takes[s] = slot_i[s].valid && (!is_cond[s] || dir_i[s]);
       branch_pc[s] = slot_pc(pc_i, slot_i[s].off);
-      backward[s]  = slot_i[s].target < branch_pc[s];
+      after_branch[s] = {low_sum[s][WinLsb] ? window_next : window, low_sum[s][WinLsb-1:0]};
+      backward[s] = slot_i[s].target < branch_pc[s];
     end
   end
 
@@ -37,7 +51,6 @@ module bkw_pred_form
   assign taken_slot_o  = !takes[0] && takes[1];
   assign chosen_off    = slot_i[taken_slot_o].off;
   assign chosen_type   = slot_i[taken_slot_o].br_type;
-  assign chosen_rvc    = slot_i[taken_slot_o].rvc;
   assign chosen_target = slot_i[taken_slot_o].target;
 
   always_comb begin
@@ -46,10 +59,10 @@ module bkw_pred_form
       target_o  = chosen_target;
     end else if (cut_i && slot_i[1].valid) begin
       end_off_o = slot_i[1].off;
-      target_o  = after_insn(branch_pc[1], slot_i[1].rvc);
+      target_o  = after_branch[1];
     end else begin
       end_off_o = '1;
-      target_o  = next_window(pc_i);
+      target_o  = {window_next, {WinLsb{1'b0}}};
     end
   end
 
@@ -84,7 +97,7 @@ module bkw_pred_form
       op_o.call   = (chosen_type == BR_CALL) || (chosen_type == BR_INDCALL);
       op_o.ret    = chosen_type == BR_RET;
       if (op_o.call) begin
-        op_o.ret_addr = after_insn(taken_pc, chosen_rvc);
+        op_o.ret_addr = after_branch[taken_slot_o];
       end
     end
   end

@@ -161,8 +161,20 @@ module bkw_pred_pipe
       };
 
   // S0 NEXT PC
+  // The return address only carries into the window bits, so it picks the
+  // fall-through window instead of adding after the micro-BTB compare.
+  localparam logic [WinLsb:0] RvcStep = 2;
+  localparam logic [WinLsb:0] InsnStep = 4;
+
+  logic   [WinLsb:0] s0_ret_low;
+  vaddr_t            s0_ret_addr;
+
   assign s0_fall_through = next_window(s0_pc);
   assign s0_branch_pc = slot_pc(s0_pc, ubtb_resp_i.end_off);
+  assign s0_ret_low = {1'b0, ubtb_resp_i.end_off, 1'b0} + (ubtb_resp_i.rvc ? RvcStep : InsnStep);
+  assign s0_ret_addr = {
+    s0_ret_low[WinLsb] ? s0_fall_through[VaW-1:WinLsb] : s0_pc[VaW-1:WinLsb], s0_ret_low[WinLsb-1:0]
+  };
 
   always_comb begin
     s0_pred = '0;
@@ -180,7 +192,7 @@ module bkw_pred_pipe
       s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
       s0_pred.op.imli_inc = ubtb_resp_i.imli_inc;
       if (s0_pred.op.call) begin
-        s0_pred.op.ret_addr = after_insn(s0_branch_pc, ubtb_resp_i.rvc);
+        s0_pred.op.ret_addr = s0_ret_addr;
       end
     end else begin
       s0_pred.end_off = '1;
@@ -232,19 +244,30 @@ module bkw_pred_pipe
     end
   end
 
-  bkw_pred_form u_s1_form (
-      .pc_i        (s1_q.pc),
-      .slot_i      (s1_slot),
-      .dir_i       (s1_dir),
-      .cut_i       (s1_cut),
-      .taken_o     (s1_pred.taken),
-      .taken_slot_o(s1_pred.taken_slot),
-      .end_off_o   (s1_pred.end_off),
-      .target_o    (s1_pred.target),
-      .op_o        (s1_pred.op)
-  );
+  // The block and its compare with S0 are formed for all four direction pairs straight from
+  // the BTB slots. The directions, which wait for the bimodal lane select and the micro-BTB
+  // check, only pick one.
+  pred_t [3:0] s1_option;
+  logic  [3:0] s1_option_differs;
 
-  assign s1_differs = s1_pred != s1_q.pred;
+  for (genvar d = 0; d < 4; d++) begin : g_s1_option
+    bkw_pred_form u_s1_form (
+        .pc_i        (s1_q.pc),
+        .slot_i      (s1_slot),
+        .dir_i       (2'(d)),
+        .cut_i       (s1_cut),
+        .taken_o     (s1_option[d].taken),
+        .taken_slot_o(s1_option[d].taken_slot),
+        .end_off_o   (s1_option[d].end_off),
+        .target_o    (s1_option[d].target),
+        .op_o        (s1_option[d].op)
+    );
+
+    assign s1_option_differs[d] = s1_option[d] != s1_q.pred;
+  end
+
+  assign s1_pred    = s1_option[s1_dir];
+  assign s1_differs = s1_option_differs[s1_dir];
 
   // S1 LATE READ
   // BTB candidates never lie before the start offset, so any conditional slot asks for the
