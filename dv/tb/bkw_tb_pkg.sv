@@ -103,6 +103,8 @@ package bkw_tb_pkg;
     vaddr_t handler;
     vaddr_t base;
     bit outside_rvc = 1;  // length of an instruction the image does not hold
+    vaddr_t loop_tops[$];  // one-block loops that a directed test follows
+    vaddr_t pair_top;  // one-block loop of two iterations
 
     function bit has(vaddr_t pc);
       return insn.exists(pc);
@@ -132,7 +134,10 @@ package bkw_tb_pkg;
     SHAPE_MIX,
     SHAPE_LOOPS,
     SHAPE_PAIRS,
-    SHAPE_TIGHT
+    SHAPE_TIGHT,
+    SHAPE_S5,
+    SHAPE_ALIAS,
+    SHAPE_STALE
   } shape_e;
 
   class bkw_program_generator;
@@ -153,6 +158,8 @@ package bkw_tb_pkg;
     int       recursion_max                       = 40;
     int       max_nest                            = 3;
     int       main_statements                     = 8;
+    int       stale_loops                         = 40;
+    int       stale_trip                          = 48;
     int       weight         [NumStatementKinds];
 
     function new(bkw_rng program_rng);
@@ -454,6 +461,18 @@ package bkw_tb_pkg;
           build_tight();
           return;
         end
+        SHAPE_S5: begin
+          build_s5();
+          return;
+        end
+        SHAPE_ALIAS: begin
+          build_alias();
+          return;
+        end
+        SHAPE_STALE: begin
+          build_stale();
+          return;
+        end
         SHAPE_LOOPS: weight = '{4, 2, 1, 8, 5, 1, 0, 0, 1, 1};
         SHAPE_PAIRS: weight = '{2, 3, 1, 3, 1, 1, 0, 0, 9, 0};
         default: ;
@@ -496,6 +515,129 @@ package bkw_tb_pkg;
       patch(first, cursor);
       void'(emit(BR_COND, 1'b1, top, add_behaviour(loop)));
       void'(emit(BR_JUMP, 1'b1, top));
+    endfunction
+
+    // Compressed plain instructions up to and including halfword last of the window
+    function void fill_to(int last);
+      while (int'(cursor[4:1]) <= last) begin
+        void'(emit(BR_NONE, 1'b1));
+        if (cursor[4:1] == 4'd0) break;
+      end
+    endfunction
+
+    function int pattern_behaviour(bit [31:0] pattern, int length);
+      bkw_behaviour behaviour = new();
+      behaviour.kind = OUTCOME_PATTERN;
+      behaviour.pattern = pattern;
+      behaviour.pattern_length = length;
+      return add_behaviour(behaviour);
+    endfunction
+
+    // A lead branch taken eight times and then not taken eight times, and a follower in the
+    // next window with the same outcomes. Both paths of the lead reach the follower's window,
+    // so only the lead's taken history tells the two phases apart. The follower's bimodal entry
+    // is trained in the not-taken phase while TAGE learns the taken phase. Targets avoid the
+    // start of a window, where a micro-BTB hit and a miss continue alike.
+    function void build_s5();
+      vaddr_t top;
+      vaddr_t lead;
+      vaddr_t follower;
+      cursor = {image.base[VaW-1:5], 5'b0};
+      top = cursor;
+      image.boot_addr = top;
+
+      fill_to(1);
+      lead = emit(BR_COND, 1'b1, '0, pattern_behaviour(32'h0000_00ff, 16));
+      fill_to(15);
+      patch(lead, cursor + 2);
+
+      fill_to(1);
+      follower = emit(BR_COND, 1'b1, '0, pattern_behaviour(32'h0000_00ff, 16));
+      fill_to(15);
+
+      // Not-taken path, then the taken path one window on
+      void'(emit(BR_JUMP, 1'b1, top));
+      fill_to(15);
+      patch(follower, cursor);
+      void'(emit(BR_JUMP, 1'b1, top));
+    endfunction
+
+    // Two copies of one loop, 2^29 bytes apart, so that their branches share every TAGE row
+    // and differ in every TAGE tag. The conditional branch at halfword 7 and the jump after it
+    // have the same target and insert the same history bits, and the copies hand over through
+    // indirect jumps, so both branches always see one history and fight over the same entries.
+    function void build_alias();
+      vaddr_t copy_offset = vaddr_t'(1) << 29;
+      vaddr_t top[2];
+      vaddr_t dispatch[2];
+      top[0] = {image.base[VaW-1:5], 5'b0};
+      top[1] = top[0] + copy_offset;
+      image.boot_addr = top[0];
+      for (int copy = 0; copy < 2; copy++) begin
+        bkw_behaviour coin = new();
+        vaddr_t branch;
+        vaddr_t landing;
+        coin.kind = OUTCOME_BIAS;
+        coin.percent = 50;
+        cursor = top[copy];
+        fill_to(6);
+        branch  = emit(BR_COND, 1'b1, '0, add_behaviour(coin));
+        landing = {cursor[VaW-1:5] + 1'b1, 5'b0};
+        void'(emit(BR_JUMP, 1'b1, landing + 2));
+        patch(branch, landing + 2);
+        cursor = landing;
+        fill_to(1);
+        dispatch[copy] = emit(BR_IND, 1'b1);
+      end
+      for (int copy = 0; copy < 2; copy++) begin
+        vaddr_t targets[$];
+        insn_t insn = image.insn[dispatch[copy]];
+        targets.push_back(top[1-copy]);
+        insn.behaviour = indirect_behaviour(targets);
+        image.insn[dispatch[copy]] = insn;
+      end
+    endfunction
+
+    // New one-block loops in a row, each entered by falling through from the one before, then
+    // a loop of two iterations inside an outer loop, and a jump back to the first.
+    function void build_stale();
+      vaddr_t first;
+      vaddr_t inner_top;
+      bkw_behaviour twice = new();
+      bkw_behaviour outer = new();
+      cursor = {image.base[VaW-1:5], 5'b0};
+      first = cursor;
+      image.boot_addr = first;
+      for (int k = 0; k < stale_loops; k++) begin
+        bkw_behaviour loop = new();
+        vaddr_t top = cursor;
+        loop.kind = OUTCOME_LOOP;
+        loop.trip_low = stale_trip;
+        loop.trip_high = stale_trip;
+        loop.trip = stale_trip;
+        fill_to(rng.range(0, 12));
+        void'(emit(BR_COND, 1'b1, top, add_behaviour(loop)));
+        fill_to(15);
+        image.loop_tops.push_back(top);
+      end
+
+      twice.kind = OUTCOME_LOOP;
+      twice.trip_low = 2;
+      twice.trip_high = 2;
+      twice.trip = 2;
+      outer.kind = OUTCOME_LOOP;
+      outer.trip_low = 24;
+      outer.trip_high = 24;
+      outer.trip = 24;
+      inner_top = cursor;
+      image.pair_top = inner_top;
+      fill_to(1);
+      void'(emit(BR_COND, 1'b1, inner_top, add_behaviour(twice)));
+      fill_to(15);
+      fill_to(1);
+      void'(emit(BR_COND, 1'b1, inner_top, add_behaviour(outer)));
+      fill_to(15);
+      void'(emit(BR_JUMP, 1'b1, first));
     endfunction
   endclass
 
@@ -873,6 +1015,7 @@ package bkw_tb_pkg;
 
     // knobs
     int latency_max = 20;
+    int commit_delay_min = 0;
     int commit_delay_max = 6;
     int same_cycle_commit_pct = 10;
     int wrong_resolve_pct = 50;
@@ -1308,7 +1451,10 @@ package bkw_tb_pkg;
         if (block.ready_at < 0) begin
           if (block.last_send == cycle && $urandom_range(99, 0) < same_cycle_commit_pct)
             block.ready_at = cycle;
-          else block.ready_at = block.last_send + 1 + $urandom_range(commit_delay_max, 0);
+          else
+            block.ready_at = block.last_send + 1 + commit_delay_min + $urandom_range(
+                commit_delay_max, 0
+            );
         end
         if (block.ready_at > cycle) break;
         if (k == 1 && $urandom_range(99, 0) >= two_commit_pct) break;
@@ -1394,6 +1540,8 @@ package bkw_tb_pkg;
   endclass
 
   // SCOREBOARD
+  typedef bkw_tage_wr_t [7:0] tage_wr_set_t;
+
   typedef struct {
     logic           rst_n;
     logic           fetch_valid;
@@ -1411,13 +1559,112 @@ package bkw_tb_pkg;
     bkw_ftq_wr_t    ftq_wr;
     bkw_btb_wr_t    btb_wr;
     bkw_bim_wr_t    bim_wr;
+    tage_wr_set_t   tage_wr;
     logic           train_valid;
     logic           train_ready;
     bkw_ftq_entry_t train_entry;
     logic           stall_early;
+    logic           stall_late;
+    bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
     int             since_release;  // rising edges since rst_ni rose
   } bkw_sample_t;
+
+  // TAGE ALLOCATION FAILURES
+  // Applies the allocation rule to the metadata of each trained entry and looks for the aging
+  // write it implies at the table's write port. Values forwarded from the training queue are
+  // not seen here, so the counts follow the values read at prediction.
+  typedef struct {
+    int table_idx;
+    int row;
+    int lane;
+    int cycle;
+  } bkw_aging_t;
+
+  class bkw_tage_watch;
+    localparam int Window = 24;  // cycles from training to the landing of its writes, with margin
+    logic [1:0] failure_count = '0;
+    bkw_aging_t due[$];
+    longint attempts = 0;
+    longint failures = 0;
+    longint aging_expected = 0;
+    longint aging_seen = 0;
+    longint aging_missing = 0;
+    longint useful_clears = 0;  // lane writes that leave the useful bit at 0
+    longint useful_sets = 0;
+
+    function void reset();
+      failure_count = '0;
+      due.delete();
+    endfunction
+
+    function void train(bkw_ftq_entry_t entry, int cycle);
+      if (!entry.meta.tage.read) return;
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = entry.block.slot[s];
+        bkw_tage_slot_meta_t meta = entry.meta.tage.slot[s];
+        bit trained = entry.outcome.trap ? slot.off < entry.block.end_off :
+            slot.off <= entry.block.end_off;
+        int provider = int'(meta.provider);
+        bit free = 0;
+        if (!slot.valid || slot.br_type != BR_COND || !entry.outcome.slot[s].valid || !trained)
+          continue;
+        if (meta.tage_taken == entry.outcome.slot[s].taken || provider == BKW_CFG.tage_tables)
+          continue;
+        attempts++;
+        for (int t = provider + 1; t <= BKW_CFG.tage_tables; t++) if (!meta.useful[t-1]) free = 1;
+        if (free) continue;
+        failures++;
+        failure_count++;
+        if (failure_count == 0) begin
+          bkw_aging_t aging;
+          aging.table_idx = provider;  // index 0 is table 1, so this is the table above
+          aging.row = int'(entry.meta.tage.index[provider]);
+          aging.lane = s;
+          aging.cycle = cycle;
+          due.push_back(aging);
+          aging_expected++;
+        end
+      end
+    endfunction
+
+    function void step(tage_wr_set_t wr, int cycle);
+      bkw_aging_t keep[$];
+      for (int t = 0; t < BKW_CFG.tage_tables; t++) begin
+        if (wr[t].valid !== 1'b1) continue;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (!wr[t].lane_en[2*lane]) continue;
+          if (wr[t].data[lane].useful) begin
+            useful_sets++;
+            continue;
+          end
+          useful_clears++;
+          foreach (due[k]) begin
+            if (due[k].table_idx == t && due[k].row == int'(wr[t].row) && due[k].lane == lane) begin
+              aging_seen++;
+              due.delete(k);
+              break;
+            end
+          end
+        end
+      end
+      foreach (due[k]) begin
+        if (cycle - due[k].cycle > Window) aging_missing++;
+        else keep.push_back(due[k]);
+      end
+      due = keep;
+    endfunction
+
+    function void final_report();
+      $display("METRIC tage_alloc_attempts %0d", attempts);
+      $display("METRIC tage_alloc_failures %0d", failures);
+      $display("METRIC tage_aging_expected %0d", aging_expected);
+      $display("METRIC tage_aging_writes_seen %0d", aging_seen);
+      $display("METRIC tage_aging_writes_missing %0d", aging_missing);
+      $display("METRIC tage_useful_clear_writes %0d", useful_clears);
+      $display("METRIC tage_useful_set_writes %0d", useful_sets);
+    endfunction
+  endclass
 
   class bkw_alloc_record;
     ftq_idx_t         idx;
@@ -1428,11 +1675,480 @@ package bkw_tb_pkg;
     bkw_backend_block be;
   endclass
 
+  // STAGE PREDICTIONS
+  // What S0, S1 and S2 each predict for one block, in the fields that decide a disagreement
+  typedef struct packed {
+    logic   taken;
+    logic   taken_slot;
+    off_t   end_off;
+    vaddr_t target;
+    logic   call;
+    logic   ret;
+    vaddr_t ret_addr;    // zero unless call or ret
+    logic   imli_clear;
+    logic   imli_inc;
+  } bkw_stage_pred_t;
+
+  function automatic bit is_backward(vaddr_t br_pc, vaddr_t target);
+    return target < br_pc;
+  endfunction
+
+  // Block formation from two slots and their directions
+  function automatic bkw_stage_pred_t form_pred(vaddr_t pc, bkw_slot_t [1:0] slot, bit cut,
+                                                logic [1:0] dir);
+    bkw_stage_pred_t pred = '0;
+    int taken_idx = -1;
+    logic [1:0] goes;
+    for (int i = 0; i < 2; i++) begin
+      goes[i] = slot[i].br_type != BR_COND || dir[i];
+      if (taken_idx < 0 && slot[i].valid && goes[i]) taken_idx = i;
+    end
+
+    if (taken_idx >= 0) begin
+      bkw_slot_t taken = slot[taken_idx];
+      pred.taken = 1'b1;
+      pred.taken_slot = taken_idx[0];
+      pred.end_off = taken.off;
+      pred.target = taken.target;
+      pred.call = taken.br_type inside {BR_CALL, BR_INDCALL};
+      pred.ret = taken.br_type == BR_RET;
+      if (pred.call || pred.ret) pred.ret_addr = after_insn(slot_pc(pc, taken.off), taken.rvc);
+      pred.imli_inc = taken.br_type == BR_COND && is_backward(slot_pc(pc, taken.off), taken.target);
+    end else if (cut) begin
+      pred.end_off = slot[1].off;
+      pred.target  = after_insn(slot_pc(pc, slot[1].off), slot[1].rvc);
+    end else begin
+      pred.end_off = '1;
+      pred.target  = next_window(pc);
+    end
+
+    for (int i = 0; i < 2; i++)
+    if (slot[i].valid && slot[i].br_type == BR_COND && slot[i].off <= pred.end_off && !goes[i] &&
+        is_backward(
+            slot_pc(pc, slot[i].off), slot[i].target
+        ))
+      pred.imli_clear = 1'b1;
+    return pred;
+  endfunction
+
+  // A third BTB candidate at or after the start offset cuts the block
+  function automatic bit btb_cut(vaddr_t pc, bkw_btb_meta_t meta);
+    logic [15:0] offsets = '0;
+    for (int way = 0; way < BKW_CFG.btb_ways; way++)
+    if (meta.way_hit[way] && meta.way_off[way] >= pc[WinLsb-1:1]) offsets[meta.way_off[way]] = 1'b1;
+    return $countones(offsets) > 2;
+  endfunction
+
+  function automatic bit bimodal_dir(bkw_bim_row_t row, off_t off);
+    return row[off[3:2]][off[1:0]];
+  endfunction
+
+  // MICRO-BTB SHADOW
+  // Keeps, per start PC and context, the taken block that S2 last wrote. Capacity is not
+  // modelled, so an entry that the design has evicted is recognised from S0's next read.
+  typedef struct packed {
+    logic     valid;
+    logic     taken_slot;
+    off_t     end_off;
+    br_type_e br_type;
+    logic     rvc;
+    vaddr_t   target;
+    logic     imli_clear;
+    logic     imli_inc;
+  } bkw_ubtb_view_t;
+
+  typedef struct {
+    int             cycle;
+    bkw_ubtb_view_t view;
+  } bkw_ubtb_version_t;
+
+  typedef logic [VaW+PrivW+AsidHashW-1:0] ubtb_key_t;
+
+  class bkw_ubtb_shadow;
+    localparam int Delay = 2;  // a write in cycle w is seen by S0 from cycle w + 2
+    bkw_ubtb_version_t versions[ubtb_key_t][$];
+
+    function ubtb_key_t key(vaddr_t pc, priv_t priv, asid_hash_t hash);
+      return {pc, priv, hash};
+    endfunction
+
+    function void clear();
+      versions.delete();
+    endfunction
+
+    function void train(bkw_block_t block, int cycle);
+      bkw_ubtb_version_t version;
+      ubtb_key_t index = key(block.start_pc, block.priv, block.asid_hash);
+      bkw_stage_pred_t pred;
+      version.cycle = cycle;
+      version.view  = '0;
+      if (block.taken) begin
+        bkw_slot_t slot = block.slot[block.taken_slot];
+        logic [1:0] dir = '0;
+        dir[block.taken_slot] = 1'b1;
+        pred = form_pred(block.start_pc, block.slot, block.cut, dir);
+        version.view.valid = 1'b1;
+        version.view.taken_slot = block.taken_slot;
+        version.view.end_off = block.end_off;
+        version.view.br_type = slot.br_type;
+        version.view.rvc = slot.rvc;
+        version.view.target = block.target;
+        version.view.imli_clear = pred.imli_clear;
+        version.view.imli_inc = pred.imli_inc;
+      end else if (!versions.exists(index)) begin
+        return;
+      end
+      versions[index].push_back(version);
+      while (versions[index].size() > 8) void'(versions[index].pop_front());
+    endfunction
+
+    function bkw_ubtb_view_t lookup(bkw_rd_req_t rd, int cycle);
+      ubtb_key_t index = key(rd.pc, rd.priv, rd.asid_hash);
+      if (!versions.exists(index)) return '0;
+      for (int k = versions[index].size() - 1; k >= 0; k--)
+      if (versions[index][k].cycle + Delay <= cycle) return versions[index][k].view;
+      return '0;
+    endfunction
+  endclass
+
+  function automatic bkw_stage_pred_t ubtb_pred(vaddr_t pc, bkw_ubtb_view_t view);
+    bkw_stage_pred_t pred = '0;
+    if (!view.valid) begin
+      pred.end_off = '1;
+      pred.target  = next_window(pc);
+      return pred;
+    end
+    pred.taken = 1'b1;
+    pred.taken_slot = view.taken_slot;
+    pred.end_off = view.end_off;
+    pred.target = view.target;
+    pred.call = view.br_type inside {BR_CALL, BR_INDCALL};
+    pred.ret = view.br_type == BR_RET;
+    if (pred.call || pred.ret) pred.ret_addr = after_insn(slot_pc(pc, view.end_off), view.rvc);
+    pred.imli_clear = view.imli_clear;
+    pred.imli_inc   = view.imli_inc;
+    return pred;
+  endfunction
+
+  // BUBBLE CAUSES
   typedef enum int {
-    CAUSE_NONE,
-    CAUSE_S1,
-    CAUSE_S2
+    CAUSE_UBTB,      // S0 made the final prediction
+    CAUSE_BTB,       // S1 overrode S0 and S2 agreed
+    CAUSE_OVERRIDE,  // S2 overrode S1
+    CAUSE_STALLED,   // forced write, late-table stall, full FTQ, sweep or back-end redirect
+    CAUSE_OTHER      // the block's reads could not be followed
   } cause_e;
+  localparam int NumCauses = 5;
+
+  typedef struct packed {
+    logic        rd_valid;
+    bkw_rd_req_t rd;
+    logic        s1_redirect;
+    logic        s2_redirect;
+    logic        disturbed;
+  } bkw_cycle_view_t;
+
+  class bkw_bubble_check;
+    bit enabled;
+    bkw_ubtb_shadow ubtb;
+    bkw_cycle_view_t history[$];  // newest last
+    string test_name;
+
+    // block whose gap is open
+    bit open = 0;
+    int open_cycle;
+    bkw_block_t open_block;
+    bit open_disturbed;
+    bit open_unknown;
+    string open_why;
+    int open_gap;
+    cause_e open_cause;
+    int open_expected;
+    bit open_s5;
+    logic [1:0] open_redirects;  // seen S1 and S2 redirects
+    logic [1:0] open_warranted;  // expected S1 and S2 redirects
+    bkw_stage_pred_t open_pred[3];  // S0, S1 and S2
+
+    // results
+    longint taken[NumCauses];
+    longint bubbles[NumCauses];
+    longint bubbles_taken[NumCauses];
+    longint checked = 0;
+    longint failures = 0;
+    longint unwarranted[2] = '{0, 0};
+    longint missing[2] = '{0, 0};
+    longint not_taken_off = 0;  // gaps after not-taken blocks that differ, not checked
+    longint ubtb_evicted = 0;
+    longint ubtb_unexplained = 0;
+    longint ubtb_ambiguous = 0;
+    longint s5_blocks = 0;
+    longint s5_bubbles = 0;
+    int cases_left = 25;
+    int others_left = 5;
+
+    function new(string name);
+      test_name = name;
+      enabled = !$test$plusargs("no_bubble_check");
+      ubtb = new();
+      foreach (taken[k]) begin
+        taken[k] = 0;
+        bubbles[k] = 0;
+        bubbles_taken[k] = 0;
+      end
+    endfunction
+
+    function string cause_name(cause_e cause);
+      case (cause)
+        CAUSE_UBTB: return "ubtb";
+        CAUSE_BTB: return "btb";
+        CAUSE_OVERRIDE: return "override";
+        CAUSE_STALLED: return "stalled";
+        default: return "other";
+      endcase
+    endfunction
+
+    function void reset();
+      if (open) close(CAUSE_OTHER, 0);
+      history.delete();
+      ubtb.clear();
+    endfunction
+
+    function void step(bkw_sample_t seen, bit write, bit full, int cycle);
+      bkw_cycle_view_t now;
+      now.rd_valid = seen.early_rd.valid;
+      now.rd = seen.early_rd;
+      now.s1_redirect = seen.s1_redirect;
+      now.s2_redirect = seen.s2_redirect;
+      now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
+          seen.be_redirect.valid;
+      history.push_back(now);
+      if (history.size() > 3) void'(history.pop_front());
+      if (seen.sweep.active[GRP_BTB]) ubtb.clear();
+
+      if (open && now.disturbed) open_disturbed = 1;
+      if (seen.be_redirect.valid) begin
+        if (open) close(CAUSE_STALLED, 0);
+        return;
+      end
+      if (write) begin
+        if (open) finish();
+        start(seen.ftq_wr.entry, cycle);
+        ubtb.train(seen.ftq_wr.entry.block, cycle);
+      end else if (open && !full) begin
+        open_gap++;
+      end
+    endfunction
+
+    function void close(cause_e cause, int gap);
+      bubbles[cause] += longint'(gap);
+      if (open_block.taken) begin
+        taken[cause]++;
+        bubbles_taken[cause] += longint'(gap);
+      end
+      open = 0;
+    endfunction
+
+    // Expected S0, S1 and S2 predictions of a written block for one micro-BTB result
+    function void expect_preds(bkw_ftq_entry_t entry, bkw_ubtb_view_t view,
+                               output bkw_stage_pred_t pred[3], output bit keep);
+      bkw_block_t block = entry.block;
+      logic [1:0] dir;
+      pred[0] = ubtb_pred(block.start_pc, view);
+
+      // S1 keeps the micro-BTB's directions when the BTB confirms its branch and target
+      keep = 0;
+      for (int i = 0; i < 2; i++)
+      if (view.valid && block.slot[i].valid && block.slot[i].off == view.end_off &&
+          block.slot[i].br_type == view.br_type && block.slot[i].target == view.target)
+        keep = 1;
+      for (int i = 0; i < 2; i++) begin
+        dir[i] = bimodal_dir(entry.meta.bim, block.slot[i].off);
+        if (keep && block.slot[i].off <= view.end_off) dir[i] = block.slot[i].off == view.end_off;
+      end
+      pred[1] = form_pred(block.start_pc, block.slot, btb_cut(block.start_pc, entry.meta.btb), dir);
+
+      // S2 is the written block
+      dir = '0;
+      if (block.taken) dir[block.taken_slot] = 1'b1;
+      pred[2] = form_pred(block.start_pc, block.slot, block.cut, dir);
+    endfunction
+
+    function int cost(bkw_stage_pred_t pred[3]);
+      return pred[2] != pred[1] ? 2 : pred[1] != pred[0] ? 1 : 0;
+    endfunction
+
+    // The block written in cycle t was read by S0 in t-2 and held by S1 in t-1, and S0's next
+    // read in t-1 shows where the micro-BTB sent it.
+    function void start(bkw_ftq_entry_t entry, int cycle);
+      bkw_cycle_view_t read = history.size() == 3 ? history[0] : '0;
+      bkw_cycle_view_t next = history.size() == 3 ? history[1] : '0;
+      bkw_cycle_view_t now = history[history.size()-1];
+      bkw_block_t block = entry.block;
+      vaddr_t fall = next_window(block.start_pc);
+      bkw_ubtb_view_t view;
+      bkw_stage_pred_t pred[3];
+      bkw_stage_pred_t missed[3];
+      bit keep;
+      bit keep_missed;
+
+      open = 1;
+      open_cycle = cycle;
+      open_block = block;
+      open_gap = 0;
+      open_disturbed = read.disturbed || next.disturbed || now.disturbed;
+      open_unknown = 0;
+      open_why = "";
+      open_s5 = 0;
+      open_redirects = {now.s2_redirect, next.s1_redirect};
+      if (history.size() < 3 || !read.rd_valid || read.rd.pc != block.start_pc ||
+          read.rd.priv != block.priv || read.rd.asid_hash != block.asid_hash) begin
+        open_unknown = 1;
+        open_why = "no early read of the block two cycles before its write";
+        return;
+      end
+      if (!next.rd_valid) begin
+        open_unknown = 1;
+        open_why = "no early read in the cycle after the block's";
+        return;
+      end
+
+      // A shadow hit whose target S0 did not follow was evicted from the design's micro-BTB
+      view = ubtb.lookup(read.rd, cycle - 2);
+      if (view.valid && next.rd.pc != view.target && next.rd.pc == fall) begin
+        view = '0;
+        ubtb_evicted++;
+      end
+      if (next.rd.pc != (view.valid ? view.target : fall)) begin
+        ubtb_unexplained++;
+        open_unknown = 1;
+        open_why = $sformatf(
+            "S0 continued at %h, the micro-BTB rules give %h",
+            next.rd.pc,
+            view.valid ? view.target : fall
+        );
+        if (enabled) check(0, $sformatf("block %h: %s", block.start_pc, open_why));
+        return;
+      end
+
+      expect_preds(entry, view, pred, keep);
+      if (pred[2].taken != block.taken || pred[2].end_off != block.end_off ||
+          pred[2].target != block.target) begin
+        open_unknown = 1;
+        open_why = "the written block does not follow from its own slots";
+        return;
+      end
+
+      // A stored target at the next window looks the same as a miss, so an evicted entry cannot
+      // be told from a hit. Such a block is checked only when both give the same costs.
+      if (view.valid && view.target == fall) begin
+        expect_preds(entry, '0, missed, keep_missed);
+        if (missed[2] != missed[1] != (pred[2] != pred[1]) ||
+            missed[1] != missed[0] != (pred[1] != pred[0])) begin
+          ubtb_ambiguous++;
+          open_unknown = 1;
+          open_why = "a micro-BTB hit and a miss both continue at the next window";
+          return;
+        end
+      end
+
+      open_pred = pred;
+      open_warranted = {pred[2] != pred[1], pred[1] != pred[0]};
+      open_expected = cost(pred);
+      open_cause = open_expected == 2 ? CAUSE_OVERRIDE : open_expected == 1 ? CAUSE_BTB : CAUSE_UBTB;
+
+      // Second review case S5: a confirmed micro-BTB hit that TAGE keeps taken against bimodal
+      for (int i = 0; i < 2; i++)
+      if (keep && pred[0] == pred[2] && block.taken && block.taken_slot == i &&
+          block.slot[i].br_type == BR_COND && !bimodal_dir(
+              entry.meta.bim, block.slot[i].off
+          ) && entry.meta.tage.read && entry.meta.tage.slot[i].tage_taken)
+        open_s5 = 1;
+    endfunction
+
+    function void finish();
+      cause_e cause;
+      if (open_disturbed) cause = CAUSE_STALLED;
+      else if (open_unknown) cause = CAUSE_OTHER;
+      else cause = open_cause;
+      if (cause == CAUSE_OTHER && others_left > 0) begin
+        others_left--;
+        $display("BUBBLE OTHER cycle %0d pc %h: %s", open_cycle, open_block.start_pc, open_why);
+      end
+      if (cause != CAUSE_STALLED && cause != CAUSE_OTHER) begin
+        bit good = open_gap == open_expected && open_redirects == open_warranted;
+        if (open_block.taken) begin
+          checked++;
+          if (open_s5) begin
+            s5_blocks++;
+            s5_bubbles += longint'(open_gap);
+          end
+          for (int stage = 0; stage < 2; stage++) begin
+            if (open_redirects[stage] && !open_warranted[stage]) unwarranted[stage]++;
+            if (!open_redirects[stage] && open_warranted[stage]) missing[stage]++;
+          end
+          if (!good) report_case();
+          if (enabled)
+            check(good, $sformatf(
+                  "block %h written in cycle %0d: %0d bubbles, its cause %s gives %0d",
+                  open_block.start_pc,
+                  open_cycle,
+                  open_gap,
+                  cause_name(
+                      open_cause
+                  ),
+                  open_expected
+                  ));
+        end else if (!good) begin
+          not_taken_off++;
+        end
+      end
+      close(cause, open_gap);
+    endfunction
+
+    function void report_case();
+      failures++;
+      if (cases_left == 0) return;
+      cases_left--;
+      $display(
+          "BUBBLE CASE test %s cycle %0d pc %h end %0d taken %0b: cause %s, expected %0d bubbles, seen %0d, S1/S2 redirect expected %0b%0b seen %0b%0b",
+          test_name, open_cycle, open_block.start_pc, open_block.end_off, open_block.taken,
+          cause_name(open_cause), open_expected, open_gap, open_warranted[0], open_warranted[1],
+          open_redirects[0], open_redirects[1]);
+      for (int stage = 0; stage < 3; stage++)
+      $display("BUBBLE CASE   S%0d %p", stage, open_pred[stage]);
+    endfunction
+
+    function void final_report();
+      longint total_taken = 0;
+      longint total_bubbles = 0;
+      if (open) close(CAUSE_OTHER, 0);
+      for (int k = 0; k < NumCauses; k++) begin
+        string name = cause_name(cause_e'(k));
+        total_taken += taken[k];
+        total_bubbles += bubbles[k];
+        $display("METRIC taken_blocks_%s %0d", name, taken[k]);
+        $display("METRIC bubbles_%s %0d", name, bubbles[k]);
+        $display("METRIC bubbles_taken_%s %0d", name, bubbles_taken[k]);
+      end
+      $display("METRIC bubble_split_taken_blocks %0d", total_taken);
+      $display("METRIC bubble_split_bubbles %0d", total_bubbles);
+      $display("METRIC bubble_check_enabled %0d", enabled);
+      $display("METRIC bubble_checked %0d", checked);
+      $display("METRIC bubble_mismatches %0d", failures);
+      $display("METRIC s1_redirect_unwarranted %0d", unwarranted[0]);
+      $display("METRIC s1_redirect_missing %0d", missing[0]);
+      $display("METRIC s2_redirect_unwarranted %0d", unwarranted[1]);
+      $display("METRIC s2_redirect_missing %0d", missing[1]);
+      $display("METRIC bubble_not_taken_differ %0d", not_taken_off);
+      $display("METRIC ubtb_evicted %0d", ubtb_evicted);
+      $display("METRIC ubtb_unexplained %0d", ubtb_unexplained);
+      $display("METRIC ubtb_ambiguous %0d", ubtb_ambiguous);
+      $display("METRIC s5_blocks %0d", s5_blocks);
+      $display("METRIC s5_bubbles %0d", s5_bubbles);
+    endfunction
+  endclass
+
+  typedef int pc_count_t[vaddr_t];
 
   class bkw_scoreboard;
     bkw_backend      backend;
@@ -1463,14 +2179,8 @@ package bkw_tb_pkg;
     bit              gap_open               = 0;
     bit              gap_valid              = 0;
     int              gap                    = 0;
-    bit              gap_after_taken        = 0;
-    cause_e          gap_cause              = CAUSE_NONE;
-    bit              s1_seen                = 0;
     longint          bubbles                = 0;
     longint          taken_blocks           = 0;
-    longint          cause_blocks      [3]  = '{0, 0, 0};
-    longint          cause_bubbles     [3]  = '{0, 0, 0};
-    longint          cause_over        [3]  = '{0, 0, 0};
     longint          restores               = 0;
     longint          restores_late          = 0;
     longint          restores_stalled       = 0;
@@ -1484,8 +2194,16 @@ package bkw_tb_pkg;
     longint          index_reuse            = 0;
     ftq_idx_t        squashed_idx      [$];
 
-    function new(bkw_backend source);
+    // causes, and per start PC its writes and those before its first training
+    bkw_bubble_check causes;
+    bkw_tage_watch   tage;
+    pc_count_t       pc_writes;
+    pc_count_t       ahead_of_train;
+
+    function new(bkw_backend source, string test_name);
       backend = source;
+      causes = new(test_name);
+      tage = new();
     endfunction
 
     function void reset_seen(vaddr_t boot_addr);
@@ -1497,7 +2215,8 @@ package bkw_tb_pkg;
       prev_hold = 0;
       restore_pending = 0;
       gap_open = 0;
-      s1_seen = 0;
+      causes.reset();
+      tage.reset();
       idle_cycles = 0;
       seen_reset = 1;
       first_write_seen = 0;
@@ -1587,6 +2306,8 @@ package bkw_tb_pkg;
       end
       if (write) check_write(seen, full);
       bubble_step(seen, write, full);
+      causes.step(seen, write, full, cycle);
+      tage.step(seen.tage_wr, cycle);
 
       // Hang watchdog
       if (write || full || !seen.fetch_ready) idle_cycles = 0;
@@ -1656,7 +2377,6 @@ package bkw_tb_pkg;
         restores++;
       end
       prev_hold = 0;
-      s1_seen   = 0;
       gap_valid = 0;
     endfunction
 
@@ -1700,6 +2420,9 @@ package bkw_tb_pkg;
             ));
       check(entry.outcome.trap == record.be.trap, $sformatf(
             "trained entry %h trap flag %0b", entry.block.start_pc, entry.outcome.trap));
+      if (!ahead_of_train.exists(entry.block.start_pc))
+        ahead_of_train[entry.block.start_pc] = pc_writes[entry.block.start_pc] - 1;
+      tage.train(entry, cycle);
       trained.push_back(entry.block);
       if (trained.size() > 64) void'(trained.pop_front());
     endfunction
@@ -1728,6 +2451,8 @@ package bkw_tb_pkg;
       record.block = seen.ftq_wr.entry.block;
       record.written = cycle;
       alloc.push_back(record);
+      if (!pc_writes.exists(record.block.start_pc)) pc_writes[record.block.start_pc] = 0;
+      pc_writes[record.block.start_pc]++;
       next_idx_known = 1;
       next_idx = ftq_idx_t'((int'(seen.ftq_wr.idx) + 1) % FtqEntries);
     endfunction
@@ -1764,32 +2489,19 @@ package bkw_tb_pkg;
     // Bubbles are the cycles without an FTQ write while the FTQ has room, outside the restart
     // after a back-end redirect.
     function void bubble_step(bkw_sample_t seen, bit write, bit full);
-      if (seen.s1_redirect) s1_seen = 1;
       if (seen.be_redirect.valid) begin
         gap_open = 0;
         return;
       end
       if (write) begin
-        if (gap_open && gap_valid) begin
-          bubbles += longint'(gap);
-          if (gap_after_taken) begin
-            cause_blocks[gap_cause]++;
-            cause_bubbles[gap_cause] += longint'(gap);
-            if (gap > (gap_cause == CAUSE_S2 ? 2 : gap_cause == CAUSE_S1 ? 1 : 0))
-              cause_over[gap_cause]++;
-          end
-        end
+        if (gap_open && gap_valid) bubbles += longint'(gap);
         gap_open = 1;
         gap_valid = 1;
         gap = 0;
-        gap_after_taken = seen.ftq_wr.entry.block.taken;
-        gap_cause = seen.s2_redirect ? CAUSE_S2 : s1_seen ? CAUSE_S1 : CAUSE_NONE;
-        if (gap_after_taken) taken_blocks++;
-        s1_seen = 0;
+        if (seen.ftq_wr.entry.block.taken) taken_blocks++;
       end else if (gap_open && !full) begin
         gap++;
       end
-      if (seen.s2_redirect && !write) s1_seen = 0;
     endfunction
   endclass
 
@@ -2101,6 +2813,98 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // Second review case S5: a micro-BTB hit that the BTB confirms, with the bimodal entry not
+  // taken and TAGE taken, must cost no bubble.
+  class bkw_test_s5 extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_S5;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.causes.s5_blocks >= 50, $sformatf(
+            "only %0d blocks met the S5 case without a stall", scoreboard.causes.s5_blocks));
+      check(scoreboard.causes.s5_bubbles == 0, $sformatf(
+            "%0d bubbles after %0d S5 blocks, expected none",
+            scoreboard.causes.s5_bubbles,
+            scoreboard.causes.s5_blocks
+            ));
+    endfunction
+  endclass
+
+  // Every candidate of an allocation is useful, so allocations fail and age entries
+  class bkw_test_alloc_fail extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape  = SHAPE_ALIAS;
+      cycles = 30000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 4;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.tage.failures >= 8, $sformatf(
+            "%0d failed allocations, expected at least 8", scoreboard.tage.failures));
+      check(scoreboard.tage.aging_seen > 0, "no aging write reached the TAGE write port");
+    endfunction
+  endclass
+
+  // Second review case S4 and its remainder: training from values read long before. The back
+  // end commits so late that a new loop runs more than 20 iterations before its first trains.
+  class bkw_test_stale extends bkw_test;
+    int min_ahead = 20;
+
+    function new(string name);
+      super.new(name);
+      shape  = SHAPE_STALE;
+      cycles = 30000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 3;
+      backend.commit_delay_min = 240;
+      backend.commit_delay_max = 0;
+      backend.same_cycle_commit_pct = 0;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      int reached = 0;
+      int ahead = 0;
+      foreach (backend.image.loop_tops[k]) begin
+        vaddr_t top = backend.image.loop_tops[k];
+        if (!scoreboard.ahead_of_train.exists(top)) continue;
+        reached++;
+        if (scoreboard.ahead_of_train[top] >= min_ahead) ahead++;
+      end
+      $display("METRIC stale_loops_reached %0d", reached);
+      $display("METRIC stale_loops_ahead_%0d %0d", min_ahead, ahead);
+      check(reached >= 10, $sformatf("only %0d new loops were trained", reached));
+      check(ahead == reached, $sformatf(
+            "%0d of %0d new loops ran fewer than %0d iterations ahead of their first training",
+            reached - ahead,
+            reached,
+            min_ahead
+            ));
+      check(scoreboard.ahead_of_train.exists(backend.image.pair_top
+            ) && scoreboard.ahead_of_train[backend.image.pair_top] >= 1,
+            "the loop of two iterations never had both in flight");
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -2119,6 +2923,9 @@ package bkw_tb_pkg;
       "trap": test = bkw_test_trap::new(name);
       "stress": test = bkw_test_stress::new(name);
       "trace": test = bkw_test_trace::new(name);
+      "s5_ubtb_keep": test = bkw_test_s5::new(name);
+      "tage_alloc_fail": test = bkw_test_alloc_fail::new(name);
+      "stale_train": test = bkw_test_stale::new(name);
       default: test = null;
     endcase
     return test;
@@ -2175,7 +2982,7 @@ package bkw_tb_pkg;
       test.configure(backend, fetch);
       backend.switch_ctx = test.switch_ctx;
       if (test.unit_reset) backend.stale_pct = 60;
-      scoreboard = new(backend);
+      scoreboard = new(backend, test.name);
     endfunction
 
     function bit trace_consumed();
@@ -2208,7 +3015,6 @@ package bkw_tb_pkg;
       real kilo_insns = real'(backend.insns) / 1000.0;
       real mpki = kilo_insns > 0 ? real'(backend.cond_mispredicts) / kilo_insns : 0.0;
       real per_taken = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles) / real'(scoreboard.taken_blocks) : 0.0;
-      string names[3] = '{"none", "s1", "s2"};
       real ratio = 0.0;
       $display("METRIC test %s", test.name);
       if (trace_oracle != null) report_trace();
@@ -2249,13 +3055,8 @@ package bkw_tb_pkg;
       $display("METRIC taken_blocks %0d", scoreboard.taken_blocks);
       $display("METRIC bubbles %0d", scoreboard.bubbles);
       $display("METRIC bubbles_per_taken %0.3f", per_taken);
-      for (int k = 0; k < 3; k++) begin
-        real average = scoreboard.cause_blocks[k] > 0 ?
-            real'(scoreboard.cause_bubbles[k]) / real'(scoreboard.cause_blocks[k]) : 0.0;
-        $display("METRIC taken_blocks_%s %0d", names[k], scoreboard.cause_blocks[k]);
-        $display("METRIC bubbles_per_taken_%s %0.3f", names[k], average);
-        $display("METRIC bubble_bound_exceeded_%s %0d", names[k], scoreboard.cause_over[k]);
-      end
+      scoreboard.causes.final_report();
+      scoreboard.tage.final_report();
       $display("METRIC restores %0d", scoreboard.restores);
       $display("METRIC restores_late %0d", scoreboard.restores_late);
       $display("METRIC restores_stalled %0d", scoreboard.restores_stalled);

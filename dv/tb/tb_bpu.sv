@@ -146,7 +146,10 @@ module tb_bpu;
     seen.train_ready = dut.train_ready;
     seen.train_entry = dut.train_entry;
     seen.stall_early = dut.stall_early;
+    seen.stall_late = dut.stall_late;
+    seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
+    seen.tage_wr = dut.tage_wr;
     seen.since_release = rst_n ? since_release : 0;
     return seen;
   endfunction
