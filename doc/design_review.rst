@@ -117,4 +117,4 @@ Second review
      - A micro-BTB hit that TAGE predicts taken against a not-taken bimodal entry is squashed by S1 and restored by S2, two bubbles for a correct hit
      - medium
      - When the BTB confirms the micro-BTB's branch and target, S1 keeps the micro-BTB's directions and only S2 may change them
-     - ``unit-bpu_smoke`` and the bubble measurement of the top-level tests. No directed test builds the exact case of a TAGE-taken, bimodal-not-taken branch on a micro-BTB hit yet
+     - ``top_s5_ubtb_keep`` (a TAGE-taken, bimodal-not-taken branch on a micro-BTB hit costs no bubble), and the bubble-by-cause check of every top-level test
