@@ -88,14 +88,47 @@ module bkw_bim_train
   end
 
   // ROW AFTER QUEUED RECORDS
+  // The newest record of each lane is found as a one-hot vector and its data ORed together.
   bkw_bim_row_t base_row;
 
   always_comb begin
     base_row = entry_i.meta.bim;
     for (int l = 0; l < BimLanes; l++) begin
-      for (int k = NumFwd - 1; k >= 0; k--) begin
-        if (fwd_i[k].valid && (fwd_i[k].row == row_idx) && fwd_i[k].lane_en[l]) begin
-          base_row[l] = fwd_i[k].data[l];
+      logic newer;
+      logic [BimLaneW-1:0] queued;
+      newer  = 1'b0;
+      queued = '0;
+      for (int k = 0; k < NumFwd; k++) begin
+        logic hit;
+        hit = fwd_i[k].valid && (fwd_i[k].row == row_idx) && fwd_i[k].lane_en[l];
+        if (hit && !newer) begin
+          queued = queued | fwd_i[k].data[l];
+        end
+        newer = newer || hit;
+      end
+      if (newer) begin
+        base_row[l] = queued;
+      end
+    end
+  end
+
+  // BRANCHES IN OFFSET ORDER
+  // Each step picks its branch from the entry alone, before the forwarded row is known, so
+  // that the row meets one update per step.
+  logic [NumBranches-1:0] step_valid;
+  off_t [NumBranches-1:0] step_off;
+  logic [NumBranches-1:0] step_taken;
+
+  always_comb begin
+    for (int step = 0; step < NumBranches; step++) begin
+      step_valid[step] = 1'b0;
+      step_off[step]   = '0;
+      step_taken[step] = 1'b0;
+      for (int i = 0; i < NumBranches; i++) begin
+        if (trained[i] && (rank[i] == RankW'(step))) begin
+          step_valid[step] = 1'b1;
+          step_off[step]   = step_off[step] | offset[i];
+          step_taken[step] = step_taken[step] | taken[i];
         end
       end
     end
@@ -107,10 +140,8 @@ module bkw_bim_train
   always_comb begin
     new_row = base_row;
     for (int step = 0; step < NumBranches; step++) begin
-      for (int i = 0; i < NumBranches; i++) begin
-        if (trained[i] && (rank[i] == RankW'(step))) begin
-          new_row = train_counter(new_row, offset[i], taken[i]);
-        end
+      if (step_valid[step]) begin
+        new_row = train_counter(new_row, step_off[step], step_taken[step]);
       end
     end
   end

@@ -13,6 +13,7 @@ bkw_bim_train.sv
 bkw_tage.sv
 bkw_tage_train.sv
 bkw_ftq.sv
+bkw_train_fwd.sv
 bkw_update.sv
 bkw_pm.sv
 bkw_pred_form.sv

@@ -57,15 +57,15 @@ module bkw_btb_train
   // FINAL TAKEN BRANCH
   // The slot is found by the end offset rather than by taken_slot, because a truncation at
   // slot 0 moves the end of the block but may leave taken_slot as predicted.
-  logic           extra_final;
-  logic     [1:0] slot_final;
-  logic           branch_valid;
-  logic           branch_is_slot;
-  way_t           branch_way;
-  br_type_e       branch_type;
-  logic           branch_rvc;
-  vaddr_t         branch_target;
-  vaddr_t         branch_pc;
+  logic                 extra_final;
+  logic     [      1:0] slot_final;
+  logic                 branch_valid;
+  logic                 branch_is_slot;
+  way_t                 branch_way;
+  br_type_e             branch_type;
+  logic                 branch_rvc;
+  logic     [LongW-1:0] branch_field;  // target bits a way can keep
+  vaddr_t               branch_pc;
 
   always_comb begin
     extra_final = outcome.extra.valid && outcome.extra.taken &&
@@ -80,14 +80,14 @@ module bkw_btb_train
     branch_way = '0;
     branch_type = outcome.extra.br_type;
     branch_rvc = outcome.extra.rvc;
-    branch_target = outcome.extra.target;
+    branch_field = outcome.extra.target[LongW:HalfW];
     if (!extra_final) begin
       for (int s = 0; s < 2; s++) begin
         if (slot_final[s]) begin
-          branch_way = block.slot[s].way;
-          branch_type = block.slot[s].br_type;
-          branch_rvc = block.slot[s].rvc;
-          branch_target = outcome.slot[s].target;
+          branch_way   = block.slot[s].way;
+          branch_type  = block.slot[s].br_type;
+          branch_rvc   = block.slot[s].rvc;
+          branch_field = outcome.slot[s].target[LongW:HalfW];
         end
       end
     end
@@ -96,15 +96,37 @@ module bkw_btb_train
   assign branch_pc = slot_pc(block.start_pc, block.end_off);
 
   // DISPLACEMENT FIT
+  // Every candidate target is checked in parallel, and the final branch picks one result,
+  // to keep the branch choice out of the subtraction.
   // verilator lint_off UNUSEDSIGNAL
-  vaddr_t distance;  // only the sign-extension bits are checked
+  function automatic logic short_fit(vaddr_t target, vaddr_t pc);
+    vaddr_t distance;  // only the sign-extension bits are checked
+    distance = target - pc;
+    return (&distance[VaW-1:ShortSign]) || !(|distance[VaW-1:ShortSign]);
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
-  logic   fits_short;
-  logic   fits_long;  // a far indirect target keeps its low bits in a long way
 
-  assign distance   = branch_target - branch_pc;
-  assign fits_short = (&distance[VaW-1:ShortSign]) || !(|distance[VaW-1:ShortSign]);
-  assign fits_long  = 1'b1;
+  logic [1:0] slot_fits;
+  logic       extra_fits;
+  logic       fits_short;
+  logic       fits_long;  // a far indirect target keeps its low bits in a long way
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_fits[s] = short_fit(outcome.slot[s].target, branch_pc);
+    end
+    extra_fits = short_fit(outcome.extra.target, branch_pc);
+    fits_short = extra_fits;
+    if (!extra_final) begin
+      for (int s = 0; s < 2; s++) begin
+        if (slot_final[s]) begin
+          fits_short = slot_fits[s];
+        end
+      end
+    end
+  end
+
+  assign fits_long = 1'b1;
 
   // WAY STATE AFTER QUEUED RECORDS
   logic [NumWays-1:0] way_valid;
@@ -115,6 +137,10 @@ module bkw_btb_train
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
+      logic newer;
+      bkw_btb_entry_t queued;
+      logic queued_valid;
+      logic queued_hit;
       way_valid[w] = entry_i.meta.btb.way_valid[w];
       way_hit[w]   = entry_i.meta.btb.way_hit[w];
       way_off[w]   = entry_i.meta.btb.way_off[w];
@@ -136,17 +162,32 @@ module bkw_btb_train
         end
       end
 
-      // Newest queued record wins
-      for (int k = NumFwd - 1; k >= 0; k--) begin
-        if (fwd_i[k].valid && (fwd_i[k].set == set) && (fwd_i[k].way == way_t'(w))) begin
-          way_known[w] = 1'b1;
-          way_entry[w] = keep_bits(fwd_i[k].entry, way_t'(w));
-          way_valid[w] = fwd_i[k].entry.br_type != BR_NONE;
-          way_hit[w] = way_valid[w] && (fwd_i[k].entry.tag == tag) &&
+      // Newest queued record wins. It is found as a one-hot vector and its fields ORed
+      // together, so that the records form no chain of multiplexers.
+      newer = 1'b0;
+      queued = '0;
+      queued_valid = 1'b0;
+      queued_hit = 1'b0;
+      for (int k = 0; k < NumFwd; k++) begin
+        logic match;
+        logic valid;
+        match = fwd_i[k].valid && (fwd_i[k].set == set) && (fwd_i[k].way == way_t'(w));
+        valid = fwd_i[k].entry.br_type != BR_NONE;
+        if (match && !newer) begin
+          queued = queued | fwd_i[k].entry;
+          queued_valid = valid;
+          queued_hit = valid && (fwd_i[k].entry.tag == tag) &&
                        (fwd_i[k].entry.priv == block.priv) &&
                        (fwd_i[k].entry.asid_hash == block.asid_hash);
-          way_off[w] = fwd_i[k].entry.off;
         end
+        newer = newer || match;
+      end
+      if (newer) begin
+        way_known[w] = 1'b1;
+        way_entry[w] = keep_bits(queued, way_t'(w));
+        way_valid[w] = queued_valid;
+        way_hit[w]   = queued_hit;
+        way_off[w]   = queued.off;
       end
     end
   end
@@ -156,14 +197,14 @@ module bkw_btb_train
   logic [NumWays-1:0] same_branch;
   logic [NumWays-1:0] allowed;
   logic [NumWays-1:0] free;
-  logic [NumBanks-1:0][BtbWayW-1:0] counter_q;
+  logic [NumBanks-1:0][BtbWayW-1:0] counters;  // after every accepted entry
   way_t counter;
   logic slot_held;
   logic in_place;
   logic use_counter;
   way_t target_way;
 
-  assign counter = counter_q[bank];
+  assign counter = counters[bank];
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -199,19 +240,25 @@ module bkw_btb_train
   end
 
   // WRITE
-  bkw_btb_entry_t new_entry;
-  logic changed;
+  // The entry is compared with every way in parallel, and the chosen way picks its result.
+  bkw_btb_entry_t               branch_entry;
+  bkw_btb_entry_t               new_entry;
+  logic           [NumWays-1:0] way_changed;
+  logic                         changed;
 
   always_comb begin
-    new_entry.tag = tag;
-    new_entry.priv = block.priv;
-    new_entry.asid_hash = block.asid_hash;
-    new_entry.off = block.end_off;
-    new_entry.br_type = branch_type;
-    new_entry.rvc = branch_rvc;
-    new_entry.target = branch_target[LongW:HalfW];
-    new_entry = keep_bits(new_entry, target_way);
-    changed = !way_known[target_way] || (way_entry[target_way] != new_entry);
+    branch_entry.tag = tag;
+    branch_entry.priv = block.priv;
+    branch_entry.asid_hash = block.asid_hash;
+    branch_entry.off = block.end_off;
+    branch_entry.br_type = branch_type;
+    branch_entry.rvc = branch_rvc;
+    branch_entry.target = branch_field;
+    for (int w = 0; w < NumWays; w++) begin
+      way_changed[w] = !way_known[w] || (way_entry[w] != keep_bits(branch_entry, way_t'(w)));
+    end
+    new_entry = keep_bits(branch_entry, target_way);
+    changed = way_changed[target_way];
 
     wr_o = '0;
     wr_o.valid = branch_valid && (!in_place || changed);
@@ -221,13 +268,32 @@ module bkw_btb_train
   end
 
   // REPLACEMENT COUNTERS
+  // An accepted replacement is applied in the next cycle from a registered flag, so that the
+  // late accept loads a single flop.
+  logic [NumBanks-1:0][BtbWayW-1:0] counter_q;
+  logic                             advance_q;
+  logic                             advance_bank_q;
+
+  always_comb begin
+    counters = counter_q;
+    if (advance_q) begin
+      counters[advance_bank_q] = counter_q[advance_bank_q] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counter_q <= '0;
+      counter_q      <= '0;
+      advance_q      <= 1'b0;
+      advance_bank_q <= 1'b0;
     end else if (clear_i) begin
-      counter_q <= '0;
-    end else if (accept_i && branch_valid && use_counter) begin
-      counter_q[bank] <= counter + 1'b1;
+      counter_q      <= '0;
+      advance_q      <= 1'b0;
+      advance_bank_q <= 1'b0;
+    end else begin
+      counter_q      <= counters;
+      advance_q      <= accept_i && branch_valid && use_counter;
+      advance_bank_q <= bank;
     end
   end
 

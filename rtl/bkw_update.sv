@@ -1,4 +1,4 @@
-// Training stage, training queue and bank steering of the table writes.
+// Training stages, training queue and bank steering of the table writes.
 module bkw_update
   import bkw_pkg::*;
 #(
@@ -31,20 +31,39 @@ module bkw_update
 
   localparam int unsigned NumTage = Cfg.tage_tables;
   localparam int unsigned Depth = Cfg.updq_entries;
-  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned Slots = Depth + 1;  // the newest slot and the queue behind it
+  localparam int unsigned IdxW = $clog2(Slots);
   localparam int unsigned ForceWait = Cfg.force_wait;
   localparam int unsigned AgeW = $clog2(ForceWait + 1);
 
-  typedef logic [IdxW-1:0] slot_t;
   typedef logic [AgeW-1:0] age_t;
 
-  localparam slot_t LastSlot = slot_t'(Depth - 1);
+  localparam int unsigned BtbFwd = Cfg.btb_ways + 2;
+  localparam int unsigned BimFwd = 3;
+  localparam int unsigned TageFwd = 4;
+  localparam age_t EntryAge = age_t'(2);  // age in slot 0, counted from acceptance
+
+  typedef logic [IdxW-1:0] slot_t;
+
+  localparam slot_t LastSlot = slot_t'(Slots - 1);
+
+  // The rules see a short list of forwarded records in place of the queue
+  function automatic bkw_cfg_t rule_cfg(int unsigned records);
+    bkw_cfg_t cfg;
+    cfg = Cfg;
+    cfg.updq_entries = records;
+    return cfg;
+  endfunction
+
+  localparam bkw_cfg_t BtbRuleCfg = rule_cfg(BtbFwd);
+  localparam bkw_cfg_t BimRuleCfg = rule_cfg(BimFwd);
+  localparam bkw_cfg_t TageRuleCfg = rule_cfg(TageFwd);
 
   // Highest set bit, with a found flag on top
-  function automatic logic [IdxW:0] oldest_pending(logic [Depth-1:0] pending);
+  function automatic logic [IdxW:0] oldest_pending(logic [Slots-1:0] pending);
     logic [IdxW:0] result;
     result = '0;
-    for (int k = 0; k < Depth; k++) begin
+    for (int k = 0; k < Slots; k++) begin
       if (pending[k]) begin
         result = {1'b1, slot_t'(k)};
       end
@@ -53,16 +72,18 @@ module bkw_update
   endfunction
 
   // QUEUE STATE
-  // The queue is kept in age order, newest record in slot 0, and shifts by one slot for every
-  // new record. The record in the last slot falls out then, which train_ready_o allows only
-  // when it has no pending write.
-  btb_wr_t  [  Depth-1:0]              btb_q;
-  bim_wr_t  [  Depth-1:0]              bim_q;
-  logic     [  Depth-1:0]              btb_pending_q;
-  logic     [  Depth-1:0]              bim_pending_q;
-  tage_wr_t [  Depth-1:0][NumTage-1:0] tage_q;
-  logic     [NumTage-1:0][  Depth-1:0] tage_pending_q;  // per table, per queue slot
-  age_t     [  Depth-1:0]              age_q;
+  // The queue is kept in age order. Slot 0 takes the rule stage's output in every cycle and
+  // holds a record when pushed_q is set. The other slots move up by one behind such a record,
+  // in the next cycle, so that the late record decision drives slot 0 alone. The queue thus
+  // holds the 16 newest records with one more slot behind them, whose record falls out when
+  // the slots move, which train_ready_o allows only when it has no pending write.
+  btb_wr_t  [  Slots-1:0]              btb_q;
+  bim_wr_t  [  Slots-1:0]              bim_q;
+  logic     [  Slots-1:0]              btb_pending_q;
+  logic     [  Slots-1:0]              bim_pending_q;
+  tage_wr_t [  Slots-1:0][NumTage-1:0] tage_q;
+  logic     [NumTage-1:0][  Slots-1:0] tage_pending_q;  // per table, per queue slot
+  age_t     [  Slots-1:0]              age_q;
 
   // SWEEPS
   logic                                btb_swept;
@@ -73,54 +94,129 @@ module bkw_update
   assign bim_swept  = sweep_i.active[GRP_BIM];
   assign tage_swept = sweep_i.active[GRP_TAGE];
 
+  // FORWARDING STAGE
+  // An accepted entry spends its first cycle here and its second in the rule stage, which
+  // forms its record. A table swept in the cycle of acceptance takes nothing from the entry.
+  logic                                accept;
+  logic                                push;
+  logic                                pushed_q;  // slot 0 holds a record
+  logic                                rule_valid_q;
+  entry_t                              rule_entry_q;
+  logic                                btb_drop_q;
+  logic                                bim_drop_q;
+  logic                                tage_drop_q;
+
+  btb_wr_t  [ BtbFwd-1:0]              btb_fwd;
+  bim_wr_t  [ BimFwd-1:0]              bim_fwd;
+  tage_wr_t [TageFwd-1:0][NumTage-1:0] tage_fwd;
+
+  bkw_train_fwd #(
+      .Cfg      (Cfg),
+      .entry_t  (entry_t),
+      .btb_wr_t (btb_wr_t),
+      .bim_wr_t (bim_wr_t),
+      .tage_wr_t(tage_wr_t)
+  ) u_train_fwd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (accept),
+      .entry_i     (train_entry_i),
+      .rule_entry_i(rule_entry_q),
+      .btb_q_i     (btb_q),
+      .bim_q_i     (bim_q),
+      .tage_q_i    (tage_q),
+      .shifted_i   (pushed_q),
+      .push_i      (push),
+      .btb_fwd_o   (btb_fwd),
+      .bim_fwd_o   (bim_fwd),
+      .tage_fwd_o  (tage_fwd)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_valid_q <= 1'b0;
+      btb_drop_q   <= 1'b0;
+      bim_drop_q   <= 1'b0;
+      tage_drop_q  <= 1'b0;
+      pushed_q     <= 1'b0;
+    end else begin
+      rule_valid_q <= accept;
+      btb_drop_q   <= btb_swept;
+      bim_drop_q   <= bim_swept;
+      tage_drop_q  <= tage_swept;
+      pushed_q     <= push;
+    end
+  end
+
+  // The entry loads in every cycle, and the rule stage reads it only after a handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_entry_q <= '0;
+    end else begin
+      rule_entry_q <= train_entry_i;
+    end
+  end
+
   // TRAINING RULES
-  btb_wr_t btb_rule_wr;
-  bim_wr_t bim_rule_wr;
-  logic    accept;
-  logic    push;
+  btb_wr_t                     btb_rule_wr;
+  bim_wr_t                     bim_rule_wr;
+  tage_wr_t      [NumTage-1:0] tage_rule_wr;
+  tage_use_alt_t               use_alt_q;
+  tage_use_alt_t               use_alt_next;
+  logic                        btb_taken;
+  logic                        tage_taken;
 
   bkw_btb_train #(
-      .Cfg     (Cfg),
+      .Cfg     (BtbRuleCfg),
       .entry_t (entry_t),
       .wr_req_t(btb_wr_t)
   ) u_btb_train (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (btb_swept),
-      .entry_i (train_entry_i),
-      .fwd_i   (btb_q),
-      .accept_i(push),
+      .entry_i (rule_entry_q),
+      .fwd_i   (btb_fwd),
+      .accept_i(btb_taken),
       .wr_o    (btb_rule_wr)
   );
 
   bkw_bim_train #(
-      .Cfg     (Cfg),
+      .Cfg     (BimRuleCfg),
       .entry_t (entry_t),
       .wr_req_t(bim_wr_t)
   ) u_bim_train (
-      .entry_i(train_entry_i),
-      .fwd_i  (bim_q),
+      .entry_i(rule_entry_q),
+      .fwd_i  (bim_fwd),
       .wr_o   (bim_rule_wr)
   );
 
-  tage_wr_t [NumTage-1:0] tage_rule_wr;
-
   bkw_tage_train #(
-      .Cfg     (Cfg),
+      .Cfg     (TageRuleCfg),
       .entry_t (entry_t),
       .wr_req_t(tage_wr_t)
   ) u_tage_train (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (tage_swept),
-      .entry_i  (train_entry_i),
-      .fwd_i    (tage_q),
-      .accept_i (push),
-      .wr_o     (tage_rule_wr),
-      .use_alt_o(use_alt_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (tage_swept),
+      .entry_i       (rule_entry_q),
+      .fwd_i         (tage_fwd),
+      .accept_i      (tage_taken),
+      .wr_o          (tage_rule_wr),
+      .use_alt_o     (use_alt_q),
+      .use_alt_next_o(use_alt_next)
   );
 
+  // S2 sees the counter with the rule stage's entry already applied, as if training took
+  // one cycle. Only an entry that writes a tagged table moves the counter, so this needs
+  // no wait for the record decision.
+  assign use_alt_o = (rule_valid_q && !tage_drop_q) ? use_alt_next : use_alt_q;
+
   // RECORD FORMATION
+  // A record is formed by the tables that were not swept at acceptance. A sweep in the rule
+  // stage's own cycle still lets the record enter the queue, with that table's part cleared.
+  logic               btb_formed;
+  logic               bim_formed;
+  logic [NumTage-1:0] tage_formed;
   logic               btb_keep;
   logic               bim_keep;
   logic [NumTage-1:0] tage_keep;
@@ -128,21 +224,32 @@ module bkw_update
 
   always_comb begin
     for (int t = 0; t < NumTage; t++) begin
-      tage_keep[t] = tage_rule_wr[t].valid && !tage_swept;
-      tage_last_pending[t] = tage_pending_q[t][LastSlot];
+      tage_formed[t] = rule_valid_q && tage_rule_wr[t].valid && !tage_drop_q;
+      tage_keep[t] = tage_formed[t] && !tage_swept;
+      tage_last_pending[t] = tage_pending_q[t][LastSlot:LastSlot-2] != '0;
     end
   end
 
-  // A sweep clears every pending bit of its table at the next edge, so the
-  // last record is masked here to keep training open through the sweep.
-  assign train_ready_o = !((btb_pending_q[LastSlot] && !btb_swept) ||
-                           (bim_pending_q[LastSlot] && !bim_swept) ||
+  assign btb_formed = rule_valid_q && btb_rule_wr.valid && !btb_drop_q;
+  assign bim_formed = rule_valid_q && bim_rule_wr.valid && !bim_drop_q;
+  assign btb_keep = btb_formed && !btb_swept;
+  assign bim_keep = bim_formed && !bim_swept;
+  assign push = btb_formed || bim_formed || (tage_formed != '0);
+  assign btb_taken = push && !btb_drop_q;
+  assign tage_taken = push && !tage_drop_q;
+
+  // The record accepted now enters slot 0 a cycle later and moves on after one more cycle,
+  // when it evicts one of the three oldest slots. A sweep clears every pending bit of its
+  // table at the next edge, so the slots are masked here to keep training open through it.
+  logic btb_tail_pending;
+  logic bim_tail_pending;
+
+  assign btb_tail_pending = btb_pending_q[LastSlot:LastSlot-2] != '0;
+  assign bim_tail_pending = bim_pending_q[LastSlot:LastSlot-2] != '0;
+  assign train_ready_o = !((btb_tail_pending && !btb_swept) || (bim_tail_pending && !bim_swept) ||
                            ((tage_last_pending != '0) && !tage_swept));
 
   assign accept = train_valid_i && train_ready_o;
-  assign btb_keep = btb_rule_wr.valid && !btb_swept;
-  assign bim_keep = bim_rule_wr.valid && !bim_swept;
-  assign push = accept && (btb_keep || bim_keep || (tage_keep != '0));
 
   // OLDEST PENDING WRITES
   logic  btb_found;
@@ -152,6 +259,29 @@ module bkw_update
 
   assign {btb_found, btb_slot} = oldest_pending(btb_pending_q);
   assign {bim_found, bim_slot} = oldest_pending(bim_pending_q);
+
+  // The slots are read by a loop, so that no index reaches past the last slot
+  btb_wr_t btb_oldest;
+  bim_wr_t bim_oldest;
+  age_t    btb_age;
+  age_t    bim_age;
+
+  always_comb begin
+    btb_oldest = '0;
+    bim_oldest = '0;
+    btb_age = '0;
+    bim_age = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (btb_slot == slot_t'(k)) begin
+        btb_oldest = btb_q[k];
+        btb_age = age_q[k];
+      end
+      if (bim_slot == slot_t'(k)) begin
+        bim_oldest = bim_q[k];
+        bim_age = age_q[k];
+      end
+    end
+  end
 
   // EARLY BANK STEERING
   logic [BtbSetW-1:0] s0_set;
@@ -170,19 +300,19 @@ module bkw_update
   assign s0_btb_bank = s0_set[0];
   assign s0_bim_bank = s0_row[0];
 
-  assign btb_collide = s0_blk_i.valid && (s0_btb_bank == btb_q[btb_slot].set[0]);
-  assign bim_collide = s0_blk_i.valid && (s0_bim_bank == bim_q[bim_slot].row[0]);
+  assign btb_collide = s0_blk_i.valid && (s0_btb_bank == btb_oldest.set[0]);
+  assign bim_collide = s0_blk_i.valid && (s0_bim_bank == bim_oldest.row[0]);
 
-  assign btb_forced = (age_q[btb_slot] == age_t'(ForceWait));
-  assign bim_forced = (age_q[bim_slot] == age_t'(ForceWait));
+  assign btb_forced = (btb_age == age_t'(ForceWait));
+  assign bim_forced = (bim_age == age_t'(ForceWait));
 
   assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
   assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
 
   always_comb begin
-    btb_wr_o = btb_q[btb_slot];
+    btb_wr_o = btb_oldest;
     btb_wr_o.valid = btb_issue;
-    bim_wr_o = bim_q[bim_slot];
+    bim_wr_o = bim_oldest;
     bim_wr_o.valid = bim_issue;
   end
 
@@ -193,7 +323,7 @@ module bkw_update
   // The oldest pending write of each table is kept in registers, with its slot and whether it
   // is forced, so that the late-arriving S1 bank meets only the final issue gate. The search
   // for the next oldest write runs on registered state and is used one cycle later. The slot
-  // moves up by one with every new record, like the queue.
+  // moves up by one whenever the queue does.
   logic     [NumTage-1:0] tage_head_valid_q;
   slot_t    [NumTage-1:0] tage_head_slot_q;
   tage_wr_t [NumTage-1:0] tage_head_q;
@@ -224,29 +354,50 @@ module bkw_update
 
   always_comb begin
     for (int t = 0; t < NumTage; t++) begin
-      logic [Depth-1:0] others;
-      others = tage_pending_q[t];
-      others[tage_head_slot_q[t]] = 1'b0;
-      {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others);
-
-      tage_head_valid_d[t] = tage_head_valid_q[t];
-      tage_head_slot_d[t] = tage_head_slot_q[t] + slot_t'(push);
-      tage_head_d[t] = tage_head_q[t];
-      tage_head_forced_d[t] = tage_head_forced_q[t] ||
-                              (age_q[tage_head_slot_q[t]] == age_t'(ForceWait - 1));
-      if (tage_issue[t] || !tage_head_valid_q[t]) begin
-        if (tage_issue[t] && tage_next_found[t]) begin
-          tage_head_valid_d[t]  = 1'b1;
-          tage_head_slot_d[t]   = tage_next_slot[t] + slot_t'(push);
-          tage_head_d[t]        = tage_q[tage_next_slot[t]][t];
-          tage_head_forced_d[t] = age_q[tage_next_slot[t]] >= age_t'(ForceWait - 1);
-        end else begin
-          tage_head_valid_d[t]  = push && tage_keep[t];
-          tage_head_slot_d[t]   = '0;
-          tage_head_d[t]        = tage_rule_wr[t];
-          tage_head_forced_d[t] = (ForceWait == 1);
+      logic [Slots-1:0] others;
+      slot_t kept_slot;  // head slot if the queue stays
+      slot_t moved_slot;
+      tage_wr_t next_record;
+      age_t head_age;
+      age_t next_age;
+      others   = tage_pending_q[t];
+      head_age = '0;
+      for (int k = 0; k < Slots; k++) begin
+        if (tage_head_slot_q[t] == slot_t'(k)) begin
+          others[k] = 1'b0;
+          head_age  = age_q[k];
         end
       end
+      {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others);
+      next_record = '0;
+      next_age = '0;
+      for (int k = 0; k < Slots; k++) begin
+        if (tage_next_slot[t] == slot_t'(k)) begin
+          next_record = tage_q[k][t];
+          next_age = age_q[k];
+        end
+      end
+
+      kept_slot = tage_head_slot_q[t];
+      tage_head_valid_d[t] = tage_head_valid_q[t];
+      tage_head_d[t] = tage_head_q[t];
+      tage_head_forced_d[t] = tage_head_forced_q[t] || (head_age == age_t'(ForceWait - 1));
+      if (tage_issue[t] || !tage_head_valid_q[t]) begin
+        if (tage_issue[t] && tage_next_found[t]) begin
+          kept_slot = tage_next_slot[t];
+          tage_head_valid_d[t] = 1'b1;
+          tage_head_d[t] = next_record;
+          tage_head_forced_d[t] = next_age >= age_t'(ForceWait - 1);
+        end else begin
+          kept_slot = '0;
+          tage_head_valid_d[t] = tage_keep[t];
+          tage_head_d[t] = tage_rule_wr[t];
+          tage_head_forced_d[t] = (ForceWait == 2);
+        end
+      end
+      moved_slot = (tage_head_valid_q[t] && !(tage_issue[t] && !tage_next_found[t])) ?
+                   kept_slot + 1'b1 : '0;
+      tage_head_slot_d[t] = pushed_q ? moved_slot : kept_slot;
       if (tage_swept) begin
         tage_head_valid_d[t] = 1'b0;
       end
@@ -268,13 +419,13 @@ module bkw_update
   assign unused_inputs = ^{s0_blk_i, s0_set, s0_row, s1_blk_i, sweep_i};
 
   // QUEUE UPDATE
-  btb_wr_t  [  Depth-1:0]              btb_next;
-  bim_wr_t  [  Depth-1:0]              bim_next;
-  tage_wr_t [  Depth-1:0][NumTage-1:0] tage_next;
-  logic     [  Depth-1:0]              btb_pending_next;
-  logic     [  Depth-1:0]              bim_pending_next;
-  logic     [NumTage-1:0][  Depth-1:0] tage_pending_next;
-  age_t     [  Depth-1:0]              age_next;
+  btb_wr_t  [  Slots-1:0]              btb_next;
+  bim_wr_t  [  Slots-1:0]              bim_next;
+  tage_wr_t [  Slots-1:0][NumTage-1:0] tage_next;
+  logic     [  Slots-1:0]              btb_pending_next;
+  logic     [  Slots-1:0]              bim_pending_next;
+  logic     [NumTage-1:0][  Slots-1:0] tage_pending_next;
+  age_t     [  Slots-1:0]              age_next;
 
   always_comb begin
     btb_next = btb_q;
@@ -284,7 +435,7 @@ module bkw_update
     bim_pending_next = bim_pending_q;
     tage_pending_next = tage_pending_q;
 
-    for (int i = 0; i < Depth; i++) begin
+    for (int i = 0; i < Slots; i++) begin
       age_next[i] = age_q[i];
       if (age_q[i] != age_t'(ForceWait)) begin
         age_next[i] = age_q[i] + age_t'(1);
@@ -305,19 +456,19 @@ module bkw_update
 
     if (btb_swept) begin
       btb_pending_next = '0;
-      for (int i = 0; i < Depth; i++) begin
+      for (int i = 0; i < Slots; i++) begin
         btb_next[i].valid = 1'b0;
       end
     end
     if (bim_swept) begin
       bim_pending_next = '0;
-      for (int i = 0; i < Depth; i++) begin
+      for (int i = 0; i < Slots; i++) begin
         bim_next[i].valid = 1'b0;
       end
     end
     if (tage_swept) begin
       tage_pending_next = '0;
-      for (int i = 0; i < Depth; i++) begin
+      for (int i = 0; i < Slots; i++) begin
         for (int t = 0; t < NumTage; t++) begin
           tage_next[i][t].valid = 1'b0;
         end
@@ -344,8 +495,8 @@ module bkw_update
       tage_head_q <= tage_head_d;
       tage_head_forced_q <= tage_head_forced_d;
 
-      if (push) begin
-        for (int i = 1; i < Depth; i++) begin
+      if (pushed_q) begin
+        for (int i = 1; i < Slots; i++) begin
           btb_q[i] <= btb_next[i-1];
           bim_q[i] <= bim_next[i-1];
           tage_q[i] <= tage_next[i-1];
@@ -356,28 +507,31 @@ module bkw_update
           end
           age_q[i] <= age_next[i-1];
         end
-
-        btb_q[0] <= btb_rule_wr;
-        btb_q[0].valid <= btb_keep;
-        bim_q[0] <= bim_rule_wr;
-        bim_q[0].valid <= bim_keep;
-        btb_pending_q[0] <= btb_keep;
-        bim_pending_q[0] <= bim_keep;
-        for (int t = 0; t < NumTage; t++) begin
-          tage_q[0][t] <= tage_rule_wr[t];
-          tage_q[0][t].valid <= tage_keep[t];
-          tage_pending_q[t][0] <= tage_keep[t];
-        end
-        age_q[0] <= age_t'(1);
       end else begin
-        btb_q <= btb_next;
-        bim_q <= bim_next;
-        tage_q <= tage_next;
-        btb_pending_q <= btb_pending_next;
-        bim_pending_q <= bim_pending_next;
-        tage_pending_q <= tage_pending_next;
-        age_q <= age_next;
+        btb_q[Slots-1:1] <= btb_next[Slots-1:1];
+        bim_q[Slots-1:1] <= bim_next[Slots-1:1];
+        tage_q[Slots-1:1] <= tage_next[Slots-1:1];
+        btb_pending_q[Slots-1:1] <= btb_pending_next[Slots-1:1];
+        bim_pending_q[Slots-1:1] <= bim_pending_next[Slots-1:1];
+        for (int t = 0; t < NumTage; t++) begin
+          tage_pending_q[t][Slots-1:1] <= tage_pending_next[t][Slots-1:1];
+        end
+        age_q[Slots-1:1] <= age_next[Slots-1:1];
       end
+
+      // A record in slot 0 always moves on, so the slot takes the rule stage's output
+      btb_q[0] <= btb_rule_wr;
+      btb_q[0].valid <= btb_keep;
+      bim_q[0] <= bim_rule_wr;
+      bim_q[0].valid <= bim_keep;
+      btb_pending_q[0] <= btb_keep;
+      bim_pending_q[0] <= bim_keep;
+      for (int t = 0; t < NumTage; t++) begin
+        tage_q[0][t] <= tage_rule_wr[t];
+        tage_q[0][t].valid <= tage_keep[t];
+        tage_pending_q[t][0] <= tage_keep[t];
+      end
+      age_q[0] <= EntryAge;
     end
   end
 
@@ -386,8 +540,8 @@ module bkw_update
   if (Depth < 2) begin : gen_depth_check
     $error("bkw_update needs a queue of at least two records");
   end
-  if (ForceWait < 1) begin : gen_wait_check
-    $error("bkw_update needs a force wait of at least one cycle");
+  if (ForceWait < 2) begin : gen_wait_check
+    $error("bkw_update needs a force wait of at least two cycles, the age of a new record");
   end
 
   a_train_hold :
@@ -404,10 +558,37 @@ module bkw_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    train_valid_i && !train_ready_o |=> train_entry_i == entry_prev);
 
+  // The slot that falls out holds no pending write
+  logic [NumTage-1:0] tage_evicted;
+  logic [NumTage-1:0] tage_newest_pending;
+
+  always_comb begin
+    for (int t = 0; t < NumTage; t++) begin
+      tage_evicted[t] = tage_pending_next[t][LastSlot];
+      tage_newest_pending[t] = tage_pending_q[t][0];
+    end
+  end
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   push |->
-                   !btb_pending_q[LastSlot] && !bim_pending_q[LastSlot] && tage_last_pending == '0);
+                   pushed_q |->
+                   !btb_pending_next[LastSlot] && !bim_pending_next[LastSlot] &&
+                   tage_evicted == '0);
+
+  // A record enters slot 0 in the cycle after acceptance, aged two, so it is forced by the
+  // bound counted from acceptance
+  a_record_follows_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> $past(accept));
+
+  a_new_record_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pushed_q |-> age_q[0] == EntryAge);
+
+  // Slot 0 holds no write unless it holds a record
+  a_slot0_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !pushed_q |->
+                   !btb_q[0].valid && !bim_q[0].valid && tage_newest_pending == '0 &&
+                   !btb_pending_q[0] && !bim_pending_q[0]);
 
   a_forced_lands_btb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -459,9 +640,9 @@ module bkw_update
     // Nothing older than the issued write is pending
     a_order_tage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     tage_issue[t] |-> (tage_pending_q[t] >> tage_head_slot_q[t]) == Depth'(1));
+                     tage_issue[t] |-> (tage_pending_q[t] >> tage_head_slot_q[t]) == Slots'(1));
 
-    for (genvar i = 0; i < Depth; i++) begin : gen_slot
+    for (genvar i = 0; i < Slots; i++) begin : gen_slot
       a_bound_tage :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        tage_pending_q[t][i] && age_q[i] == age_t'(ForceWait) |->
@@ -476,13 +657,13 @@ module bkw_update
   // Per-table order
   a_order_btb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_issue |-> (btb_pending_q >> btb_slot) == Depth'(1));
+                   btb_issue |-> (btb_pending_q >> btb_slot) == Slots'(1));
 
   a_order_bim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   bim_issue |-> (bim_pending_q >> bim_slot) == Depth'(1));
+                   bim_issue |-> (bim_pending_q >> bim_slot) == Slots'(1));
 
-  for (genvar i = 0; i < Depth; i++) begin : gen_slot_checks
+  for (genvar i = 0; i < Slots; i++) begin : gen_slot_checks
     // Landing bound for every pending write
     a_bound_btb :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

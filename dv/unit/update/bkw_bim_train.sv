@@ -1,4 +1,4 @@
-// Stand-in bimodal training rule that copies entry fields into one write.
+// Stand-in bimodal training rule that steps each forwarded lane into one write.
 module bkw_bim_train
   import bkw_pkg::*;
 #(
@@ -6,36 +6,29 @@ module bkw_bim_train
     parameter type entry_t = bkw_ftq_entry_t,
     parameter type wr_req_t = bkw_bim_wr_t
 ) (
-    input  entry_t         entry_i,
-    input  wr_req_t [15:0] fwd_i,
-    output wr_req_t        wr_o
+    input  entry_t                         entry_i,
+    input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,
+    output wr_req_t                        wr_o
 );
 
-  // NEWEST MATCHING RECORD
-  logic         [BimIdxW-1:0] row;
-  logic                       hit;
-  bkw_bim_row_t               hit_data;
+  // NEWEST MATCHING RECORD PER LANE
+  logic [BimIdxW-1:0] row;
 
   assign row = bim_row(entry_i.block.start_pc);
 
-  always_comb begin
-    hit = 1'b0;
-    hit_data = '0;
-    for (int k = 15; k >= 0; k--) begin
-      if (fwd_i[k].valid && fwd_i[k].row == row) begin
-        hit = 1'b1;
-        hit_data = fwd_i[k].data;
-      end
-    end
-  end
-
-  // WRITE
   always_comb begin
     wr_o = '0;
     wr_o.valid = entry_i.outcome.slot[1].valid;
     wr_o.row = row;
     wr_o.lane_en = entry_i.block.slot[1].off;
-    wr_o.data = hit ? hit_data + bkw_bim_row_t'(1) : entry_i.meta.bim;
+    wr_o.data = entry_i.meta.bim;
+    for (int l = 0; l < BimLanes; l++) begin
+      for (int k = Cfg.updq_entries - 1; k >= 0; k--) begin
+        if (fwd_i[k].valid && fwd_i[k].row == row && fwd_i[k].lane_en[l]) begin
+          wr_o.data[l] = fwd_i[k].data[l] + BimLaneW'(1);
+        end
+      end
+    end
   end
 
   logic unused_fields;  // most of the entry has no part in the stand-in

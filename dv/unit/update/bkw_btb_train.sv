@@ -6,13 +6,13 @@ module bkw_btb_train
     parameter type entry_t = bkw_ftq_entry_t,
     parameter type wr_req_t = bkw_btb_wr_t
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           clear_i,
-    input  entry_t         entry_i,
-    input  wr_req_t [15:0] fwd_i,
-    input  logic           accept_i,
-    output wr_req_t        wr_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           clear_i,
+    input  entry_t                         entry_i,
+    input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,
+    input  logic                           accept_i,
+    output wr_req_t                        wr_o
 );
 
   // REPLACEMENT COUNTER
@@ -40,7 +40,7 @@ module bkw_btb_train
   always_comb begin
     hit = 1'b0;
     hit_tag = '0;
-    for (int k = 15; k >= 0; k--) begin
+    for (int k = Cfg.updq_entries - 1; k >= 0; k--) begin
       if (fwd_i[k].valid && fwd_i[k].set == set && fwd_i[k].way == entry_i.block.slot[0].way) begin
         hit = 1'b1;
         hit_tag = fwd_i[k].entry.tag;

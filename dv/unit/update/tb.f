@@ -2,5 +2,6 @@
 bkw_btb_train.sv
 bkw_bim_train.sv
 bkw_tage_train.sv
+../../../rtl/bkw_train_fwd.sv
 ../../../rtl/bkw_update.sv
 tb_update.sv

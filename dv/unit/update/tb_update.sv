@@ -8,6 +8,7 @@ module tb_update;
   localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned PoolSize = 6;
   localparam int unsigned MaxReports = 20;
+  localparam int unsigned RecordDelay = 2;  // cycles from acceptance to the first write
   localparam int unsigned NumTage = BKW_CFG.tage_tables;
 
   typedef bkw_tage_wr_t [NumTage-1:0] tage_set_t;
@@ -83,7 +84,7 @@ module tb_update;
     int               formed;
   } record_t;
 
-  record_t queue[$];  // index 0 is the oldest record
+  record_t queue[$];  // index 0 is the oldest record, with a few beyond the newest Depth kept
 
   bit [1:0] counter;
   tage_use_alt_t tage_counter;
@@ -99,6 +100,10 @@ module tb_update;
   int forced_free;
   int sweep_drops;
   int fwd_hits;
+  int prev_hits;
+  int tail_hits;
+  int beyond_hits;
+  bit counting;  // the entry is accepted, so its forwarding counts
 
   int latency_hist[Bound+1];
 
@@ -108,19 +113,29 @@ module tb_update;
     tage_counter = '0;
   endfunction
 
+  // A record can be written once it has reached slot 0
+  function automatic bit visible(int i);
+    return cycle - queue[i].formed >= RecordDelay;
+  endfunction
+
   function automatic int oldest_btb();
-    foreach (queue[i]) if (queue[i].btb_pending) return i;
+    foreach (queue[i]) if (queue[i].btb_pending && visible(i)) return i;
     return -1;
   endfunction
 
   function automatic int oldest_bim();
-    foreach (queue[i]) if (queue[i].bim_pending) return i;
+    foreach (queue[i]) if (queue[i].bim_pending && visible(i)) return i;
     return -1;
   endfunction
 
   function automatic int oldest_tage(int t);
-    foreach (queue[i]) if (queue[i].tage_pending[t]) return i;
+    foreach (queue[i]) if (queue[i].tage_pending[t] && visible(i)) return i;
     return -1;
+  endfunction
+
+  // Oldest index of the records that training still sees
+  function automatic int window_start();
+    return (queue.size() > Depth) ? queue.size() - Depth : 0;
   endfunction
 
   function automatic bit tage_left();
@@ -131,15 +146,23 @@ module tb_update;
   // Rules of the stand-ins, written from their description
   function automatic bkw_btb_wr_t model_btb_rule(bkw_ftq_entry_t entry);
     bkw_btb_wr_t wr = '0;
+    int found = -1;
     wr.valid = entry.outcome.slot[0].valid;
     wr.set = btb_set(entry.block.start_pc);
     wr.way = entry.block.slot[0].way;
     wr.entry.tag = btb_tag(entry.block.start_pc);
     for (int i = queue.size() - 1; i >= 0; i--) begin
       if (queue[i].btb.valid && queue[i].btb.set == wr.set && queue[i].btb.way == wr.way) begin
-        wr.entry.tag = queue[i].btb.entry.tag + 1'b1;
+        found = i;
         break;
       end
+    end
+    if (found >= window_start()) begin
+      wr.entry.tag = queue[found].btb.entry.tag + 1'b1;
+      if (counting && found == queue.size() - 1 && queue[found].formed == cycle - 1) prev_hits++;
+      if (counting && queue.size() >= Depth && found == queue.size() - Depth) tail_hits++;
+    end else if (counting && found >= 0 && found == queue.size() - Depth - 1) begin
+      beyond_hits++;
     end
     wr.entry.priv = counter;
     wr.entry.asid_hash = entry.block.asid_hash;
@@ -156,10 +179,12 @@ module tb_update;
     wr.row = bim_row(entry.block.start_pc);
     wr.lane_en = entry.block.slot[1].off;
     wr.data = entry.meta.bim;
-    for (int i = queue.size() - 1; i >= 0; i--) begin
-      if (queue[i].bim.valid && queue[i].bim.row == wr.row) begin
-        wr.data = queue[i].bim.data + 1'b1;
-        break;
+    for (int l = 0; l < BimLanes; l++) begin
+      for (int i = queue.size() - 1; i >= window_start(); i--) begin
+        if (queue[i].bim.valid && queue[i].bim.row == wr.row && queue[i].bim.lane_en[l]) begin
+          wr.data[l] = queue[i].bim.data[l] + 1'b1;
+          break;
+        end
       end
     end
     return wr;
@@ -168,19 +193,41 @@ module tb_update;
   function automatic tage_set_t model_tage_rule(bkw_ftq_entry_t entry);
     tage_set_t wr = '0;
     for (int t = 0; t < NumTage; t++) begin
+      bit low_found = 0;
+      bit high_found = 0;
       wr[t].valid = entry.meta.tage.read && entry.meta.tage.tag[t][0];
       wr[t].row = entry.meta.tage.index[t];
       wr[t].lane_en = entry.meta.tage.tag[t][4:1];
       wr[t].data[0].tag = entry.meta.tage.tag[t];
       wr[t].data[1].ctr = tage_counter[TageCtrW-1:0];
-      for (int i = queue.size() - 1; i >= 0; i--) begin
-        if (queue[i].tage[t].valid && queue[i].tage[t].row == wr[t].row) begin
-          wr[t].data[0].tag = queue[i].tage[t].data[0].tag + 1'b1;
-          break;
+      for (int i = queue.size() - 1; i >= window_start(); i--) begin
+        bkw_tage_wr_t rec = queue[i].tage[t];
+        if (rec.valid && rec.row == wr[t].row) begin
+          if (rec.lane_en[0] && !low_found) wr[t].data[0].tag[3:0] = rec.data[0].tag[3:0] + 1'b1;
+          if (rec.lane_en[1] && !high_found) wr[t].data[0].tag[9:4] = rec.data[0].tag[9:4] + 1'b1;
+          low_found  = low_found || rec.lane_en[0];
+          high_found = high_found || rec.lane_en[1];
         end
       end
     end
     return wr;
+  endfunction
+
+  // Slots behind slot 0 hold the newest records formed three or more cycles ago
+  function automatic bit tail_pending(int table_index);
+    int behind[$];
+    for (int i = queue.size() - 1; i >= 0; i--) begin
+      if (cycle - queue[i].formed > RecordDelay) behind.push_back(i);
+    end
+    for (int n = Depth - 3; n < Depth; n++) begin
+      if (n >= 0 && n < behind.size()) begin
+        record_t rec = queue[behind[n]];
+        if (table_index == 0 && rec.btb_pending) return 1;
+        if (table_index == 1 && rec.bim_pending) return 1;
+        if (table_index == 2 && rec.tage_pending != '0) return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // One cycle of the model, checked against the outputs before the edge
@@ -213,41 +260,13 @@ module tb_update;
     bit                        accept;
     bit                        push;
 
-    // Forwarding sources, newest first
-    for (int k = 0; k < Depth; k++) begin
-      bkw_btb_wr_t btb_seen = dut.u_btb_train.fwd_i[k];
-      bkw_bim_wr_t bim_seen = dut.u_bim_train.fwd_i[k];
-      if (k < queue.size()) begin
-        record_t rec = queue[queue.size()-1-k];
-        check(btb_seen.valid == rec.btb.valid && (!rec.btb.valid || btb_seen == rec.btb), $sformatf(
-              "BTB forwarding source %0d", k));
-        check(bim_seen.valid == rec.bim.valid && (!rec.bim.valid || bim_seen == rec.bim), $sformatf(
-              "bimodal forwarding source %0d", k));
-      end else begin
-        check(!btb_seen.valid && !bim_seen.valid, $sformatf("empty forwarding source %0d", k));
-      end
-      for (int t = 0; t < NumTage; t++) begin
-        bkw_tage_wr_t tage_seen = dut.u_tage_train.fwd_i[k][t];
-        if (k < queue.size()) begin
-          bkw_tage_wr_t expected = queue[queue.size()-1-k].tage[t];
-          check(tage_seen.valid == expected.valid && (!expected.valid || tage_seen == expected),
-                $sformatf("TAGE forwarding source %0d table %0d", k, t));
-        end else begin
-          check(!tage_seen.valid, $sformatf("empty TAGE forwarding source %0d", k));
-        end
-      end
-    end
-
     // Training stage
-    expect_ready = 1;
-    if (queue.size() == Depth) begin
-      expect_ready = !(queue[0].btb_pending && !btb_swept) &&
-                     !(queue[0].bim_pending && !bim_swept) &&
-                     !(queue[0].tage_pending != '0 && !tage_swept);
-    end
+    expect_ready = !(tail_pending(0) && !btb_swept) && !(tail_pending(1) && !bim_swept) &&
+        !(tail_pending(2) && !tage_swept);
     check(train_ready == expect_ready, "train_ready");
     check(use_alt == tage_counter, "use-alternate counter");
 
+    counting  = train_valid && expect_ready;
     btb_rule  = model_btb_rule(train_entry);
     bim_rule  = model_bim_rule(train_entry);
     tage_rule = model_tage_rule(train_entry);
@@ -268,14 +287,14 @@ module tb_update;
     // Write issue
     if (btb_index >= 0) begin
       int age = cycle - queue[btb_index].formed;
-      check(age >= 1 && age <= Bound, $sformatf("BTB write of age %0d", age));
+      check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
       btb_forced  = (age == Bound);
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
       btb_issue   = !btb_swept && (btb_forced || !btb_collide);
     end
     if (bim_index >= 0) begin
       int age = cycle - queue[bim_index].formed;
-      check(age >= 1 && age <= Bound, $sformatf("bimodal write of age %0d", age));
+      check(age >= RecordDelay && age <= Bound, $sformatf("bimodal write of age %0d", age));
       bim_forced  = (age == Bound);
       bim_collide = s0_blk.valid && bim_row(s0_blk.pc) [0] == queue[bim_index].bim.row[0];
       bim_issue   = !bim_swept && (bim_forced || !bim_collide);
@@ -300,7 +319,7 @@ module tb_update;
       tage_index[t] = oldest_tage(t);
       if (tage_index[t] >= 0) begin
         int age = cycle - queue[tage_index[t]].formed;
-        check(age >= 1 && age <= Bound, $sformatf("TAGE %0d write of age %0d", t, age));
+        check(age >= RecordDelay && age <= Bound, $sformatf("TAGE %0d write of age %0d", t, age));
         tage_forced[t] = (age == Bound);
         tage_collide[t] = tage_bank[t].valid &&
                           tage_bank[t].bank == queue[tage_index[t]].tage[t].row[0];
@@ -356,11 +375,11 @@ module tb_update;
     end
     if (push) begin
       record_t rec;
-      if (queue.size() == Depth) begin
+      if (queue.size() >= Depth) evictions++;
+      if (queue.size() > Depth + 2) begin
         check(!queue[0].btb_pending && !queue[0].bim_pending && queue[0].tage_pending == '0,
               "eviction of a pending record");
         void'(queue.pop_front());
-        evictions++;
       end
       rec.btb = btb_rule;
       rec.btb.valid = btb_keep;
@@ -382,7 +401,7 @@ module tb_update;
     end
     if (tage_swept) begin
       tage_counter = '0;
-    end else if (push) begin
+    end else if (push && tage_keep != '0) begin
       tage_counter++;
     end
 
@@ -569,7 +588,7 @@ module tb_update;
     check(landed_at == 8, $sformatf("forced write landed %0d cycles after the handshake", landed_at
           ));
 
-    // With the bank free the next record lands one cycle after the handshake
+    // With the bank free the next record lands two cycles after the handshake
     @(negedge clk);
     train_valid = 1'b1;
     train_entry = writing_entry();
@@ -580,6 +599,11 @@ module tb_update;
     cycle++;
     @(negedge clk);
     train_valid = 1'b0;
+    #4;
+    check(!btb_wr.valid && !bim_wr.valid, "no write in the rule stage's cycle");
+    model_step();
+    cycle++;
+    @(negedge clk);
     #4;
     check(btb_wr.valid && bim_wr.valid && !stall_early, "free bank takes the write at once");
     for (int t = 0; t < NumTage; t++) begin
@@ -640,12 +664,18 @@ module tb_update;
     check(tage_writes > 1000, $sformatf("%0d TAGE writes", tage_writes));
     check(sweep_drops > 10, $sformatf("%0d writes dropped by sweeps", sweep_drops));
     check(fwd_hits > 100, $sformatf("%0d rule outputs built from forwarding", fwd_hits));
-    for (int age = 1; age <= Bound; age++) begin
+    check(prev_hits > 100, $sformatf("%0d forwarded from the record of the cycle before", prev_hits
+          ));
+    check(tail_hits > 10, $sformatf("%0d forwarded from the oldest record seen", tail_hits));
+    check(beyond_hits > 10, $sformatf("%0d matches one record too old", beyond_hits));
+    for (int age = RecordDelay; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
     end
     $display(
         "records %0d, evictions %0d, forced stalls %0d early %0d late, sweep drops %0d, forwarded %0d",
         pushes, evictions, forced_stalls, late_stalls, sweep_drops, fwd_hits);
+    $display("forwarded from the cycle before %0d, from the oldest record %0d, one too old %0d",
+             prev_hits, tail_hits, beyond_hits);
 
     if (failed != 0) begin
       $error("update engine mismatches");
