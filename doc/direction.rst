@@ -45,7 +45,7 @@ Tagged tables are read only for blocks whose S1 BTB result holds a conditional s
 Metadata
 ~~~~~~~~
 
-The FTQ entry keeps, per block, the eight row indices and tags and a flag that the tagged tables were read, and per slot the provider and alternate (0 for the bimodal base, t for table t), their counters, the hit and useful bits of the slot's lane in every table, whether the alternate was used, and the TAGE direction. A block that read no tagged table (no conditional slot at or after the start offset, or the TAGE group being swept) keeps all of it at zero, and its conditional slots take the bimodal direction.
+The FTQ entry keeps, per block, the eight row indices and tags and a flag that the tagged tables were read, and per slot the provider and alternate (0 for the bimodal base, t for table t), their counters, the hit and useful bits of the slot's lane in every table, whether the alternate was used, and the TAGE direction. A block that read no tagged table (no conditional slot at or after the start offset, or the TAGE group being swept) keeps all of it at zero, and its conditional slots take the bimodal direction. A provider or alternate that is the bimodal base keeps a counter of 0. For a slot that is not a valid conditional slot, the hit and useful bits are those read from its lane, and training never uses them.
 
 Training
 ~~~~~~~~
@@ -62,7 +62,7 @@ Each trained conditional branch of an entry, in slot order, applies these steps 
 
 Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 changes a useful bit from 0 to 1 and loses one at each allocation, saturating at 0 and 63. A 3-bit count of every allocation attempt runs alongside. While the credit is 0, an attempt allocates only when that count reads 7 before it steps, which is every eighth attempt. A throttled attempt writes nothing.
 
-The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order and only by entries that form a record. They are cleared by reset and by a sweep of the TAGE group. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every record formed in earlier cycles (a record counts as formed in the cycle its entry is accepted, see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
+The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order and only by entries that form a record. They are cleared by reset and by a sweep of the TAGE group. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every record formed in earlier cycles (a record counts as formed in the cycle its entry is accepted, see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``, bit 0 first: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
 
 Statistical corrector
 ---------------------
