@@ -195,7 +195,7 @@ The back end commits every entry it received from the fetch port and did not see
 Maintenance
 ~~~~~~~~~~~
 
-Operations run one at a time with a valid/ready handshake. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o``. It never waits for uncommitted entries. Entries allocated before the sweep ends write nothing to the swept tables, and the swept tables give no prediction during the sweep.
+Operations run one at a time with a valid/ready handshake. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o``. It never waits for uncommitted entries. Entries allocated before the sweep ends write nothing to the swept tables, and the swept tables give no prediction to blocks that read them during the sweep (the prediction note, Sweeps, gives the reads that straddle its start).
 
 .. list-table::
    :header-rows: 1
@@ -301,8 +301,8 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``btb_wr``, ``bim_wr``, ``tage_wr``
      - table writes as they reach the bank, one per table and cycle (``tage_wr`` is ``bkw_tage_wr_t [7:0]``, index 0 for table 1)
    * - ``train_valid``, ``train_ready``, ``train_entry``
-     - the update engine takes the entry at the train pointer when both are high
+     - the update engine takes the entry at the train pointer when both are high. ``train_entry`` shows the saved table values with the writes that landed after the entry's reads (prediction note, Training), up to the cycle two before the entry first appears there. Later writes reach training through the training queue
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept. An entry taken by training while its table's group is swept writes nothing to that table
 
-A block's early and late reads see every table write of earlier cycles and none of later ones. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.
+A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.

@@ -187,7 +187,7 @@ FTQ
 
 The FTQ has four pointers, each an index of 0 to 47 with a wrap bit: allocate (S2 writes), issue (fetch port), commit and train. An entry is live from its allocation to its commit. The position of a live entry is its distance from the commit pointer. S2 stalls while 48 entries lie between the train and the allocate pointer.
 
-An entry holds the block as S2 predicted it, the context of the block, the metadata read at prediction, the checkpoint of the speculative state before the block's operation with the leaving bits of its insertion, and the outcomes recorded from resolves:
+An entry holds the block as S2 predicted it, the context of the block, the metadata read at prediction (kept current with later table writes, as Training describes), the checkpoint of the speculative state before the block's operation with the leaving bits of its insertion, and the outcomes recorded from resolves:
 
 * one outcome per slot (taken and target), and a mispredict flag per slot;
 * one extra outcome for a branch that the BTB did not know (offset, type, compressed, taken, target);
@@ -200,7 +200,21 @@ Training
 
 The train pointer follows the commit pointer. In each cycle at most one committed entry is trained. Its training rules form at most one write per table, each write covering one row with lane enables, and only writes that change the row are kept. An entry that keeps no write is dropped. Otherwise its writes form one record in the 16-entry training queue.
 
-Training starts from the values the entry read at prediction. Where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value read. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls while the queue is full and its oldest record still has a write waiting.
+Training starts from the values that the entry saved at prediction, which the FTQ keeps current. Every table write that lands after the read that gave a saved value replaces that value. A read in cycle r sees the writes of earlier cycles, so the writes of cycle r and later count (the early read for the BTB and bimodal table, the late read for the tagged tables). This holds from the read until the entry trains, for blocks in S1 and S2 as well as in the FTQ. The writes are those on ``btb_wr``, ``bim_wr`` and ``tage_wr``, and a write replaces saved values as follows:
+
+* A BTB write to the set of the entry's block, way w, gives way w the written valid flag and offset, and a hit flag that compares the written tag, privilege and ASID hash with the block's. A predicted slot of way w takes the written compressed flag and target field (target bits 12:1 in ways 0 and 1, bits 20:1 in ways 2 and 3) when the written entry hits the block at the slot's offset with the slot's type. Otherwise the slot keeps its fields.
+* A bimodal write to the row of the entry's block replaces every lane that it enables.
+* A write of tagged table t at the entry's row index for table t acts on each slot s whose low column it enables, for an entry that read the tagged tables. It replaces the useful bit of lane s in table t, and the provider or alternate counter of slot s when that is table t. High columns are not applied.
+
+A sweep is not a write. A block written to the FTQ in or after the first cycle of a sweep of a table takes none of that table's writes from before the sweep.
+
+Then, where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls in cycle c while a write is still waiting from one of the 14th to 16th newest records formed before cycle c-2. With the bound of eight cycles below this cannot happen.
+
+Training thus sees every earlier write to the values that an entry saves, whether the write has landed or is still queued. Where the entry saved nothing it does not see the current contents of a table:
+
+* The BTB rule knows the type, compressed flag and target of a way only through a predicted slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
+* The TAGE rule knows a counter only for the slot's provider and alternate or through a queued record. It finds the provider or alternate gone only through a queued record, and a landed write with another tag replaces the saved counter like any other.
+* Where the alternate is the bimodal table, TAGE training takes its direction from the saved row, which includes landed writes but not queued records.
 
 Branches trained
 ~~~~~~~~~~~~~~~~
@@ -228,9 +242,15 @@ Update engine
 
 Each table is split into two single-port banks. In each cycle the engine writes, per table, the oldest record that still has a write for that table. The write may use a bank only when the prediction stage that reads the table (S0 for early tables, S1 for late tables) does not hold a block that reads that bank in this cycle. A write that has waited eight cycles takes its bank anyway, and the stage stalls for that cycle.
 
-A record formed by training in cycle e can be written from cycle e+1. Every write lands in cycle e+8 at the latest. Writes to one table land in record order.
+A record counts as formed in the cycle in which training accepts its entry. A record formed in cycle e can be written from cycle e+2. Every write lands in cycle e+8 at the latest. Writes to one table land in record order.
+
+Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 
 Sweeps
 ~~~~~~
 
-After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB and the replacement counters are cleared by reset and by any sweep of the BTB group.
+After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB and the replacement counters are cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
+
+* A block held in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way, even when the sweep has ended by the time it moves on.
+* A block whose tagged read came before the first cycle of a sweep of the TAGE group keeps what it read.
+* The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.

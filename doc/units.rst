@@ -21,10 +21,10 @@ Units
      - eight tagged TAGE tables with S1 hashing and S2 provider selection, and their training rule with its state
    * - ``bkw_hist``
      - global ring, path history, folds, IMLI counter, leaving bits and the one update function
-   * - ``bkw_ftq``
-     - 48 entries, fetch port, resolve and commit ports, back-end redirect, training read-out
-   * - ``bkw_update``
-     - training stage, 16-entry training queue, bank steering and forced writes
+   * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_log``, ``bkw_ftq_patch``
+     - 48 entries, fetch port, resolve and commit ports, back-end redirect, training read-out, and the landed table writes that keep the saved values current
+   * - ``bkw_update``, ``bkw_train_fwd``
+     - forwarding and rule stages of training, 16-entry training queue, bank steering and forced writes
    * - ``bkw_pm``
      - post-reset and maintenance sweeps, clock enables, maintenance and power handshakes
    * - ``bkw_sram_1rw``, ``bkw_rf_1r1w``, ``bkw_clock_gate``, ``bkw_reset_sync``
@@ -99,7 +99,7 @@ Connections
      - the entry at the train pointer, staged in a register one cycle after its commit
    * - ``btb_wr``, ``bim_wr``, ``tage_wr``
      - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``, ``bkw_tage_wr_t [7:0]``
-     - update, tables
+     - update, tables, ftq
      - one write per table and cycle
    * - ``tage_req``
      - ``bkw_tage_req_t``
@@ -119,7 +119,7 @@ Connections
      - a forced write takes an early or late bank this cycle
    * - ``sweep``
      - ``bkw_sweep_t``
-     - pm, tables, update, pipe
+     - pm, tables, update, pipe, ftq
      - groups being swept and the row written in both banks this cycle
 
 Ports of each unit
@@ -131,21 +131,29 @@ Ports of each unit
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
-``bkw_btb_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_btb_wr_t [15:0]``, newest first), ``accept_i`` (the record is queued this cycle), ``wr_o``.
+``bkw_btb_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_btb_wr_t [Cfg.updq_entries-1:0]``, newest first), ``accept_i`` (the record is queued this cycle), ``wr_o``. The update engine gives it six forwarded records.
 
 ``bkw_bimodal``: ``rd_i``, ``row_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
-``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [15:0]``, newest first), ``wr_o``.
+``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [Cfg.updq_entries-1:0]``, newest first), ``wr_o``. The update engine gives it three forwarded records.
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 
-``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``.
+``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``.
+
+``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``alloc_i``, ``write_entry_i``, ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the logged writes applied).
+
+``bkw_ftq_log #(write_t, Depth, UsesNeeded)``: ``push_i``, ``write_i``, ``use_i``, ``clear_i``, ``valid_o``, ``write_o`` (newest first).
+
+``bkw_ftq_patch #(Cfg, Sources)``: ``entry_i``, ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of writes per source, newest first), ``entry_o``.
+
+``bkw_train_fwd``: ``load_i`` (the offered entry moves to the rule stage), ``entry_i`` (offered entry), ``rule_entry_i`` (entry in the rule stage), ``btb_q_i``, ``bim_q_i``, ``tage_q_i`` (the 17 queue slots, newest first), ``shifted_i`` (slot 0 holds a record), ``push_i`` (slot 0 takes a record at this edge), ``btb_fwd_o``, ``bim_fwd_o``, ``tage_fwd_o`` (the rule stage's forwarded records, newest first).
 
 ``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
 
 ``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
-``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [15:0][7:0]``, newest record first), ``accept_i``, ``wr_o``, ``use_alt_o``.
+``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i``, ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
 
 ``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``group_busy_i`` (per group), ``sweep_o``, ``clk_en_o`` (per group).
 

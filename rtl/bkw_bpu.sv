@@ -227,7 +227,11 @@ module bkw_bpu
       .repair_o       (be_repair),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
-      .train_ready_i  (train_ready)
+      .train_ready_i  (train_ready),
+      .btb_wr_i       (btb_wr),
+      .bim_wr_i       (bim_wr),
+      .tage_wr_i      (tage_wr),
+      .sweep_i        (sweep)
   );
 
   // TRAINING

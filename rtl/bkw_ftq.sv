@@ -23,7 +23,11 @@ module bkw_ftq
     output bkw_hist_upd_t        repair_o,         // history repair, a cycle after redirect_o
     output logic                 train_valid_o,
     output bkw_ftq_entry_t       train_entry_o,
-    input  logic                 train_ready_i
+    input  logic                 train_ready_i,
+    input  bkw_btb_wr_t          btb_wr_i,         // table writes as they land
+    input  bkw_bim_wr_t          bim_wr_i,
+    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_wr_i,
+    input  bkw_sweep_t           sweep_i
 );
 
   // SIZES
@@ -84,26 +88,32 @@ module bkw_ftq
   endfunction
 
   // STATE
-  // The issue and stage pointers have one-hot copies that drive the fetch
-  // and training read multiplexers straight from flops.
+  // The allocate, issue and stage pointers have one-hot copies that drive the
+  // entry write enables and the fetch and training read multiplexers straight
+  // from flops.
   ftq_ptr_t alloc_q;
   ftq_ptr_t issue_q;
   ftq_ptr_t commit_q;
   ftq_ptr_t train_q;
   ftq_ptr_t stage_q;  // next entry to stage for training
+  ftq_onehot_t alloc_onehot_q;
   ftq_onehot_t issue_onehot_q;
   ftq_onehot_t stage_onehot_q;
   logic stage_valid_q;
   bkw_ftq_entry_t stage_entry_q;
-  bkw_ftq_entry_t entries[Depth];
+  bkw_ftq_entry_t entries[Depth];  // as resolves of the last cycle leave them
   logic [1:0] backward[Depth];  // slot valid and target below the slot
 
   ftq_idx_t commit_idx;
   ftq_count_t live_count;
+  ftq_count_t issue_count;
+  ftq_onehot_t commit_onehot;
   ftq_onehot_t live;
+  ftq_onehot_t issued;  // live and handed to the fetch unit
 
-  assign commit_idx = ptr_idx(commit_q);
-  assign live_count = ptr_dist(alloc_q, commit_q);
+  assign commit_idx  = ptr_idx(commit_q);
+  assign live_count  = ptr_dist(alloc_q, commit_q);
+  assign issue_count = ptr_dist(issue_q, commit_q);
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
@@ -113,7 +123,9 @@ module bkw_ftq
       end else begin
         pos = ftq_count_t'(e + Depth) - ftq_count_t'(commit_idx);
       end
+      commit_onehot[e] = ftq_idx_t'(e) == commit_idx;
       live[e] = pos < live_count;
+      issued[e] = pos < issue_count;
     end
   end
 
@@ -122,7 +134,8 @@ module bkw_ftq
   logic alloc_we;
   logic [1:0] wr_backward;
 
-  assign alloc_ready_o = ptr_dist(alloc_q, train_q) != ftq_count_t'(Depth);
+  // Full when both pointers name one entry from different laps
+  assign alloc_ready_o = (alloc_q ^ train_q) != {1'b1, {FtqIdxW{1'b0}}};
   assign alloc_idx_o = ptr_idx(alloc_q);
   assign alloc_we = wr_i.valid && alloc_ready_o && !redirect_valid;
 
@@ -166,13 +179,51 @@ module bkw_ftq
     end
   end
 
+  // One bit of a per-entry vector picked by a binary multiplexer tree on the
+  // index, which keeps these decisions off the heavily loaded decoded lines
+  // that drive the entry read multiplexers. Indices past the last entry read 0.
+  function automatic logic index_select(ftq_onehot_t vector, ftq_idx_t idx);
+    logic [(1 << FtqIdxW)-1:0] padded;
+    padded = '0;
+    padded[Depth-1:0] = vector;
+    return padded[idx];
+  endfunction
+
   // RESOLVE LOOKUP
-  // Each port decodes its own index and reads its entry, checkpoint included,
-  // so the two 48-to-1 multiplexers run in parallel with the age compare.
+  // Every entry lists, from flops, the offsets at which a mispredict or a
+  // plain resolve would apply. Each port decodes its offset to one-hot lines,
+  // picks its entry's bit with a multiplexer tree on the index, and so needs
+  // neither a compare on the resolve path nor the heavily loaded decoded index
+  // lines. The entry, checkpoint included, is read through a 48-to-1
+  // multiplexer per port, in parallel with the age compare.
+  typedef logic [(1 << OffW)-1:0] off_mask_t;
+
+  off_mask_t [Depth-1:0] mispredict_at;
+  off_mask_t [Depth-1:0] plain_at;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      for (int unsigned o = 0; o < (1 << OffW); o++) begin
+        logic within_end;
+        logic at_end;
+        logic at_slot;
+        within_end = off_t'(o) <= entries[e].block.end_off;
+        at_end = off_t'(o) == entries[e].block.end_off;
+        at_slot = 1'b0;
+        for (int unsigned i = 0; i < 2; i++) begin
+          at_slot |= entries[e].block.slot[i].valid && (entries[e].block.slot[i].off == off_t'(o));
+        end
+        mispredict_at[e][o] = live[e] && within_end && !(entries[e].outcome.truncated && at_end);
+        plain_at[e][o] = live[e] && within_end && !(entries[e].outcome.trap && at_end) && at_slot;
+      end
+    end
+  end
+
   ftq_onehot_t [1:0] resolve_hit;
-  logic [1:0] resolve_live;
+  off_mask_t [1:0] resolve_off;
+  ftq_onehot_t [1:0] mispredict_ok;
+  ftq_onehot_t [1:0] plain_ok;
   bkw_block_t [1:0] resolve_block;
-  bkw_outcome_t [1:0] resolve_outcome;
   bkw_spec_t [1:0] resolve_ckpt;
   bkw_leave_t [1:0] resolve_leave;
   logic [1:0][1:0] resolve_backward;
@@ -184,45 +235,40 @@ module bkw_ftq
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       bkw_resolve_t resolve;
-      logic within_end;
-      logic at_end;
       logic before_clear;
       logic match_clear;
       vaddr_t br_pc;
       logic taken;
 
       resolve = resolve_i[p];
+      resolve_off[p] = off_mask_t'(1) << resolve.off;
       for (int unsigned e = 0; e < Depth; e++) begin
         resolve_hit[p][e] = resolve.ftq_idx == ftq_idx_t'(e);
+        mispredict_ok[p][e] = (mispredict_at[e] & resolve_off[p]) != '0;
+        plain_ok[p][e] = (plain_at[e] & resolve_off[p]) != '0;
       end
-      resolve_live[p] = resolve_valid_i[p] && ((resolve_hit[p] & live) != '0);
+      resolve_mispredict[p] = resolve_valid_i[p] && resolve.mispredict &&
+          index_select(mispredict_ok[p], resolve.ftq_idx);
+      resolve_plain[p] = resolve_valid_i[p] && !resolve.mispredict &&
+          index_select(plain_ok[p], resolve.ftq_idx);
 
       resolve_block[p] = '0;
-      resolve_outcome[p] = '0;
       resolve_ckpt[p] = '0;
       resolve_leave[p] = '0;
       resolve_backward[p] = '0;
       for (int unsigned e = 0; e < Depth; e++) begin
         if (resolve_hit[p][e]) begin
           resolve_block[p] |= entries[e].block;
-          resolve_outcome[p] |= entries[e].outcome;
           resolve_ckpt[p] |= entries[e].ckpt;
           resolve_leave[p] |= entries[e].leave;
           resolve_backward[p] |= backward[e];
         end
       end
 
-      // Offset inside the entry
-      within_end = resolve.off <= resolve_block[p].end_off;
-      at_end = resolve.off == resolve_block[p].end_off;
       for (int unsigned i = 0; i < 2; i++) begin
         slot_hit[p][i] = resolve_block[p].slot[i].valid &&
             (resolve_block[p].slot[i].off == resolve.off);
       end
-      resolve_mispredict[p] = resolve_live[p] && resolve.mispredict && within_end &&
-          !(resolve_outcome[p].truncated && at_end);
-      resolve_plain[p] = resolve_live[p] && !resolve.mispredict && within_end &&
-          !(resolve_outcome[p].trap && at_end) && (slot_hit[p] != 2'b00);
 
       // Repair operation
       br_pc = slot_pc(resolve_block[p].start_pc, resolve.off);
@@ -265,14 +311,12 @@ module bkw_ftq
   // verilator lint_off UNUSEDSIGNAL
   bkw_resolve_t win_resolve;
   // verilator lint_on UNUSEDSIGNAL
-  logic [1:0] win_slot_hit;
   logic [1:0] plain_record;
 
   assign win[1] = resolve_mispredict[1] && (!resolve_mispredict[0] || port1_older);
   assign win[0] = resolve_mispredict[0] && !win[1];
   assign redirect_valid = resolve_mispredict != 2'b00;
   assign win_resolve = win[1] ? resolve_i[1] : resolve_i[0];
-  assign win_slot_hit = win[1] ? slot_hit[1] : slot_hit[0];
   assign plain_record[0] = resolve_plain[0] && (!resolve_mispredict[1] || port0_older);
   assign plain_record[1] = resolve_plain[1] && (!resolve_mispredict[0] || port1_older);
 
@@ -317,70 +361,187 @@ module bkw_ftq
   assign repair_o.leave = repair_leave_q[repair_port_q];
   assign repair_o.op    = repair_op_q[repair_port_q];
 
-  // ENTRY UPDATE
-  // Entry data carries no reset because the outcome is cleared on every
-  // allocation and nothing reads an entry before it is allocated. Each entry
-  // is its own register so that synthesis builds flops and not a memory.
-  for (genvar e = 0; e < Depth; e++) begin : gen_entry
-    bkw_ftq_entry_t entry_q;
-    logic [1:0] backward_q;
-    logic truncate;
+  // DEFERRED ENTRY UPDATE
+  // Resolves are written into their entries one cycle late, from registers, so
+  // that the winner select drives no entry flop. Until then every reader sees
+  // the entries through apply_resolves, which keeps the update invisible at
+  // the ports.
+  ftq_onehot_t [1:0] update_plain_q;  // entry of each port's plain record
+  ftq_onehot_t [1:0] update_truncate_q;  // entry of the winning mispredict
+  bkw_resolve_t [1:0] update_q;
+  logic [1:0][1:0] update_slot_q;
 
-    assign truncate = (win[0] && resolve_hit[0][e]) || (win[1] && resolve_hit[1][e]);
-
-    always_ff @(posedge clk_i) begin
-      if (alloc_we && (alloc_idx_o == ftq_idx_t'(e))) begin
-        entry_q <= wr_i.entry;
-        entry_q.outcome <= '0;
-        backward_q <= wr_backward;
-      end
-
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_plain_q <= '0;
+      update_truncate_q <= '0;
+    end else begin
       for (int unsigned p = 0; p < 2; p++) begin
-        for (int unsigned i = 0; i < 2; i++) begin
-          if (plain_record[p] && resolve_hit[p][e] && slot_hit[p][i]) begin
-            entry_q.outcome.slot[i] <= '{
-                valid: 1'b1,
-                taken: resolve_i[p].taken,
-                target: resolve_i[p].target
-            };
-          end
+        update_plain_q[p] <= plain_record[p] ? resolve_hit[p] : '0;
+        update_truncate_q[p] <= win[p] ? resolve_hit[p] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (resolve_valid_i[p]) begin
+        update_q[p] <= resolve_i[p];
+        update_slot_q[p] <= slot_hit[p];
+      end
+    end
+  end
+
+  // Plain records first, then the truncation, which is never older
+  function automatic bkw_ftq_entry_t apply_resolves(bkw_ftq_entry_t entry, logic [1:0] plain,
+                                                    logic [1:0] truncate,
+                                                    bkw_resolve_t [1:0] update,
+                                                    logic [1:0][1:0] update_slot);
+    bkw_ftq_entry_t result;
+    result = entry;
+    for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (plain[p] && update_slot[p][i]) begin
+          result.outcome.slot[i] = '{
+              valid: 1'b1,
+              taken: update[p].taken,
+              target: update[p].target
+          };
         end
       end
+    end
 
-      if (truncate) begin
-        entry_q.block.end_off <= win_resolve.off;
-        entry_q.block.taken <= redirect_o.op.taken;
-        entry_q.block.taken_slot <= win_slot_hit[1];
-        entry_q.block.target <= win_resolve.target;
-        entry_q.outcome.truncated <= 1'b1;
-        entry_q.outcome.trap <= win_resolve.br_type == BR_NONE;
-        if (win_resolve.br_type != BR_NONE) begin
-          if (win_slot_hit != 2'b00) begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (truncate[p]) begin
+        result.block.end_off = update[p].off;
+        result.block.taken = update[p].taken && (update[p].br_type != BR_NONE);
+        result.block.taken_slot = update_slot[p][1];
+        result.block.target = update[p].target;
+        result.outcome.truncated = 1'b1;
+        result.outcome.trap = update[p].br_type == BR_NONE;
+        if (update[p].br_type != BR_NONE) begin
+          if (update_slot[p] != 2'b00) begin
             for (int unsigned i = 0; i < 2; i++) begin
-              if (win_slot_hit[i]) begin
-                entry_q.outcome.slot[i] <= '{
+              if (update_slot[p][i]) begin
+                result.outcome.slot[i] = '{
                     valid: 1'b1,
-                    taken: win_resolve.taken,
-                    target: win_resolve.target
+                    taken: update[p].taken,
+                    target: update[p].target
                 };
-                entry_q.outcome.mispredict[i] <= 1'b1;
+                result.outcome.mispredict[i] = 1'b1;
               end
             end
           end else begin
-            entry_q.outcome.extra <= '{
+            result.outcome.extra = '{
                 valid: 1'b1,
-                off: win_resolve.off,
-                br_type: win_resolve.br_type,
-                rvc: win_resolve.rvc,
-                taken: win_resolve.taken,
-                target: win_resolve.target
+                off: update[p].off,
+                br_type: update[p].br_type,
+                rvc: update[p].rvc,
+                taken: update[p].taken,
+                target: update[p].target
             };
           end
         end
       end
     end
+    return result;
+  endfunction
 
-    assign entries[e]  = entry_q;
+  // LANDED TABLE WRITES
+  // Saved counters, tags and BTB way state are kept current with every table
+  // write. The writes are registered first, and the entry written in the last
+  // cycle takes the recent writes that its blocks' reads came too early for.
+  bkw_btb_wr_t snoop_btb;
+  bkw_bim_wr_t snoop_bim;
+  bkw_tage_wr_t [Cfg.tage_tables-1:0] snoop_tage;
+  // Only the slots and the metadata of the updated entries are taken.
+  // verilator lint_off UNUSEDSIGNAL
+  bkw_ftq_entry_t fresh_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bkw_ftq_snoop #(
+      .Cfg(Cfg)
+  ) u_snoop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .btb_wr_i     (btb_wr_i),
+      .bim_wr_i     (bim_wr_i),
+      .tage_wr_i    (tage_wr_i),
+      .sweep_i      (sweep_i),
+      .write_i      (alloc_ready_o),
+      .alloc_i      (alloc_we),
+      .write_entry_i(wr_i.entry),
+      .btb_o        (snoop_btb),
+      .bim_o        (snoop_bim),
+      .tage_o       (snoop_tage),
+      .fresh_entry_o(fresh_entry)
+  );
+
+  // ENTRY UPDATE
+  // Entry data carries no reset because the outcome is cleared on every
+  // allocation and nothing reads an entry before it is allocated. Each entry
+  // is its own register so that synthesis builds flops and not a memory.
+  // The entry at the allocate pointer is not live, so it takes the S2 data in
+  // every cycle that the queue has room, and only the pointer waits for the
+  // valid bit. That keeps the late back-end redirect off the data enables.
+  for (genvar e = 0; e < Depth; e++) begin : gen_entry
+    bkw_ftq_entry_t entry_q;
+    // verilator lint_off UNUSEDSIGNAL
+    bkw_ftq_entry_t patched;
+    // verilator lint_on UNUSEDSIGNAL
+    bkw_ftq_entry_t entry_d;
+    logic [1:0] backward_q;
+    logic fresh_q;  // written in the last cycle
+    logic write_here;
+    logic [1:0] plain_here;
+    logic [1:0] truncate_here;
+
+    assign write_here = alloc_ready_o && alloc_onehot_q[e];
+
+    always_comb begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        plain_here[p] = update_plain_q[p][e];
+        truncate_here[p] = update_truncate_q[p][e];
+      end
+    end
+
+    assign entries[e] = apply_resolves(entry_q, plain_here, truncate_here, update_q, update_slot_q);
+
+    bkw_ftq_patch #(
+        .Cfg(Cfg)
+    ) u_patch (
+        .entry_i(entry_q),
+        .btb_i  (snoop_btb),
+        .bim_i  (snoop_bim),
+        .tage_i (snoop_tage),
+        .entry_o(patched)
+    );
+
+    always_comb begin
+      entry_d = entries[e];
+      entry_d.block.slot = fresh_q ? fresh_entry.block.slot : patched.block.slot;
+      entry_d.meta = fresh_q ? fresh_entry.meta : patched.meta;
+      if (write_here) begin
+        entry_d = wr_i.entry;
+        entry_d.outcome = '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      entry_q <= entry_d;
+      if (write_here) begin
+        backward_q <= wr_backward;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fresh_q <= 1'b0;
+      end else begin
+        fresh_q <= write_here;
+      end
+    end
+
     assign backward[e] = backward_q;
   end
 
@@ -406,10 +567,14 @@ module bkw_ftq
 
   // POINTER UPDATE
   // Both ports work out the pointer after their entry and whether the issue
-  // pointer lies beyond it, so the winner only selects at the end.
+  // pointer lies beyond it, so the winner only selects at the end. The issue
+  // pointer lies beyond when the entry after the resolved one has been handed
+  // out, which the one-hot masks answer without an adder.
   logic train_fire;
   ftq_ptr_t [1:0] after_ptr;
+  ftq_onehot_t [1:0] after_onehot;
   logic [1:0] issue_beyond;
+  ftq_onehot_t issued_next;
   ftq_ptr_t alloc_d;
   ftq_ptr_t issue_next;
   ftq_ptr_t issue_d;
@@ -417,32 +582,47 @@ module bkw_ftq
   ftq_ptr_t train_d;
   ftq_onehot_t issue_onehot_next;
   ftq_onehot_t issue_onehot_d;
+  ftq_onehot_t alloc_onehot_d;
 
   assign train_fire = train_valid_o && train_ready_i;
   assign issue_next = fetch_fire ? ptr_inc(issue_q) : issue_q;
   assign issue_onehot_next = fetch_fire ? onehot_inc(issue_onehot_q) : issue_onehot_q;
+  assign issued_next = fetch_fire ? (issued | issue_onehot_q) : issued;
+
+  // The entry after the 48th live one is the oldest, which is never beyond.
+  ftq_onehot_t beyond_at;  // the entry after this one has been handed out
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      beyond_at[e] = issued_next[(e + 1) % Depth] && !commit_onehot[(e + 1) % Depth];
+    end
+  end
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       ftq_idx_t idx;
       idx = resolve_i[p].ftq_idx;
       after_ptr[p] = ptr_inc({ptr_wrap(commit_q) ^ (idx < commit_idx), idx});
-      issue_beyond[p] = ptr_dist(issue_next, commit_q) > ptr_dist(after_ptr[p], commit_q);
+      after_onehot[p] = ftq_onehot_t'(1) << ptr_idx(after_ptr[p]);
+      issue_beyond[p] = index_select(beyond_at, idx);
     end
   end
 
   always_comb begin
     alloc_d = alloc_q;
+    alloc_onehot_d = alloc_onehot_q;
     issue_d = issue_next;
     issue_onehot_d = issue_onehot_next;
     if (redirect_valid) begin
       alloc_d = win[1] ? after_ptr[1] : after_ptr[0];
+      alloc_onehot_d = win[1] ? after_onehot[1] : after_onehot[0];
       if (win[1] ? issue_beyond[1] : issue_beyond[0]) begin
         issue_d = alloc_d;
-        issue_onehot_d = onehot_inc(win[1] ? resolve_hit[1] : resolve_hit[0]);
+        issue_onehot_d = alloc_onehot_d;
       end
     end else if (alloc_we) begin
       alloc_d = ptr_inc(alloc_q);
+      alloc_onehot_d = onehot_inc(alloc_onehot_q);
     end
 
     if (commit_second) begin
@@ -462,12 +642,14 @@ module bkw_ftq
       issue_q <= '0;
       commit_q <= '0;
       train_q <= '0;
+      alloc_onehot_q <= ftq_onehot_t'(1);
       issue_onehot_q <= ftq_onehot_t'(1);
     end else begin
       alloc_q <= alloc_d;
       issue_q <= issue_d;
       commit_q <= commit_d;
       train_q <= train_d;
+      alloc_onehot_q <= alloc_onehot_d;
       issue_onehot_q <= issue_onehot_d;
     end
   end
@@ -475,8 +657,10 @@ module bkw_ftq
   // TRAINING STAGE
   // The stage reads an entry only once the registered commit pointer has
   // passed it. Every branch of an entry resolves by its commit cycle and a
-  // committed entry never changes, so the staged copy cannot go stale.
+  // committed entry changes only by table writes. Those that land after the
+  // stage has read the entry are still in the training queue when it trains.
   bkw_ftq_entry_t stage_read;
+  bkw_ftq_entry_t stage_patched;
   logic stage_load;
 
   assign stage_load = (stage_q != commit_q) && (!stage_valid_q || train_fire);
@@ -490,6 +674,16 @@ module bkw_ftq
     end
   end
 
+  bkw_ftq_patch #(
+      .Cfg(Cfg)
+  ) u_stage_patch (
+      .entry_i(stage_read),
+      .btb_i  (snoop_btb),
+      .bim_i  (snoop_bim),
+      .tage_i (snoop_tage),
+      .entry_o(stage_patched)
+  );
+
   // The staged entry is reset too because the training rules check their
   // entry input whether or not it is valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,7 +696,7 @@ module bkw_ftq
       stage_q <= ptr_inc(stage_q);
       stage_onehot_q <= onehot_inc(stage_onehot_q);
       stage_valid_q <= 1'b1;
-      stage_entry_q <= stage_read;
+      stage_entry_q <= stage_patched;
     end else if (train_fire) begin
       stage_valid_q <= 1'b0;
     end
@@ -549,6 +743,9 @@ module bkw_ftq
   a_pointer_order :
   assert property (commit_pos <= issue_pos && issue_pos <= occupancy);
 
+  a_alloc_onehot :
+  assert property (alloc_onehot_q == ftq_onehot_t'(1) << ptr_idx(alloc_q));
+
   a_issue_onehot :
   assert property (issue_onehot_q == ftq_onehot_t'(1) << ptr_idx(issue_q));
 
@@ -578,6 +775,24 @@ module bkw_ftq
 
   a_outcome_live :
   assert property ((outcome_we & ~live) == '0);
+
+  // The adder-free beyond test agrees with pointer distances
+  for (genvar p = 0; p < 2; p++) begin : gen_port_checks
+    a_issue_beyond :
+    assert property (resolve_mispredict[p] |->
+                     issue_beyond[p] == (ptr_dist(issue_next, commit_q) >
+                                         ptr_dist(after_ptr[p], commit_q)));
+
+    // A deferred update lands in an entry that is still held and not reallocated
+    a_update_held :
+    assert property ((update_plain_q[p] | update_truncate_q[p]) != '0 |->
+                     ptr_dist({ptr_wrap(train_q) ^ (update_q[p].ftq_idx < ptr_idx(train_q)),
+                               update_q[p].ftq_idx}, train_q) < occupancy &&
+                     !(alloc_ready_o && alloc_idx_o == update_q[p].ftq_idx));
+
+    a_update_onehot :
+    assert property ($onehot0(update_plain_q[p] | update_truncate_q[p]));
+  end
 `endif
 
 endmodule

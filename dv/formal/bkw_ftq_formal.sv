@@ -118,7 +118,11 @@ module bkw_ftq_formal
       .redirect_o     (redirect),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
-      .train_ready_i  (train_ready_i)
+      .train_ready_i  (train_ready_i),
+      .btb_wr_i       ('0),
+      .bim_wr_i       ('0),
+      .tage_wr_i      ('0),
+      .sweep_i        ('0)
   );
 
   // REFERENCE POINTERS

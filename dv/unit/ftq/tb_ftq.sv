@@ -28,6 +28,10 @@ module tb_ftq;
   logic train_valid;
   bkw_ftq_entry_t train_entry;
   logic train_ready;
+  bkw_btb_wr_t btb_wr;
+  bkw_bim_wr_t bim_wr;
+  bkw_tage_wr_t [BKW_CFG.tage_tables-1:0] tage_wr;
+  bkw_sweep_t sweep;
 
   bkw_ftq dut (
       .clk_i          (clk),
@@ -46,7 +50,11 @@ module tb_ftq;
       .repair_o       (repair),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
-      .train_ready_i  (train_ready)
+      .train_ready_i  (train_ready),
+      .btb_wr_i       (btb_wr),
+      .bim_wr_i       (bim_wr),
+      .tage_wr_i      (tage_wr),
+      .sweep_i        (sweep)
   );
 
   always #5 clk = ~clk;
@@ -692,6 +700,276 @@ module tb_ftq;
     end
   endtask
 
+  // LANDED WRITE CASES
+  // Directed cases for the table writes that land between an entry's reads and
+  // its training. Every value below is worked out by hand from the training
+  // rule of the prediction note.
+  localparam vaddr_t PatchPc = 39'h12_3456_7800;
+  localparam priv_t PatchPriv = 2'd1;
+  localparam asid_hash_t PatchAsid = 4'h3;
+  localparam logic [TageIdxW-1:0] ProviderRow = 10'd77;
+  localparam logic [TageIdxW-1:0] AltRow = 10'd5;
+
+  int patch_serial;
+  int patch_trained;
+
+  function automatic bkw_ftq_entry_t patch_entry();
+    bkw_ftq_entry_t entry;
+    entry = '0;
+    entry.block.start_pc = PatchPc;
+    entry.block.end_off = 4'd15;
+    entry.block.target = next_window(PatchPc);
+    entry.block.priv = PatchPriv;
+    entry.block.asid_hash = PatchAsid;
+    entry.meta.bim = {BimLanes{BimLaneInit}};
+    entry.meta.tage.read = 1'b1;
+    entry.meta.tage.index[0] = ProviderRow;
+    entry.meta.tage.index[3] = AltRow;
+    entry.meta.tage.slot[0].provider = TageProvW'(1);
+    entry.meta.tage.slot[0].alt = TageProvW'(4);
+    entry.meta.tage.slot[0].alt_ctr = 3'd7;
+    entry.ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    return entry;
+  endfunction
+
+  function automatic bkw_btb_wr_t patch_btb(int way, int off, br_type_e br_type, logic rvc,
+                                            logic [BtbLongW-1:0] target);
+    bkw_btb_wr_t write;
+    write = '0;
+    write.valid = 1'b1;
+    write.set = btb_set(PatchPc);
+    write.way = BtbWayW'(way);
+    write.entry.tag = btb_tag(PatchPc);
+    write.entry.priv = PatchPriv;
+    write.entry.asid_hash = PatchAsid;
+    write.entry.off = off_t'(off);
+    write.entry.br_type = br_type;
+    write.entry.rvc = rvc;
+    write.entry.target = target;
+    return write;
+  endfunction
+
+  function automatic bkw_bim_wr_t patch_bim(int lane, logic [BimLaneW-1:0] data);
+    bkw_bim_wr_t write;
+    write = '0;
+    write.valid = 1'b1;
+    write.row = bim_row(PatchPc);
+    write.lane_en[lane] = 1'b1;
+    write.data = {BimLanes{5'b10101}};
+    write.data[lane] = data;
+    return write;
+  endfunction
+
+  function automatic void set_way(ref bkw_ftq_entry_t entry, input int way, input int off);
+    entry.meta.btb.way_valid[way] = 1'b1;
+    entry.meta.btb.way_hit[way] = 1'b1;
+    entry.meta.btb.way_off[way] = off_t'(off);
+  endfunction
+
+  function automatic void set_slot(ref bkw_ftq_entry_t entry, input int s, input int way,
+                                   input int off, input br_type_e br_type, input logic rvc,
+                                   input logic [BtbLongW-1:0] field);
+    entry.block.slot[s].valid = 1'b1;
+    entry.block.slot[s].way = BtbWayW'(way);
+    entry.block.slot[s].off = off_t'(off);
+    entry.block.slot[s].br_type = br_type;
+    entry.block.slot[s].rvc = rvc;
+    entry.block.slot[s].target = slot_pc(PatchPc, off_t'(off));
+    if (way < 2) entry.block.slot[s].target[12:1] = field[11:0];
+    else entry.block.slot[s].target[20:1] = field;
+  endfunction
+
+  task automatic patch_idle();
+    wr = '0;
+    fetch_ready = 1'b0;
+    resolve_valid = '0;
+    commit_valid = '0;
+    train_ready = 1'b0;
+    btb_wr = '0;
+    bim_wr = '0;
+    tage_wr = '0;
+  endtask
+
+  // One cycle: inputs set by the caller after the falling edge
+  task automatic patch_cycle();
+    @(negedge clk);
+    patch_idle();
+  endtask
+
+  task automatic patch_write(bkw_ftq_entry_t entry);
+    wr.valid = 1'b1;
+    wr.idx = '0;
+    wr.entry = entry;
+  endtask
+
+  task automatic patch_case();
+    bkw_ftq_entry_t saved[6];
+    bkw_ftq_entry_t expected[6];
+    bkw_ftq_entry_t held;
+    int committed_n;
+    int fetched;
+
+    // Fresh queue
+    @(negedge clk);
+    patch_idle();
+    sweep = '0;
+    rst_ni = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_ni = 1'b1;
+    patch_serial = 0;
+
+    // A and B read the BTB before the branch was filled, C after it
+    saved[0] = patch_entry();
+    saved[1] = patch_entry();
+    saved[2] = patch_entry();
+    set_way(saved[2], 0, 5);
+    set_slot(saved[2], 0, 0, 5, BR_JUMP, 1'b1, 20'h00123);
+    saved[2].meta.bim[1] = 5'b11111;
+    saved[2].meta.tage.slot[0].provider_ctr = 3'd2;
+    saved[2].meta.tage.slot[0].useful[0] = 1'b1;
+
+    patch_cycle();
+    patch_write(saved[0]);
+    patch_cycle();
+    btb_wr = patch_btb(0, 5, BR_JUMP, 1'b1, 20'h00123);
+    bim_wr = patch_bim(1, 5'b11111);
+    tage_wr[0].valid = 1'b1;
+    tage_wr[0].row = ProviderRow;
+    tage_wr[0].lane_en = 4'b0001;
+    tage_wr[0].data[0] = '{ctr: 3'd2, useful: 1'b1, tag: 10'h3ff};
+    // The alternate's high column only, which carries no counter
+    tage_wr[3].valid = 1'b1;
+    tage_wr[3].row = AltRow;
+    tage_wr[3].lane_en = 4'b0010;
+    tage_wr[3].data[0] = '{ctr: 3'd1, useful: 1'b1, tag: 10'h155};
+    patch_cycle();
+    patch_write(saved[1]);
+    patch_cycle();
+    patch_write(saved[2]);
+    repeat (2) patch_cycle();
+
+    // The branch keeps its way with a new target, and both counters move
+    patch_cycle();
+    btb_wr = patch_btb(0, 5, BR_JUMP, 1'b0, 20'h00456);
+    bim_wr = patch_bim(1, 5'b00000);
+    tage_wr[0].valid = 1'b1;
+    tage_wr[0].row = ProviderRow;
+    tage_wr[0].lane_en = 4'b0001;
+    tage_wr[0].data[0] = '{ctr: 3'd3, useful: 1'b0, tag: 10'h3ff};
+    patch_cycle();
+
+    // E holds a long-way slot in way 2
+    saved[3] = patch_entry();
+    set_way(saved[3], 0, 5);
+    set_way(saved[3], 2, 9);
+    set_slot(saved[3], 0, 0, 5, BR_JUMP, 1'b0, 20'h00456);
+    set_slot(saved[3], 1, 2, 9, BR_IND, 1'b0, 20'h11111);
+    saved[3].meta.bim[1] = 5'b00000;
+    saved[3].meta.tage.slot[0].provider_ctr = 3'd3;
+    patch_cycle();
+    patch_write(saved[3]);
+    repeat (3) patch_cycle();
+
+    // Way 2 gets a new target, then way 0 a branch of another type
+    patch_cycle();
+    btb_wr = patch_btb(2, 9, BR_IND, 1'b1, 20'h22222);
+    patch_cycle();
+    btb_wr = patch_btb(0, 5, BR_CALL, 1'b1, 20'h00789);
+    patch_cycle();
+
+    // F reads before a bimodal write and enters the FTQ in the first cycle of a
+    // sweep of the bimodal table, so that write never reaches it.
+    saved[4] = saved[3];
+    saved[4].ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    saved[4].block.slot = '0;
+    set_way(saved[4], 0, 5);
+    patch_cycle();
+    bim_wr = patch_bim(0, 5'b01010);
+    patch_cycle();
+    sweep.active[GRP_BIM] = 1'b1;
+    patch_write(saved[4]);
+    repeat (2) patch_cycle();
+    patch_cycle();
+    sweep = '0;
+    // G reads after the sweep, so its bimodal row is the initial one
+    saved[5] = saved[4];
+    saved[5].ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    saved[5].meta.bim = {BimLanes{BimLaneInit}};
+    patch_write(saved[5]);
+    repeat (3) patch_cycle();
+
+    // Expected values when training starts
+    expected[0] = saved[0];
+    set_way(expected[0], 0, 5);
+    set_way(expected[0], 2, 9);
+    expected[0].meta.bim[0] = 5'b01010;
+    expected[0].meta.bim[1] = 5'b00000;
+    expected[0].meta.tage.slot[0].provider_ctr = 3'd3;
+    expected[1] = expected[0];
+    expected[1].ckpt.path = saved[1].ckpt.path;
+    expected[2] = expected[0];
+    expected[2].ckpt.path = saved[2].ckpt.path;
+    expected[2].block.slot = saved[2].block.slot;
+    expected[2].block.slot[0].rvc = 1'b0;
+    expected[2].block.slot[0].target[12:1] = 12'h456;
+    expected[3] = saved[3];
+    expected[3].meta.bim[0] = 5'b01010;
+    expected[3].block.slot[1].rvc = 1'b1;
+    expected[3].block.slot[1].target[20:1] = 20'h22222;
+    expected[4] = saved[4];
+    expected[5] = saved[5];
+
+    // Hand every entry to fetch and commit it
+    fetched = 0;
+    while (fetch_valid) begin
+      patch_cycle();
+      fetch_ready = 1'b1;
+      fetched++;
+    end
+    check(fetched == 7, $sformatf("landed-write case fetched %0d entries", fetched));
+    for (committed_n = 0; committed_n < 6; committed_n++) begin
+      patch_cycle();
+      commit_valid[0] = 1'b1;
+      commit[0].ftq_idx = ftq_idx_t'(committed_n);
+    end
+
+    // A is staged and held while one more bimodal write lands. It stays as
+    // staged, and every later entry takes the write.
+    patch_cycle();
+    check(train_valid, "landed-write case: nothing staged");
+    held = train_entry;
+    patch_cycle();
+    bim_wr = patch_bim(2, 5'b00111);
+    repeat (3) begin
+      patch_cycle();
+      #2 check(train_entry == held, "staged entry changed while training waits");
+    end
+    for (int i = 1; i < 6; i++) begin
+      expected[i].meta.bim[2] = 5'b00111;
+    end
+
+    patch_trained = 0;
+    for (int c = 0; c < 20 && patch_trained < 6; c++) begin
+      patch_cycle();
+      train_ready = 1'b1;
+      #2;
+      if (train_valid) begin
+        check(train_entry == expected[patch_trained],
+              $sformatf("landed writes in trained entry %0d", patch_trained));
+        if (train_entry != expected[patch_trained]) begin
+          $display("  seen     %p", train_entry.meta);
+          $display("  expected %p", expected[patch_trained].meta);
+        end
+        patch_trained++;
+      end
+    end
+    check(patch_trained == 6, "landed-write case: not every entry trained");
+    patch_cycle();
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     serial = 0;
@@ -705,8 +983,13 @@ module tb_ftq;
     commit_valid = '0;
     commit = '0;
     train_ready = 1'b0;
+    btb_wr = '0;
+    bim_wr = '0;
+    tage_wr = '0;
+    sweep = '0;
 
     foreach (Seeds[i]) run_round(Seeds[i]);
+    patch_case();
 
     for (int i = 0; i < NumScenarios; i++) begin
       scenario_e item;
