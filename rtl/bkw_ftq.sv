@@ -793,6 +793,10 @@ module bkw_ftq
     a_update_onehot :
     assert property ($onehot0(update_plain_q[p] | update_truncate_q[p]));
   end
+
+  // Resolve decisions are known for every live entry and offset
+  a_offset_masks_known :
+  assert property (!$isunknown({mispredict_at, plain_at}));
 `endif
 
 endmodule
