@@ -40,6 +40,10 @@ ASSIGN_PREFIX = re.compile(r"\s*(?:(?:end\s+)?else\s+)?(?:if\s*\(.*\)\s*)?(?:beg
 # Test of each unit, with None for the top-level test
 UNIT_TESTS = {
     "bkw_ftq": "unit-ftq",
+    "bkw_ftq_snoop": "unit-ftq",
+    "bkw_ftq_log": "unit-ftq",
+    "bkw_ftq_patch": "unit-ftq",
+    "bkw_train_fwd": "unit-update",
     "bkw_hist": "unit-hist",
     "bkw_hist_fold": "unit-hist",
     "bkw_btb": "unit-btb",
