@@ -36,6 +36,7 @@ package bkw_ref_pkg;
   typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] btb_set_t;
 
   localparam int unsigned TageTables = BKW_CFG.tage_tables;
+  localparam int FirstWrite = 2;  // cycles from a record's acceptance to its first write
   typedef bkw_tage_entry_t [1:0] tage_row_t;  // one lane per slot
   typedef bkw_tage_wr_t [TageTables-1:0] tage_writes_t;
 
@@ -61,6 +62,7 @@ package bkw_ref_pkg;
 
   typedef struct {
     bkw_btb_wr_t wr;
+    bit          blind;     // way that training could not see
     longint      cycle;
     int unsigned ftq_idx;
     vaddr_t      start_pc;
@@ -78,6 +80,7 @@ package bkw_ref_pkg;
   typedef struct {
     bkw_tage_wr_t wr;
     logic [1:0]   aged;
+    logic [3:0]   blind;     // write lanes that training could not see
     longint       cycle;
     int unsigned  ftq_idx;
     vaddr_t       start_pc;
@@ -107,11 +110,23 @@ package bkw_ref_pkg;
       attempts: '0
   };
 
+  // Writes of a table from cycle patch_from[group] on replace the saved values
   typedef struct {
     bkw_ftq_entry_t  entry;
     longint          alloc_cycle;
     longint unsigned commit_seq;
+    longint          patch_from[3];
   } ftq_slot_t;
+
+  // Table write as it landed
+  typedef struct {
+    longint       cycle;
+    table_grp_e   group;
+    int           table_idx;
+    bkw_btb_wr_t  btb;
+    bkw_bim_wr_t  bim;
+    bkw_tage_wr_t tage;
+  } landed_t;
 
   // HELPERS
   function automatic bit is_indirect(br_type_e t);
@@ -570,6 +585,38 @@ package bkw_ref_pkg;
       btb[wr.set][wr.way] = wr.entry;
     endfunction
 
+    // WRITE EFFECT
+    function bit btb_write_changes(bkw_btb_wr_t wr);
+      bkw_btb_entry_t old = btb[wr.set][wr.way];
+      bkw_btb_entry_t next = wr.entry;
+      if (!btb_entry_valid(old) || !btb_entry_valid(next))
+        return btb_entry_valid(old) != btb_entry_valid(next);
+      if (wr.way < 2) begin
+        old.target  = BtbLongW'(old.target[BtbShortW-1:0]);
+        next.target = BtbLongW'(next.target[BtbShortW-1:0]);
+      end
+      return old != next;
+    endfunction
+
+    function bit bim_write_changes(bkw_bim_wr_t wr);
+      for (int lane = 0; lane < BimLanes; lane++)
+      if (wr.lane_en[lane] && wr.data[lane] != bim[wr.row][lane]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit tage_write_changes(int table_idx, bkw_tage_wr_t wr);
+      tage_row_t old = tage[table_idx][wr.row];
+      int number = table_idx + 1;
+      for (int s = 0; s < 2; s++) begin
+        bkw_tage_entry_t next = wr.data[s];
+        bit low = next.ctr != old[s].ctr || next.useful != old[s].useful ||
+            next.tag[3:0] != old[s].tag[3:0];
+        bit high = tage_tag_high(next.tag, number) != tage_tag_high(old[s].tag, number);
+        if ((wr.lane_en[2*s] && low) || (wr.lane_en[2*s+1] && high)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function void write_bim(bkw_bim_wr_t wr);
       for (int lane = 0; lane < BimLanes; lane++)
       if (wr.lane_en[lane]) bim[wr.row][lane] = wr.data[lane];
@@ -610,12 +657,14 @@ package bkw_ref_pkg;
     longint unsigned issue_n;
     longint unsigned commit_n;
     longint unsigned train_n;
+    longint train_shown;  // first cycle the entry at the train pointer was offered, -1 before
 
     // Training queue and writes still to land
     record_t queue[$];
     exp_btb_t btb_expected[$];
     exp_bim_t bim_expected[$];
     exp_tage_t tage_expected[TageTables][$];
+    landed_t landed[$];  // every write an untrained block may still take
 
     // TAGE
     bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
@@ -633,6 +682,7 @@ package bkw_ref_pkg;
     // Sweeps and maintenance
     bit sweep_now[NumGroups];
     longint swept_at[NumGroups];  // last cycle of any sweep of the group
+    longint sweep_start[NumGroups];
     longint last_write_cycle;
     longint sweep_last[NumGroups];
     bit maint_pending;
@@ -657,6 +707,9 @@ package bkw_ref_pkg;
     int unsigned btb_fills;
     int unsigned btb_replacements;
     bit no_btb_duplicates;  // a duplicate BTB fill counts as a mismatch
+    bit allow_unchanged_writes;  // a write that changes nothing is counted only
+    int unsigned unchanged_writes;
+    int unsigned unseen_writes;  // unchanged, on contents that training could not see
     int unsigned forwarded;
     int unsigned dropped_by_sweep;
     int unsigned tage_reads;
@@ -673,6 +726,9 @@ package bkw_ref_pkg;
     function new();
       tables = new();
       no_btb_duplicates = $test$plusargs("no_btb_duplicates");
+      allow_unchanged_writes = $test$plusargs("allow_unchanged_writes");
+      unchanged_writes = 0;
+      unseen_writes = 0;
       hist = new();
       predictions = 0;
       writes = 0;
@@ -709,20 +765,24 @@ package bkw_ref_pkg;
       tage_state = TageStateInit;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
-      foreach (ftq[i]) ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0};
-      alloc_n  = 0;
-      issue_n  = 0;
+      foreach (ftq[i])
+      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}};
+      landed.delete();
+      alloc_n = 0;
+      issue_n = 0;
       commit_n = 0;
-      train_n  = 0;
+      train_n = 0;
+      train_shown = -1;
       queue.delete();
       btb_expected.delete();
       bim_expected.delete();
       inflight.delete();
       rd_check_pending = 1'b0;
       foreach (sweep_now[g]) begin
-        sweep_now[g]  = 1'b0;
+        sweep_now[g] = 1'b0;
         sweep_last[g] = -1;
-        swept_at[g]   = -100;
+        swept_at[g] = -100;
+        sweep_start[g] = -100;
       end
       last_write_cycle = cycle;
       maint_pending = 1'b0;
@@ -761,6 +821,10 @@ package bkw_ref_pkg;
                btb_fills, btb_replacements, forwarded, dropped_by_sweep);
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
+      $display(
+          "ref: %0d table writes changed nothing, %0d of them on contents training could not see%s",
+          unchanged_writes, unseen_writes,
+          allow_unchanged_writes ? ", others allowed by +allow_unchanged_writes" : "");
       if (!tage_on) begin
         $display("ref: TAGE not compared, tage_wr is not observed");
         return;
@@ -1077,6 +1141,9 @@ package bkw_ref_pkg;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
+      ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.cycle);
+      ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
+      ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
       alloc_n++;
       hist.apply(op);
       next_pc = entry.block.target;
@@ -1258,6 +1325,7 @@ package bkw_ref_pkg;
       for (int g = 0; g < NumGroups; g++) begin
         bit active = state.active[g];
         if (active && !sweep_now[g]) begin
+          sweep_start[g] = cycle;
           if (g == GRP_BTB) begin
             if (maint_pending && maint_req.op == MAINT_FLUSH_ASID)
               tables.flush_btb_asid(asid_hash(maint_req.asid));
@@ -1294,7 +1362,90 @@ package bkw_ref_pkg;
       return maint_covers(group) && slot.commit_seq >= maint_mark;
     endfunction
 
+    // SAVED VALUES KEPT CURRENT
+    // A block in S1 or S2 when a sweep of the group starts drops the writes before it
+    function longint patch_start(table_grp_e group, longint read_cycle);
+      if (sweep_start[group] > read_cycle && sweep_start[group] <= cycle) return sweep_start[group];
+      return read_cycle;
+    endfunction
+
+    function void patch_btb(ref bkw_ftq_entry_t entry, input bkw_btb_wr_t wr);
+      int way = wr.way;
+      bit valid = btb_entry_valid(wr.entry);
+      bit hit;
+      if (wr.set != btb_set(entry.block.start_pc)) return;
+      hit = valid && wr.entry.tag == btb_tag(entry.block.start_pc) &&
+          wr.entry.priv == entry.block.priv && wr.entry.asid_hash == entry.block.asid_hash;
+      entry.meta.btb.way_valid[way] = valid;
+      entry.meta.btb.way_hit[way] = hit;
+      entry.meta.btb.way_off[way] = valid ? wr.entry.off : '0;
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = entry.block.slot[i];
+        if (!slot.valid || slot.way != way || !hit) continue;
+        if (wr.entry.off != slot.off || wr.entry.br_type != slot.br_type) continue;
+        entry.block.slot[i].rvc = wr.entry.rvc;
+        if (way < 2) entry.block.slot[i].target[BtbShortW:1] = wr.entry.target[BtbShortW-1:0];
+        else entry.block.slot[i].target[BtbLongW:1] = wr.entry.target;
+      end
+    endfunction
+
+    function void patch_bim(ref bkw_ftq_entry_t entry, input bkw_bim_wr_t wr);
+      if (wr.row != bim_row(entry.block.start_pc)) return;
+      for (int lane = 0; lane < BimLanes; lane++)
+      if (wr.lane_en[lane]) entry.meta.bim[lane] = wr.data[lane];
+    endfunction
+
+    // High columns are not applied, so hit bits stay as read
+    function void patch_tage(ref bkw_ftq_entry_t entry, input int table_idx, bkw_tage_wr_t wr);
+      int number = table_idx + 1;
+      if (!entry.meta.tage.read || wr.row != entry.meta.tage.index[table_idx]) return;
+      for (int s = 0; s < 2; s++) begin
+        if (!wr.lane_en[2*s]) continue;
+        entry.meta.tage.slot[s].useful[table_idx] = wr.data[s].useful;
+        if (entry.meta.tage.slot[s].provider == number)
+          entry.meta.tage.slot[s].provider_ctr = wr.data[s].ctr;
+        if (entry.meta.tage.slot[s].alt == number) entry.meta.tage.slot[s].alt_ctr = wr.data[s].ctr;
+      end
+    endfunction
+
+    // Entry with every write that landed before cycle upto applied
+    function bkw_ftq_entry_t patched(ftq_slot_t slot, longint upto);
+      bkw_ftq_entry_t entry = slot.entry;
+      foreach (landed[i]) begin
+        landed_t w = landed[i];
+        if (w.cycle >= upto || w.cycle < slot.patch_from[w.group]) continue;
+        case (w.group)
+          GRP_BTB: patch_btb(entry, w.btb);
+          GRP_BIM: patch_bim(entry, w.bim);
+          default: patch_tage(entry, w.table_idx, w.tage);
+        endcase
+      end
+      return entry;
+    endfunction
+
+    function void note_landed(table_grp_e group, int table_idx, bkw_btb_wr_t btb, bkw_bim_wr_t bim,
+                              bkw_tage_wr_t tage);
+      landed.push_back('{cycle: cycle, group: group, table_idx: table_idx, btb: btb, bim: bim,
+                       tage: tage});
+    endfunction
+
+    // Writes older than every block still to train are not needed. Reads are in
+    // order, so the oldest untrained entry holds the first cycle still needed.
+    function void prune_landed();
+      longint oldest = cycle;
+      if (inflight.size() > 0) oldest = inflight[0].cycle;
+      if (train_n != alloc_n) begin
+        ftq_slot_t slot = ftq[slot_of(train_n)];
+        foreach (slot.patch_from[g]) if (slot.patch_from[g] < oldest) oldest = slot.patch_from[g];
+      end
+      while (landed.size() > 0 && landed[0].cycle < oldest) void'(landed.pop_front());
+    endfunction
+
     // TRAINING
+    function void train_offer();
+      if (train_n != commit_n && train_shown < 0) train_shown = cycle;
+    endfunction
+
     function way_view_t view_way(bkw_ftq_entry_t entry, int way, bit use_queue);
       logic [BtbSetW-1:0] set = btb_set(entry.block.start_pc);
       way_view_t view;
@@ -1682,12 +1833,20 @@ package bkw_ref_pkg;
       bit btb_dropped;
       bit bim_dropped;
       bit tage_dropped;
+      bit btb_blind;
+      logic [3:0] tage_blinds[TageTables];
 
       if (train_n == commit_n) begin
         mismatch("train handshake on an uncommitted entry", idx, pc, commit_n, train_n);
         return;
       end
       trains++;
+
+      // The port holds the writes up to two cycles before the entry was first offered.
+      // Writes after that reach training only through the queue.
+      if (train_shown < 0) train_shown = cycle;
+      slot.entry  = patched(slot, train_shown - 1);
+      train_shown = -1;
       compare_block("train.block", idx, slot.entry.block, seen.block,
                     !slot.entry.outcome.truncated);
       compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta, cond_slots(slot.entry.block));
@@ -1709,27 +1868,65 @@ package bkw_ref_pkg;
       for (int t = 0; t < TageTables; t++) any_tage |= record.tage[t].valid;
       if (!record.btb.valid && !record.bim.valid && !any_tage) return;
 
+      btb_blind = record.btb.valid && !way_known(slot.entry, record.btb.way);
+      for (int t = 0; t < TageTables; t++) tage_blinds[t] = tage_blind(slot.entry, t);
+
       record.valid = 1'b1;
       tage_state   = next_state;
       queue.push_back(record);
       if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
       if (record.btb.valid)
-        btb_expected.push_back('{wr: record.btb, cycle: cycle, ftq_idx: idx, start_pc: pc});
+        btb_expected.push_back('{wr: record.btb, blind: btb_blind, cycle: cycle, ftq_idx: idx,
+                               start_pc: pc});
       if (record.bim.valid)
         bim_expected.push_back('{wr: record.bim, cycle: cycle, ftq_idx: idx, start_pc: pc});
       for (int t = 0; t < TageTables; t++)
       if (record.tage[t].valid)
-        tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], cycle: cycle,
-                                   ftq_idx: idx, start_pc: pc});
+        tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], blind: tage_blinds[t],
+                                   cycle: cycle, ftq_idx: idx, start_pc: pc});
+    endfunction
+
+    // UNSEEN CONTENTS
+    // Training writes these even when the row holds the same value. Call before the
+    // entry's own record enters the queue.
+    function bit way_known(bkw_ftq_entry_t entry, int way);
+      logic [BtbSetW-1:0] set = btb_set(entry.block.start_pc);
+      for (int i = 0; i < 2; i++)
+      if (entry.block.slot[i].valid && entry.block.slot[i].way == way) return 1'b1;
+      foreach (queue[q])
+      if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way == way) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function logic [3:0] tage_blind(bkw_ftq_entry_t entry, int table_idx);
+      bkw_tage_meta_t meta = entry.meta.tage;
+      int number = table_idx + 1;
+      logic [3:0] known = '0;
+      for (int s = 0; s < 2; s++) begin
+        known[2*s]   = meta.slot[s].provider == number || meta.slot[s].alt == number;
+        known[2*s+1] = meta.slot[s].hit[table_idx];
+      end
+      foreach (queue[q]) begin
+        bkw_tage_wr_t wr = queue[q].tage[table_idx];
+        if (wr.valid && wr.row == meta.index[table_idx]) known |= wr.lane_en;
+      end
+      return ~known;
     endfunction
 
     // OBSERVED TABLE WRITES
+    function void unchanged_write(string name, int ftq_idx, vaddr_t pc, logic [1023:0] seen,
+                                  bit unseen);
+      unchanged_writes++;
+      if (unseen) unseen_writes++;
+      else if (!allow_unchanged_writes) mismatch({name, " changes nothing"}, ftq_idx, pc, 1, seen);
+    endfunction
+
     function void btb_write(bkw_btb_wr_t seen);
-      exp_btb_t expected;
+      exp_btb_t expected = '{wr: '0, blind: 1'b0, cycle: 0, ftq_idx: -1, start_pc: '0};
       int unsigned duplicates;
       if (sweep_now[GRP_BTB]) return;
       writes++;
-      if (btb_expected.size() == 0 || btb_expected[0].cycle >= cycle) begin
+      if (btb_expected.size() == 0 || cycle < btb_expected[0].cycle + FirstWrite) begin
         mismatch("btb_wr not expected", -1, '0, 0, seen);
       end else begin
         expected = btb_expected.pop_front();
@@ -1754,6 +1951,9 @@ package bkw_ref_pkg;
           check("btb_wr.target", expected.ftq_idx, expected.start_pc, expected.wr.entry.target,
                 seen.entry.target);
       end
+      if (!tables.btb_write_changes(seen))
+        unchanged_write("btb_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
+      note_landed(GRP_BTB, 0, seen, '0, '0);
       duplicates = tables.btb_duplicates;
       tables.write_btb(seen);
       if (no_btb_duplicates && tables.btb_duplicates != duplicates)
@@ -1761,10 +1961,10 @@ package bkw_ref_pkg;
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
-      exp_bim_t expected;
+      exp_bim_t expected = '{wr: '0, cycle: 0, ftq_idx: -1, start_pc: '0};
       if (sweep_now[GRP_BIM]) return;
       writes++;
-      if (bim_expected.size() == 0 || bim_expected[0].cycle >= cycle) begin
+      if (bim_expected.size() == 0 || cycle < bim_expected[0].cycle + FirstWrite) begin
         mismatch("bim_wr not expected", -1, '0, 0, seen);
       end else begin
         expected = bim_expected.pop_front();
@@ -1776,18 +1976,29 @@ package bkw_ref_pkg;
           check($sformatf("bim_wr.data[%0d]", lane), expected.ftq_idx, expected.start_pc,
                 expected.wr.data[lane], seen.data[lane]);
       end
+      if (!tables.bim_write_changes(seen))
+        unchanged_write("bim_wr", expected.ftq_idx, expected.start_pc, seen, 1'b0);
+      note_landed(GRP_BIM, 0, '0, seen, '0);
       tables.write_bim(seen);
     endfunction
 
     function void tage_write(int table_idx, bkw_tage_wr_t seen);
-      exp_tage_t expected;
+      exp_tage_t expected = '{
+          wr: '0,
+          aged: '0,
+          blind: '0,
+          cycle: 0,
+          ftq_idx: -1,
+          start_pc: '0
+      };
       string name = $sformatf("tage_wr[%0d]", table_idx);
       int number = table_idx + 1;
       if (sweep_now[GRP_TAGE]) return;
       writes++;
       tage_writes++;
       tage_columns += $countones(seen.lane_en);
-      if (tage_expected[table_idx].size() == 0 || tage_expected[table_idx][0].cycle >= cycle) begin
+      if (tage_expected[table_idx].size() == 0 ||
+          cycle < tage_expected[table_idx][0].cycle + FirstWrite) begin
         mismatch({name, " not expected"}, -1, '0, 0, seen);
       end else begin
         expected = tage_expected[table_idx].pop_front();
@@ -1811,6 +2022,10 @@ package bkw_ref_pkg;
                   want.tag, number), tage_tag_high(got.tag, number));
         end
       end
+      if (!tables.tage_write_changes(table_idx, seen))
+        unchanged_write(name, expected.ftq_idx, expected.start_pc, seen,
+                        (seen.lane_en & ~expected.blind) == '0);
+      note_landed(GRP_TAGE, table_idx, '0, '0, seen);
       tables.write_tage(table_idx, seen, cycle);
     endfunction
 
@@ -1821,6 +2036,7 @@ package bkw_ref_pkg;
       if (inflight[i].late && inflight[i].late_cycle < oldest_read)
         oldest_read = inflight[i].late_cycle;
       tables.prune_tage(oldest_read);
+      prune_landed();
       for (int t = 0; t < TageTables; t++)
       while (tage_expected[t].size() > 0 &&
              cycle > tage_expected[t][0].cycle + BKW_CFG.force_wait) begin

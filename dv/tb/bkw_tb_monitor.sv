@@ -138,6 +138,7 @@ module bkw_tb_monitor
       if (early_rd_i.valid || ftq_wr_i.valid) boot_seen = 1'b1;
 
       // TRAINING
+      if (train_valid_i) model.train_offer();
       if (train_valid_i && train_ready_i) model.train(train_entry_i);
       model.write_deadlines();
     end

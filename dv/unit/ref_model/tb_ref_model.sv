@@ -688,6 +688,255 @@ module tb_ref_model;
     expect_eq("unknown high column written", wr[0].lane_en, 4'b0011);
   endtask
 
+  // WRITES THAT CHANGE NOTHING
+  task automatic test_unchanged_writes();
+    bkw_bim_wr_t  bim = '0;
+    bkw_btb_wr_t  btb = '0;
+    bkw_tage_wr_t tage = '0;
+    int unsigned  previous;
+
+    model.reset();
+    bim.valid = 1'b1;
+    bim.row = 9'h12;
+    bim.lane_en = 4'b0100;
+    bim.data = bim_row_init();
+    expect_eq("bimodal same value", model.tables.bim_write_changes(bim), 0);
+    bim.data[1] = 5'b00001;
+    expect_eq("bimodal change in a disabled lane", model.tables.bim_write_changes(bim), 0);
+    bim.lane_en = 4'b0110;
+    expect_eq("bimodal change", model.tables.bim_write_changes(bim), 1);
+
+    btb.valid = 1'b1;
+    btb.set   = 10'h5;
+    btb.way   = 2'd1;
+    btb.entry = way_entry(39'h1000, 4'd2, BR_JUMP, 0, 39'h1800, 1);
+    expect_eq("btb fill", model.tables.btb_write_changes(btb), 1);
+    model.tables.btb[10'h5][1] = btb.entry;
+    expect_eq("btb same entry", model.tables.btb_write_changes(btb), 0);
+    btb.entry.target[BtbLongW-1:BtbShortW] = '1;
+    expect_eq("btb bits a short way drops", model.tables.btb_write_changes(btb), 0);
+    btb.entry.rvc = 1'b1;
+    expect_eq("btb other size", model.tables.btb_write_changes(btb), 1);
+
+    tage.valid = 1'b1;
+    tage.row = 10'h20;
+    tage.lane_en = 4'b0010;
+    tage.data[0] = '{ctr: 3'b001, useful: 1'b1, tag: 10'h00f};
+    expect_eq("tage low change under high enable", model.tables.tage_write_changes(0, tage), 0);
+    tage.data[0].tag = 10'h38f;
+    expect_eq("tage high bits beyond the width", model.tables.tage_write_changes(0, tage), 0);
+    tage.data[0].tag = 10'h01f;
+    expect_eq("tage high change", model.tables.tage_write_changes(0, tage), 1);
+    tage.lane_en = 4'b0100;
+    expect_eq("tage other lane", model.tables.tage_write_changes(0, tage), 0);
+
+    // An expected write that changes nothing is counted, and is a mismatch unless
+    // allowed. The mismatch itself would stop this testbench, so the count is
+    // checked with the allowance on.
+    expect_eq("unchanged writes fail by default", model.allow_unchanged_writes, 0);
+    model.allow_unchanged_writes = 1'b1;
+    previous = model.mismatches;
+    bim.lane_en = 4'b0100;
+    model.bim_expected.push_back('{wr: bim, cycle: model.cycle, ftq_idx: 0, start_pc: '0});
+    model.cycle += FirstWrite;
+    model.bim_write(bim);
+    expect_eq("unchanged write counted", model.unchanged_writes, 1);
+    expect_eq("allowed unchanged write", model.mismatches, previous);
+    model.allow_unchanged_writes = 1'b0;
+
+    // An in-place update of a way that training could not see is kept as it is
+    btb.entry.rvc = 1'b0;
+    model.btb_expected.push_back('{wr: btb, blind: 1'b1, cycle: model.cycle, ftq_idx: 0,
+                                 start_pc: '0});
+    model.cycle += FirstWrite;
+    model.btb_write(btb);
+    expect_eq("unseen way counted", model.unseen_writes, 1);
+    expect_eq("unseen way kept", model.mismatches, previous);
+
+    // Tagged lanes that training could not see
+    tage.lane_en = 4'b0001;
+    tage.data[0] = model.tables.tage[0][10'h20][0];
+    model.tage_expected[0].push_back('{wr: tage, aged: '0, blind: 4'b0101, cycle: model.cycle,
+                                     ftq_idx: 0, start_pc: '0});
+    model.cycle += FirstWrite;
+    model.tage_write(0, tage);
+    expect_eq("unseen lane counted", model.unseen_writes, 2);
+    expect_eq("unseen lane kept", model.mismatches, previous);
+  endtask
+
+  // CONTENTS TRAINING CANNOT SEE
+  task automatic test_unseen_contents();
+    bkw_ftq_entry_t entry = '0;
+    record_t record = '{valid: 1'b1, btb: '0, bim: '0, tage: '0};
+
+    model.reset();
+    entry.block.start_pc = 39'h4_0000;
+    entry.block.slot[0]  = make_slot(4'd3, BR_COND, 1, 39'h4_0100);
+    expect_eq("way of a predicted slot", model.way_known(entry, 1), 1);
+    expect_eq("other way", model.way_known(entry, 2), 0);
+    record.btb.valid = 1'b1;
+    record.btb.set   = btb_set(entry.block.start_pc);
+    record.btb.way   = 2'd2;
+    model.queue.push_back(record);
+    expect_eq("way of a queued record", model.way_known(entry, 2), 1);
+    expect_eq("way of no record", model.way_known(entry, 3), 0);
+
+    entry.meta.tage.read = 1'b1;
+    entry.meta.tage.index[2] = 10'h31;
+    entry.meta.tage.slot[0].provider = 3;
+    entry.meta.tage.slot[1].alt = 3;
+    entry.meta.tage.slot[1].hit = 8'b0000_0100;
+    expect_eq("provider and alternate of table 3", model.tage_blind(entry, 2), 4'b0010);
+    expect_eq("table 4 unseen", model.tage_blind(entry, 3), 4'b1111);
+    record.btb = '0;
+    record.tage[3].valid = 1'b1;
+    record.tage[3].row = entry.meta.tage.index[3];
+    record.tage[3].lane_en = 4'b0110;
+    model.queue.push_back(record);
+    expect_eq("table 4 through the queue", model.tage_blind(entry, 3), 4'b1001);
+    record.tage[3].row = entry.meta.tage.index[3] + 1;
+    record.tage[3].lane_en = 4'b1001;
+    model.queue.push_back(record);
+    expect_eq("queued record of another row", model.tage_blind(entry, 3), 4'b1001);
+  endtask
+
+  // SAVED VALUES KEPT CURRENT
+  // Writes that land from the read on reach the entry at S2 and at training.
+  task automatic test_saved_values();
+    bkw_rd_req_t rd = '{valid: 1'b1, pc: 39'h8_0000, priv: '0, asid_hash: '0};
+    vaddr_t pc = rd.pc;
+    int set = btb_set(pc);
+    bkw_ftq_entry_t entry;
+    bkw_spec_op_t op;
+    bkw_ftq_wr_t ftq_wr;
+    bkw_btb_wr_t btb = '0;
+    bkw_bim_wr_t bim = '0;
+
+    // One jump in way 2 and a conditional branch in way 0 that the bimodal table
+    // predicts not taken
+    model.reset();
+    model.cycle = 10;
+    model.tables.btb[set][0] = way_entry(pc, 4'd1, BR_COND, 0, pc + 39'h40, 0);
+    model.tables.btb[set][2] = way_entry(pc, 4'd6, BR_JUMP, 0, 39'h9_0000, 2);
+    model.next_pc = pc;
+    model.early_read(rd);
+
+    // A bimodal write in the read cycle and a BTB write one cycle later
+    bim.valid = 1'b1;
+    bim.row = bim_row(pc);
+    bim.lane_en = 4'b0001;
+    bim.data[0] = 5'b00010;
+    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_write(bim);
+    model.cycle++;
+    btb.valid = 1'b1;
+    btb.set   = set;
+    btb.way   = 2'd2;
+    btb.entry = way_entry(pc, 4'd6, BR_JUMP, 1, 39'h9_1000, 2);
+    model.btb_expected.push_back('{wr: btb, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.btb_write(btb);
+
+    // S2 writes the block and the values as read
+    model.cycle++;
+    model.predict(model.inflight[0], entry, op);
+    expect_eq("predicted from the read", entry.block.target, 39'h9_0000);
+    ftq_wr = '0;
+    ftq_wr.entry = entry;
+    model.ftq_write(ftq_wr);
+    expect_eq("S2 write as read", model.mismatches, 0);
+
+    // A bimodal write in the S2 cycle reaches the entry later
+    bim.data[0] = 5'b00011;
+    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_write(bim);
+    model.cycle++;
+    entry = model.patched(model.ftq[0], model.cycle);
+    expect_eq("training sees the bimodal write", entry.meta.bim[0], 5'b00011);
+    expect_eq("training sees the slot target", entry.block.slot[1].target, 39'h9_1000);
+    expect_eq("jump way still hits", entry.meta.btb.way_hit, 4'b0101);
+
+    // A write of another tag to the slot's way clears its hit and keeps the slot
+    btb.entry = way_entry(39'h2_0000_0000, 4'd6, BR_JUMP, 0, 39'h9_2000, 2);
+    model.btb_expected.push_back('{wr: btb, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.btb_write(btb);
+    model.cycle++;
+    entry = model.patched(model.ftq[0], model.cycle);
+    expect_eq("replaced way misses", entry.meta.btb.way_hit, 4'b0001);
+    expect_eq("replaced way still valid", entry.meta.btb.way_valid, 4'b0101);
+    expect_eq("slot keeps its target", entry.block.slot[1].target, 39'h9_1000);
+
+    // The port shows the writes up to two cycles before the first offer, also when
+    // the handshake comes later
+    bim.data[0] = 5'b00111;
+    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_write(bim);
+    model.cycle++;
+    model.commit_n = model.alloc_n;
+    model.train_offer();
+    model.cycle++;
+    model.train_offer();
+    model.cycle++;
+    expect_eq("write of the cycle before the offer left out", entry.meta.bim[0], 5'b00011);
+    model.train(entry);
+    expect_eq("no mismatch", model.mismatches, 0);
+    expect_eq("offer cleared", model.train_shown, -1);
+  endtask
+
+  // TAGGED WRITES ON SAVED VALUES
+  task automatic test_saved_tage();
+    bkw_ftq_entry_t entry = '0;
+    bkw_tage_wr_t wr = '0;
+    ftq_slot_t slot;
+
+    model.reset();
+    entry.meta.tage.read = 1'b1;
+    entry.meta.tage.index[3] = 10'h44;
+    entry.meta.tage.slot[0].provider = 4;
+    entry.meta.tage.slot[0].provider_ctr = 3'b001;
+    entry.meta.tage.slot[0].hit = 8'b0000_1000;
+    entry.meta.tage.slot[1].alt = 4;
+    entry.meta.tage.slot[1].alt_ctr = 3'b110;
+    slot = '{entry: entry, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 5}};
+
+    wr.valid = 1'b1;
+    wr.row = 10'h44;
+    wr.lane_en = 4'b1011;
+    wr.data[0] = '{ctr: 3'b010, useful: 1'b1, tag: 10'h3ff};
+    wr.data[1] = '{ctr: 3'b101, useful: 1'b1, tag: 10'h3ff};
+    model.cycle = 4;
+    model.note_landed(GRP_TAGE, 3, '0, '0, wr);
+    entry = model.patched(slot, 10);
+    expect_eq("write before the read", entry.meta.tage.slot[0].provider_ctr, 3'b001);
+
+    model.cycle = 5;
+    model.note_landed(GRP_TAGE, 3, '0, '0, wr);
+    entry = model.patched(slot, 5);
+    expect_eq("write in the cycle of training", entry.meta.tage.slot[0].provider_ctr, 3'b001);
+    entry = model.patched(slot, 6);
+    expect_eq("provider counter", entry.meta.tage.slot[0].provider_ctr, 3'b010);
+    expect_eq("provider useful", entry.meta.tage.slot[0].useful, 8'b0000_1000);
+    expect_eq("hit kept", entry.meta.tage.slot[0].hit, 8'b0000_1000);
+    expect_eq("high column only leaves slot 1", entry.meta.tage.slot[1].alt_ctr, 3'b110);
+
+    wr.lane_en = 4'b0100;
+    model.note_landed(GRP_TAGE, 3, '0, '0, wr);
+    entry = model.patched(slot, 6);
+    expect_eq("alternate counter", entry.meta.tage.slot[1].alt_ctr, 3'b101);
+    wr.row = 10'h45;
+    wr.data[1].ctr = 3'b000;
+    model.note_landed(GRP_TAGE, 3, '0, '0, wr);
+    entry = model.patched(slot, 6);
+    expect_eq("other row", entry.meta.tage.slot[1].alt_ctr, 3'b101);
+    model.landed.delete();
+
+    // A block in flight when a sweep starts takes the writes from the sweep on
+    model.sweep_start[GRP_BIM] = 7;
+    model.cycle = 8;
+    expect_eq("sweep after the read", model.patch_start(GRP_BIM, 6), 7);
+    expect_eq("sweep before the read", model.patch_start(GRP_BIM, 7), 7);
+    expect_eq("other group", model.patch_start(GRP_BTB, 6), 6);
+  endtask
+
   // TAGGED READ SNAPSHOT
   task automatic test_tage_undo();
     bkw_tage_wr_t wr = '0;
@@ -741,6 +990,10 @@ module tb_ref_model;
     test_tage_hash();
     test_tage_select();
     test_tage_training();
+    test_unchanged_writes();
+    test_saved_values();
+    test_saved_tage();
+    test_unseen_contents();
     test_tage_undo();
     test_trace();
     $display("%0d passed, %0d failed", passed, failed);
