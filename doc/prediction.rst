@@ -198,7 +198,7 @@ A mispredict resolve at a slot records the slot's outcome. At any other offset i
 Training
 --------
 
-The train pointer follows the commit pointer. In each cycle at most one committed entry is trained. Its training rules form at most one write per table, each write covering one row with lane enables, and only writes that change the row are kept. An entry that keeps no write is dropped. Otherwise its writes form one record in the 16-entry training queue.
+The train pointer follows the commit pointer. In each cycle at most one committed entry is trained. Its training rules form at most one write per table, each write covering one row with lane enables, and only writes that change the row are kept, except for the in-place updates listed at the end of this section, which training cannot compare with the row. An entry that keeps no write is dropped. Otherwise its writes form one record in the 16-entry training queue.
 
 Training starts from the values that the entry saved at prediction, which the FTQ keeps current. Every table write that lands after the read that gave a saved value replaces that value. A read in cycle r sees the writes of earlier cycles, so the writes of cycle r and later count (the early read for the BTB and bimodal table, the late read for the tagged tables). This holds from the read until the entry trains, for blocks in S1 and S2 as well as in the FTQ. The writes are those on ``btb_wr``, ``bim_wr`` and ``tage_wr``, and a write replaces saved values as follows:
 
@@ -214,7 +214,7 @@ Training thus sees every earlier write to the values that an entry saves, whethe
 
 * The BTB rule knows the type, compressed flag and target of a way only through a predicted slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
 * The TAGE rule knows a counter only for the slot's provider and alternate or through a queued record. It finds the provider or alternate gone only through a queued record, and a landed write with another tag replaces the saved counter like any other.
-* Where the alternate is the bimodal table, TAGE training takes its direction from the saved row, which includes landed writes but not queued records.
+* Where the alternate is the bimodal table, TAGE training takes its direction from the saved row as ``train_entry`` shows it, so a write that lands in the last two cycles before the entry is offered is not seen there, and queued records are not applied.
 
 Branches trained
 ~~~~~~~~~~~~~~~~
