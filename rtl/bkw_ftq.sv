@@ -4,30 +4,30 @@ module bkw_ftq
 #(
     parameter bkw_cfg_t Cfg = BKW_CFG
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // The entry always goes to the allocate pointer, so wr_i.idx is unused.
     // verilator lint_off UNUSEDSIGNAL
-    input  bkw_ftq_wr_t          wr_i,
+    input bkw_ftq_wr_t wr_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                 alloc_ready_o,
-    output ftq_idx_t             alloc_idx_o,
-    output logic                 fetch_valid_o,
-    input  logic                 fetch_ready_i,
-    output bkw_fetch_t           fetch_o,
-    input  logic           [1:0] resolve_valid_i,
-    input  bkw_resolve_t   [1:0] resolve_i,
-    input  logic           [1:0] commit_valid_i,
-    input  bkw_commit_t    [1:0] commit_i,
-    output bkw_redirect_t        redirect_o,
-    output bkw_hist_upd_t        repair_o,         // history repair, a cycle after redirect_o
-    output logic                 train_valid_o,
-    output bkw_ftq_entry_t       train_entry_o,
-    input  logic                 train_ready_i,
-    input  bkw_btb_wr_t          btb_wr_i,         // table writes as they land
-    input  bkw_bim_wr_t          bim_wr_i,
-    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_wr_i,
-    input  bkw_sweep_t           sweep_i
+    output logic alloc_ready_o,
+    output ftq_idx_t alloc_idx_o,
+    output logic fetch_valid_o,
+    input logic fetch_ready_i,
+    output bkw_fetch_t fetch_o,
+    input logic [1:0] resolve_valid_i,
+    input bkw_resolve_t [1:0] resolve_i,
+    input logic [1:0] commit_valid_i,
+    input bkw_commit_t [1:0] commit_i,
+    output bkw_redirect_t redirect_o,
+    output bkw_hist_upd_t repair_o,  // history repair, a cycle after redirect_o
+    output logic train_valid_o,
+    output bkw_ftq_entry_t train_entry_o,
+    input logic train_ready_i,
+    input bkw_btb_wr_t btb_wr_i,  // table writes as they land
+    input bkw_bim_wr_t bim_wr_i,
+    input bkw_tage_wr_t [Cfg.tage_tables-1:0] tage_wr_i,
+    input bkw_sweep_t sweep_i
 );
 
   // SIZES
@@ -393,10 +393,9 @@ module bkw_ftq
   end
 
   // Plain records first, then the truncation, which is never older
-  function automatic bkw_ftq_entry_t apply_resolves(bkw_ftq_entry_t entry, logic [1:0] plain,
-                                                    logic [1:0] truncate,
-                                                    bkw_resolve_t [1:0] update,
-                                                    logic [1:0][1:0] update_slot);
+  function automatic bkw_ftq_entry_t apply_resolves(
+      bkw_ftq_entry_t entry, logic [1:0] plain, logic [1:0] truncate, bkw_resolve_t [1:0] update,
+      logic [1:0][1:0] update_slot);
     bkw_ftq_entry_t result;
     result = entry;
     for (int unsigned p = 0; p < 2; p++) begin
@@ -594,7 +593,7 @@ module bkw_ftq
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
-      beyond_at[e] = issued_next[(e + 1) % Depth] && !commit_onehot[(e + 1) % Depth];
+      beyond_at[e] = issued_next[(e+1)%Depth] && !commit_onehot[(e+1)%Depth];
     end
   end
 
@@ -779,16 +778,17 @@ module bkw_ftq
   // The adder-free beyond test agrees with pointer distances
   for (genvar p = 0; p < 2; p++) begin : gen_port_checks
     a_issue_beyond :
-    assert property (resolve_mispredict[p] |->
-                     issue_beyond[p] == (ptr_dist(issue_next, commit_q) >
-                                         ptr_dist(after_ptr[p], commit_q)));
+    assert property (resolve_mispredict[p] |-> issue_beyond[p] == (ptr_dist(
+        issue_next, commit_q
+    ) > ptr_dist(
+        after_ptr[p], commit_q
+    )));
 
     // A deferred update lands in an entry that is still held and not reallocated
     a_update_held :
-    assert property ((update_plain_q[p] | update_truncate_q[p]) != '0 |->
-                     ptr_dist({ptr_wrap(train_q) ^ (update_q[p].ftq_idx < ptr_idx(train_q)),
-                               update_q[p].ftq_idx}, train_q) < occupancy &&
-                     !(alloc_ready_o && alloc_idx_o == update_q[p].ftq_idx));
+    assert property ((update_plain_q[p] | update_truncate_q[p]) != '0 |-> ptr_dist(
+        {ptr_wrap(train_q) ^ (update_q[p].ftq_idx < ptr_idx(train_q)), update_q[p].ftq_idx}, train_q
+    ) < occupancy && !(alloc_ready_o && alloc_idx_o == update_q[p].ftq_idx));
 
     a_update_onehot :
     assert property ($onehot0(update_plain_q[p] | update_truncate_q[p]));

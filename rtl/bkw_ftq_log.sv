@@ -1,17 +1,17 @@
 // Recent landed writes of one table, kept until the blocks that read before them are in the FTQ.
 module bkw_ftq_log #(
-    parameter type         write_t   = logic,
-    parameter int unsigned Depth     = 12,
+    parameter type         write_t    = logic,
+    parameter int unsigned Depth      = 12,
     parameter int unsigned UsesNeeded = 2
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 push_i,   // a write landed in the last cycle
-    input  write_t               write_i,
-    input  logic                 use_i,    // an entry took the log in this cycle
-    input  logic                 clear_i,  // the table is swept
-    output logic   [Depth-1:0]   valid_o,  // index 0 is the newest
-    output write_t [Depth-1:0]   write_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               push_i,   // a write landed in the last cycle
+    input  write_t             write_i,
+    input  logic               use_i,    // an entry took the log in this cycle
+    input  logic               clear_i,  // the table is swept
+    output logic   [Depth-1:0] valid_o,  // index 0 is the newest
+    output write_t [Depth-1:0] write_o
 );
 
   typedef logic [$clog2(UsesNeeded + 1)-1:0] uses_t;

@@ -3,16 +3,16 @@ module bkw_ftq_patch
   import bkw_pkg::*;
 #(
     parameter bkw_cfg_t    Cfg     = BKW_CFG,
-    parameter int unsigned Sources = 1          // writes of one cycle each, index 0 the newest
+    parameter int unsigned Sources = 1         // writes of one cycle each, index 0 the newest
 ) (
     // Only the block context, the slots and the table metadata are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  bkw_ftq_entry_t                                     entry_i,
-    input  bkw_btb_wr_t    [Sources-1:0]                       btb_i,
-    input  bkw_bim_wr_t    [Sources-1:0]                       bim_i,
-    input  bkw_tage_wr_t   [Sources-1:0][Cfg.tage_tables-1:0]  tage_i,
+    input  bkw_ftq_entry_t                                    entry_i,
+    input  bkw_btb_wr_t    [Sources-1:0]                      btb_i,
+    input  bkw_bim_wr_t    [Sources-1:0]                      bim_i,
+    input  bkw_tage_wr_t   [Sources-1:0][Cfg.tage_tables-1:0] tage_i,
     // verilator lint_on UNUSEDSIGNAL
-    output bkw_ftq_entry_t                                     entry_o
+    output bkw_ftq_entry_t                                    entry_o
 );
 
   localparam int unsigned NumWays = Cfg.btb_ways;
@@ -102,11 +102,11 @@ module bkw_ftq_patch
               (tage_i[i][t].row == tage.index[t]) && tage_i[i][t].lane_en[2*s];
           if (tage.slot[s].provider == prov_t'(t + 1)) begin
             provider_match[s][i] = low_match[t][s][i];
-            provider_ctr[i][s] = tage_i[i][t].data[s].ctr;
+            provider_ctr[i][s]   = tage_i[i][t].data[s].ctr;
           end
           if (tage.slot[s].alt == prov_t'(t + 1)) begin
             alt_match[s][i] = low_match[t][s][i];
-            alt_ctr[i][s] = tage_i[i][t].data[s].ctr;
+            alt_ctr[i][s]   = tage_i[i][t].data[s].ctr;
           end
         end
       end
@@ -123,8 +123,8 @@ module bkw_ftq_patch
       pick = newest(way_match[w]);
       if (pick != '0) begin
         entry_o.meta.btb.way_valid[w] = (pick & written_valid) != '0;
-        entry_o.meta.btb.way_hit[w] = (pick & written_hit) != '0;
-        entry_o.meta.btb.way_off[w] = '0;
+        entry_o.meta.btb.way_hit[w]   = (pick & written_hit) != '0;
+        entry_o.meta.btb.way_off[w]   = '0;
         for (int unsigned i = 0; i < Sources; i++) begin
           if (pick[i]) begin
             entry_o.meta.btb.way_off[w] |= btb_i[i].entry.off;

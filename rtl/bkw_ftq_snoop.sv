@@ -196,8 +196,8 @@ module bkw_ftq_snoop
   end
 
   always_comb begin
-    btb_source[0] = btb_o;
-    bim_source[0] = bim_o;
+    btb_source[0]  = btb_o;
+    bim_source[0]  = bim_o;
     tage_source[0] = tage_o;
     for (int unsigned i = 0; i < LogDepth; i++) begin
       btb_source[i+1] = btb_log[i];
