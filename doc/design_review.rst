@@ -111,8 +111,8 @@ Second review
    * - S4
      - A one-block loop misses the BTB twice before the first fill lands. The second training no longer sees the first fill and fills a second way, and counters lose updates the same way
      - high
-     - Training queue records stay as forwarding sources after they land, so training always sees the 16 newest records. Older writes can still be missed when more than 16 records are formed while an entry is in flight, and that remainder is listed as a known weakness
-     - ``unit-update`` (retention), ``unit-btb`` (forwarded fills), ``top_tight_loop`` (a second way filled for a held branch fails the test)
+     - The FTQ applies every landed table write to the saved values of the entries that read before it, blocks in S1 and S2 included, and the training queue supplies the writes that have not landed. Three narrow cases where training cannot see the current row remain and are listed in the README
+     - ``top_stale_train`` (a loop with 20 or more iterations in flight before the first trains), ``unit-ftq`` (patching), ``top_tight_loop`` (a second way filled for a held branch fails the test), and the model's check that every table write changes its row
    * - S5
      - A micro-BTB hit that TAGE predicts taken against a not-taken bimodal entry is squashed by S1 and restored by S2, two bubbles for a correct hit
      - medium
