@@ -1,4 +1,4 @@
-// Formal harness of the update engine with both training rules cut to free records.
+// Formal harness of the update engine with every training rule cut to free records.
 module bkw_update_formal
   import bkw_pkg::*;
 #(
@@ -8,16 +8,17 @@ module bkw_update_formal
     parameter bit Invariants = 1'b1,  // induction helpers, not needed for BMC
     localparam int unsigned NumTables = NumTage + 2  // BTB, bimodal, then TAGE
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          train_valid_i,
-    input logic          [NumTables-1:0] write_valid_i,
-    input logic          [NumTables-1:0] write_bank_i,
-    input bkw_rd_req_t                   s0_blk_i,
-    input bkw_rd_req_t                   s1_blk_i,
-    input bkw_bank_use_t [  NumTage-1:0] tage_bank_i,
-    input bkw_sweep_t                    sweep_i,
-    input logic          [NumTables-1:0] track_i
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        train_valid_i,
+    input logic          [NumTables-1:0]               write_valid_i,
+    input vaddr_t                                      pc_i,
+    input logic          [  NumTage-1:0][TageIdxW-1:0] tage_index_i,
+    input bkw_rd_req_t                                 s0_blk_i,
+    input bkw_rd_req_t                                 s1_blk_i,
+    input bkw_bank_use_t [  NumTage-1:0]               tage_bank_i,
+    input bkw_sweep_t                                  sweep_i,
+    input logic          [NumTables-1:0]               track_i
 );
 
   // SIZES
@@ -32,43 +33,59 @@ module bkw_update_formal
 
   localparam bkw_cfg_t Cfg = small_cfg();
   localparam int unsigned Depth = Cfg.updq_entries;
+  localparam int unsigned Slots = Depth + 1;  // the queue and the slot behind it
   localparam int unsigned Bound = Cfg.force_wait;
+  localparam int unsigned EntryAge = 2;  // first cycle a record can be written, from acceptance
   localparam int unsigned SeqW = 6;
   localparam int unsigned AgeW = 4;
 
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [AgeW-1:0] age_t;
-  typedef logic [$clog2(Depth)-1:0] slot_t;
+  typedef logic [$clog2(Slots)-1:0] slot_t;
 
-  // Each record carries its sequence number per table in place of the row data.
+  localparam slot_t LastSlot = slot_t'(Slots - 1);
+
+  // RECORD AND WRITE TYPES
+  // Each record carries its sequence number per table in place of the row data. The forwarding
+  // stage reads the block PC, the TAGE indices and the lane fields, so those are kept as well.
+  typedef struct packed {vaddr_t start_pc;} block_t;
+
+  typedef struct packed {logic [NumTage-1:0][TageIdxW-1:0] index;} tage_meta_t;
+
+  typedef struct packed {tage_meta_t tage;} meta_t;
+
   typedef struct packed {
-    logic btb_valid;
-    logic btb_bank;
-    seq_t btb_seq;
-    logic bim_valid;
-    logic bim_bank;
-    seq_t bim_seq;
+    block_t             block;
+    meta_t              meta;
+    logic               btb_valid;
+    seq_t               btb_seq;
+    logic               bim_valid;
+    seq_t               bim_seq;
     logic [NumTage-1:0] tage_valid;
-    logic [NumTage-1:0] tage_bank;
     seq_t [NumTage-1:0] tage_seq;
   } record_t;
 
   typedef struct packed {
-    logic       valid;
-    logic [0:0] set;
-    seq_t       seq;
+    logic               valid;
+    logic [BtbSetW-1:0] set;
+    logic [BtbWayW-1:0] way;
+    seq_t               seq;
   } btb_write_t;
 
   typedef struct packed {
-    logic       valid;
-    logic [0:0] row;
-    seq_t       seq;
+    logic                valid;
+    logic [BimIdxW-1:0]  row;
+    logic [BimLanes-1:0] lane_en;
+    bkw_bim_row_t        data;
+    seq_t                seq;
   } bim_write_t;
 
   typedef struct packed {
-    logic       valid;
-    logic [0:0] row;
-    seq_t       seq;
+    logic                  valid;
+    logic [TageIdxW-1:0]   row;
+    logic [3:0]            lane_en;
+    bkw_tage_entry_t [1:0] data;
+    seq_t                  seq;
   } tage_write_t;
 
   // START IN RESET
@@ -99,15 +116,14 @@ module bkw_update_formal
   logic                          busy;
 
   always_comb begin
+    record.block.start_pc = pc_i;
+    record.meta.tage.index = tage_index_i;
     record.btb_valid = write_valid_i[0];
-    record.btb_bank  = write_bank_i[0];
-    record.btb_seq   = formed_q[0];
+    record.btb_seq = formed_q[0];
     record.bim_valid = write_valid_i[1];
-    record.bim_bank  = write_bank_i[1];
-    record.bim_seq   = formed_q[1];
+    record.bim_seq = formed_q[1];
     for (int t = 0; t < NumTage; t++) begin
       record.tage_valid[t] = write_valid_i[t+2];
-      record.tage_bank[t]  = write_bank_i[t+2];
       record.tage_seq[t]   = formed_q[t+2];
     end
   end
@@ -142,40 +158,44 @@ module bkw_update_formal
 
   // FTQ OBLIGATION
   // A refused entry stays offered with the same content.
-  logic                 hold_q;
-  logic [NumTables-1:0] valid_before_q;
-  logic [NumTables-1:0] bank_before_q;
+  logic    hold_q;
+  record_t record_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
-      valid_before_q <= '0;
-      bank_before_q <= '0;
+      record_before_q <= '0;
     end else begin
       hold_q <= train_valid_i && !train_ready;
-      valid_before_q <= write_valid_i;
-      bank_before_q <= write_bank_i;
+      record_before_q <= record;
     end
   end
 
   always_comb begin
     if (rst_ni && hold_q) begin
       assume (train_valid_i);
-      assume (write_valid_i == valid_before_q);
-      assume (write_bank_i == bank_before_q);
+      assume (record == record_before_q);
     end
   end
 
   // TABLE VIEW
+  logic [  BtbSetW-1:0] pc_set;
+  logic [  BimIdxW-1:0] pc_row;
   logic [NumTables-1:0] swept;
   logic [NumTables-1:0] formed;
+  logic [NumTables-1:0] bank;
   logic [NumTables-1:0] wr_valid;
   logic [NumTables-1:0] wr_bank;
   seq_t [NumTables-1:0] wr_seq;
 
+  assign pc_set = btb_set(pc_i);
+  assign pc_row = bim_row(pc_i);
+
   always_comb begin
     swept[0] = sweep_i.active[GRP_BTB];
     swept[1] = sweep_i.active[GRP_BIM];
+    bank[0] = pc_set[0];
+    bank[1] = pc_row[0];
     wr_valid[0] = btb_wr.valid;
     wr_valid[1] = bim_wr.valid;
     wr_bank[0] = btb_wr.set[0];
@@ -184,9 +204,21 @@ module bkw_update_formal
     wr_seq[1] = bim_wr.seq;
     for (int t = 0; t < NumTage; t++) begin
       swept[t+2] = sweep_i.active[GRP_TAGE];
+      bank[t+2] = tage_index_i[t][0];
       wr_valid[t+2] = tage_wr[t].valid;
       wr_bank[t+2] = tage_wr[t].row[0];
       wr_seq[t+2] = tage_wr[t].seq;
+    end
+  end
+
+  // The older slots move up one cycle after a record enters slot 0
+  logic moved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= 1'b0;
+    end else begin
+      moved_q <= u_update.push;
     end
   end
 
@@ -197,12 +229,17 @@ module bkw_update_formal
     logic             tracked_bank_q;
     age_t             tracked_age_q;
     logic             landing;
-    logic [Depth-1:0] pending;
-    logic [Depth-1:0] issued;
-    logic [Depth-1:0] stay_q;
+    logic             staged_q;  // formed in the last cycle, now in the rule stage
+    logic             rule_formed;
+    seq_t             rule_seq;
+    logic             rule_bank;
+    logic [Slots-1:0] pending;
+    logic [Slots-1:0] issued;
+    logic [Slots-1:0] stay_q;
     logic             issue_from_pending;
-    seq_t [Depth-1:0] slot_seq;
-    logic [Depth-1:0] slot_bank;
+    seq_t [Slots-1:0] slot_seq;
+    logic [Slots-1:0] slot_bank;
+    logic [Slots-1:0] slot_valid;
     seq_t             outstanding;
 
     assign accept = train_valid_i && train_ready;
@@ -215,20 +252,23 @@ module bkw_update_formal
       if (!rst_ni) begin
         formed_q[t] <= '0;
         landed_q[t] <= '0;
+        staged_q <= 1'b0;
       end else begin
         if (formed[t]) begin
           formed_q[t] <= formed_q[t] + seq_t'(1);
         end
-        // A sweep drops every queued record of its table at once.
+        // A sweep drops every queued record of its table at once, the one in the rule stage too.
         if (swept[t]) begin
           landed_q[t] <= formed_q[t];
         end else if (wr_valid[t]) begin
           landed_q[t] <= landed_q[t] + seq_t'(1);
         end
+        staged_q <= formed[t];
       end
     end
 
     // TRACKED RECORD
+    // The age counts cycles from acceptance, so it is 1 in the rule stage and 2 in slot 0.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tracking_q <= 1'b0;
@@ -239,7 +279,7 @@ module bkw_update_formal
         if (formed[t] && track_i[t]) begin
           tracking_q <= 1'b1;
           tracked_seq_q <= formed_q[t];
-          tracked_bank_q <= write_bank_i[t];
+          tracked_bank_q <= bank[t];
           tracked_age_q <= age_t'(1);
         end
       end else if (landing || swept[t]) begin
@@ -253,34 +293,46 @@ module bkw_update_formal
     if (t == 0) begin : gen_btb
       assign pending = u_update.btb_pending_q;
       assign issue_from_pending = u_update.btb_pending_q[u_update.btb_slot];
+      assign rule_formed = u_update.btb_formed;
+      assign rule_seq = u_update.btb_rule_wr.seq;
+      assign rule_bank = u_update.btb_rule_wr.set[0];
       always_comb begin
         issued = '0;
         issued[u_update.btb_slot] = u_update.btb_issue;
-        for (int i = 0; i < Depth; i++) begin
-          slot_seq[i]  = u_update.btb_q[i].seq;
-          slot_bank[i] = u_update.btb_q[i].set[0];
+        for (int i = 0; i < Slots; i++) begin
+          slot_seq[i]   = u_update.btb_q[i].seq;
+          slot_bank[i]  = u_update.btb_q[i].set[0];
+          slot_valid[i] = u_update.btb_q[i].valid;
         end
       end
     end else if (t == 1) begin : gen_bim
       assign pending = u_update.bim_pending_q;
       assign issue_from_pending = u_update.bim_pending_q[u_update.bim_slot];
+      assign rule_formed = u_update.bim_formed;
+      assign rule_seq = u_update.bim_rule_wr.seq;
+      assign rule_bank = u_update.bim_rule_wr.row[0];
       always_comb begin
         issued = '0;
         issued[u_update.bim_slot] = u_update.bim_issue;
-        for (int i = 0; i < Depth; i++) begin
-          slot_seq[i]  = u_update.bim_q[i].seq;
-          slot_bank[i] = u_update.bim_q[i].row[0];
+        for (int i = 0; i < Slots; i++) begin
+          slot_seq[i]   = u_update.bim_q[i].seq;
+          slot_bank[i]  = u_update.bim_q[i].row[0];
+          slot_valid[i] = u_update.bim_q[i].valid;
         end
       end
     end else begin : gen_tage
       assign pending = u_update.tage_pending_q[t-2];
       assign issue_from_pending = u_update.tage_pending_q[t-2][u_update.tage_head_slot_q[t-2]];
+      assign rule_formed = u_update.tage_formed[t-2];
+      assign rule_seq = u_update.tage_rule_wr[t-2].seq;
+      assign rule_bank = u_update.tage_rule_wr[t-2].row[0];
       always_comb begin
         issued = '0;
         issued[u_update.tage_head_slot_q[t-2]] = u_update.tage_issue[t-2];
-        for (int i = 0; i < Depth; i++) begin
-          slot_seq[i]  = u_update.tage_q[i][t-2].seq;
-          slot_bank[i] = u_update.tage_q[i][t-2].row[0];
+        for (int i = 0; i < Slots; i++) begin
+          slot_seq[i]   = u_update.tage_q[i][t-2].seq;
+          slot_bank[i]  = u_update.tage_q[i][t-2].row[0];
+          slot_valid[i] = u_update.tage_q[i][t-2].valid;
         end
       end
 
@@ -292,11 +344,12 @@ module bkw_update_formal
         if (rst_ni && Invariants) begin
           assert (u_update.tage_head_valid_q[t-2] == (pending != '0));
           if (u_update.tage_head_valid_q[t-2]) begin
+            assert (head_slot <= LastSlot);
             assert (pending[head_slot]);
             assert (u_update.tage_head_q[t-2] == u_update.tage_q[head_slot][t-2]);
             assert (u_update.tage_head_forced_q[t-2] ==
                     (u_update.age_q[head_slot] == age_t'(Bound)));
-            for (int j = 0; j < Depth; j++) begin
+            for (int j = 0; j < Slots; j++) begin
               if (pending[j]) begin
                 assert (head_slot >= slot_t'(j));
               end
@@ -310,10 +363,9 @@ module bkw_update_formal
       if (!rst_ni) begin
         stay_q <= '0;
       end else begin
-        // Records move up by one slot whenever a new one enters the queue.
         if (swept[t]) begin
           stay_q <= '0;
-        end else if (u_update.push) begin
+        end else if (moved_q) begin
           stay_q <= (pending & ~issued) << 1;
         end else begin
           stay_q <= pending & ~issued;
@@ -333,10 +385,12 @@ module bkw_update_formal
         // Landing bound of the tracked record
         assert (!tracking_q || (tracked_age_q <= age_t'(Bound)));
         assert (!tracking_q || (tracked_age_q != age_t'(Bound)) || landing || swept[t]);
+        assert (!landing || !tracking_q || (tracked_age_q >= age_t'(EntryAge)));
         assert (!landing || !tracking_q || (wr_bank[t] == tracked_bank_q));
 
         // A pending bit clears only by its own write or a sweep
         assert ((stay_q & ~pending) == '0);
+        assert (!moved_q || swept[t] || !pending[LastSlot] || issued[LastSlot]);
         assert (!wr_valid[t] || issue_from_pending);
       end
     end
@@ -344,29 +398,39 @@ module bkw_update_formal
     // REACHABILITY
     always_comb begin
       if (rst_ni) begin
+        cover (tracking_q && (tracked_age_q == age_t'(EntryAge)) && landing);
         cover (tracking_q && (tracked_age_q == age_t'(Bound)) && landing);
         cover (tracking_q && swept[t]);
-        cover (formed[t] && (u_update.age_q[Depth-1] != '0));
+        cover (formed[t] && slot_valid[LastSlot]);
       end
     end
 
     // INDUCTION INVARIANTS
-    // Pending records hold the outstanding sequence numbers in queue order,
-    // with ages that fall strictly from the oldest to the newest.
+    // The record in the rule stage is the newest outstanding one. Pending records hold the
+    // older outstanding sequence numbers in queue order, with ages that fall strictly from the
+    // oldest to the newest and are at least the slot index plus two.
     always_comb begin
       if (rst_ni && Invariants) begin
-        assert ($countones(pending) == 32'(outstanding));
+        assert (rule_formed == staged_q);
+        if (staged_q) begin
+          assert (rule_seq == seq_t'(formed_q[t] - seq_t'(1)));
+          if (tracking_q && (rule_seq == tracked_seq_q)) begin
+            assert (tracked_age_q == age_t'(1));
+            assert (rule_bank == tracked_bank_q);
+          end
+        end
+        assert ($countones(pending) + 32'(staged_q) == 32'(outstanding));
         assert (!tracking_q || (seq_t'(tracked_seq_q - landed_q[t]) < outstanding));
-        for (int i = 0; i < Depth; i++) begin
+        for (int i = 0; i < Slots; i++) begin
           if (pending[i]) begin
-            assert (seq_t'(slot_seq[i] - landed_q[t]) < outstanding);
-            assert (u_update.age_q[i] != '0);
+            assert (seq_t'(slot_seq[i] - landed_q[t]) < seq_t'(outstanding - seq_t'(staged_q)));
+            assert (32'(u_update.age_q[i]) >= EntryAge + i);
             if (tracking_q && (slot_seq[i] == tracked_seq_q)) begin
               assert (32'(u_update.age_q[i]) == 32'(tracked_age_q));
               assert (slot_bank[i] == tracked_bank_q);
             end
           end
-          for (int j = 0; j < Depth; j++) begin
+          for (int j = 0; j < Slots; j++) begin
             if (pending[i] && pending[j] && (i > j)) begin
               assert (seq_t'(slot_seq[i] - landed_q[t]) < seq_t'(slot_seq[j] - landed_q[t]));
               assert (u_update.age_q[i] > u_update.age_q[j]);
@@ -379,12 +443,12 @@ module bkw_update_formal
 
   always_comb begin
     if (rst_ni) begin
-      for (int i = 0; i < Depth; i++) begin
+      for (int i = 0; i < Slots; i++) begin
         assert (u_update.age_q[i] <= age_t'(Bound));
       end
 
-      // Records older than the bound have landed, so a queue deeper than the
-      // bound never refuses an entry.
+      // A pending record in slot i is at least i + 2 cycles old, and the stall needs one in the
+      // last three slots, so a queue deeper than the bound never refuses an entry.
       if (Depth > Bound) begin
         assert (train_ready);
       end else begin

@@ -1,4 +1,4 @@
-// Cut bimodal training rule that passes the bimodal part of a free record through.
+// Cut bimodal training rule that writes the bimodal part of a free record to the row of its block.
 module bkw_bim_train
   import bkw_pkg::*;
 #(
@@ -12,8 +12,9 @@ module bkw_bim_train
 );
 
   always_comb begin
+    wr_o       = '0;
     wr_o.valid = entry_i.bim_valid;
-    wr_o.row   = entry_i.bim_bank;
+    wr_o.row   = bim_row(entry_i.block.start_pc);
     wr_o.seq   = entry_i.bim_seq;
   end
 

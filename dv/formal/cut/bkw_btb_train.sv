@@ -1,4 +1,4 @@
-// Cut BTB training rule that passes the BTB part of a free record through.
+// Cut BTB training rule that writes the BTB part of a free record to the set of its block.
 module bkw_btb_train
   import bkw_pkg::*;
 #(
@@ -16,8 +16,9 @@ module bkw_btb_train
 );
 
   always_comb begin
+    wr_o       = '0;
     wr_o.valid = entry_i.btb_valid;
-    wr_o.set   = entry_i.btb_bank;
+    wr_o.set   = btb_set(entry_i.block.start_pc);
     wr_o.seq   = entry_i.btb_seq;
   end
 
