@@ -377,7 +377,25 @@ module bkw_ftq_formal
           ref_alloc_q, ref_train_q
       )));
       assert (!tracked_pending_q || (tracked_tag == tracked_tag_q));
+
+      // One-hot pointer copies
+      assert (u_ftq.alloc_onehot_q == (Depth)'(1) << u_ftq.alloc_q[FtqIdxW-1:0]);
+      assert (u_ftq.issue_onehot_q == (Depth)'(1) << u_ftq.issue_q[FtqIdxW-1:0]);
       assert (u_ftq.stage_onehot_q == (Depth)'(1) << u_ftq.stage_q[FtqIdxW-1:0]);
+
+      // Deferred truncation of one held entry
+      assert ((u_ftq.update_truncate_q[0] == '0) || (u_ftq.update_truncate_q[1] == '0));
+      for (int p = 0; p < 2; p++) begin
+        if (u_ftq.update_truncate_q[p] != '0) begin
+          assert (u_ftq.update_q[p].ftq_idx < ftq_idx_t'(Depth));
+          assert (u_ftq.update_truncate_q[p] == (Depth)'(1) << u_ftq.update_q[p].ftq_idx);
+          assert (position(
+              u_ftq.update_q[p].ftq_idx, ref_train_q[FtqIdxW-1:0]
+          ) < distance(
+              ref_alloc_q, ref_train_q
+          ));
+        end
+      end
 
       // Stage one entry ahead of the train pointer, never past the commit pointer
       assert (u_ftq.stage_valid_q == (u_ftq.stage_q != u_ftq.train_q));

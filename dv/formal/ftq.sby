@@ -10,7 +10,8 @@ cover: depth 16
 timeout 240
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang bkw_pkg.sv bkw_ftq_patch.sv bkw_ftq_log.sv bkw_ftq_snoop.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
