@@ -206,7 +206,7 @@ Training starts from the values that the entry saved at prediction, which the FT
 * A bimodal write to the row of the entry's block replaces every lane that it enables.
 * A write of tagged table t at the entry's row index for table t acts on each slot s whose low column it enables, for an entry that read the tagged tables. It replaces the useful bit of lane s in table t, and the provider or alternate counter of slot s when that is table t. High columns are not applied.
 
-A sweep is not a write. A block written to the FTQ in or after the first cycle of a sweep of a table takes none of that table's writes from before the sweep.
+A sweep is not a write. A block written to the FTQ in or after the first cycle of a sweep of a table takes none of that table's writes from before the sweep. An entry written before the sweep takes the writes that land after it.
 
 Then, where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls in cycle c while a write is still waiting from one of the 14th to 16th newest records formed before cycle c-2. With the bound of eight cycles below this cannot happen.
 
@@ -214,7 +214,7 @@ Training thus sees every earlier write to the values that an entry saves, whethe
 
 * The BTB rule knows the type, compressed flag and target of a way only through a predicted slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
 * The TAGE rule knows a counter only for the slot's provider and alternate or through a queued record. It finds the provider or alternate gone only through a queued record, and a landed write with another tag replaces the saved counter like any other.
-* Where the alternate is the bimodal table, TAGE training takes its direction from the saved row as ``train_entry`` shows it, so a write that lands in the last two cycles before the entry is offered is not seen there, and queued records are not applied.
+* Where the alternate is the bimodal table, TAGE training takes its direction from the saved row as ``train_entry`` shows it, so a write that lands in the cycle before the entry is first offered for training, or later, is not seen there, and queued records are not applied.
 
 Branches trained
 ~~~~~~~~~~~~~~~~

@@ -2905,6 +2905,32 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // Landed-write log under load: late commits train in bursts while tight loops keep the
+  // prediction stages on the banks that training writes, and frequent redirects leave gaps
+  // between FTQ writes while writes of one table land.
+  class bkw_test_log_depth extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape  = SHAPE_TIGHT;
+      cycles = 30000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 3;
+      backend.commit_delay_min = 120;
+      backend.commit_delay_max = 0;
+      backend.same_cycle_commit_pct = 0;
+      backend.wrong_mispredict_pct = 60;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.bim_writes > 0, "the tight loops caused no bimodal write");
+      check(scoreboard.stall_cycles > 0, "no forced write stalled a prediction stage");
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -2926,6 +2952,7 @@ package bkw_tb_pkg;
       "s5_ubtb_keep": test = bkw_test_s5::new(name);
       "tage_alloc_fail": test = bkw_test_alloc_fail::new(name);
       "stale_train": test = bkw_test_stale::new(name);
+      "ftq_log_depth": test = bkw_test_log_depth::new(name);
       default: test = null;
     endcase
     return test;

@@ -970,6 +970,405 @@ module tb_ftq;
     patch_cycle();
   endtask
 
+  // LANDED WRITE EDGE CASES
+  // Each case starts from a fresh queue. Cycle numbers count the cycles after
+  // the reset, every write lands in the cycle in which it is driven, and a
+  // block written to the queue in cycle a read the tables before its first
+  // listed write unless the case says otherwise.
+  task automatic landed_begin();
+    @(negedge clk);
+    patch_idle();
+    sweep = '0;
+    rst_ni = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_ni = 1'b1;
+    patch_serial = 0;
+  endtask
+
+  function automatic bkw_bim_wr_t other_bim(int step, int lane, logic [BimLaneW-1:0] data);
+    bkw_bim_wr_t write;
+    write = patch_bim(lane, data);
+    write.row = bim_row(PatchPc) ^ BimIdxW'(step + 1);
+    return write;
+  endfunction
+
+  // Hands every entry to fetch, commits them in order and compares what training is offered
+  task automatic landed_finish(bkw_ftq_entry_t expected[$], string name);
+    int fetched;
+    int trained;
+    fetched = 0;
+    while (fetch_valid) begin
+      patch_cycle();
+      fetch_ready = 1'b1;
+      fetched++;
+    end
+    // The loop counts the cycle that finds the queue empty too
+    fetched--;
+    check(fetched == expected.size(), $sformatf("%s: fetched %0d entries", name, fetched));
+    for (int i = 0; i < fetched; i++) begin
+      patch_cycle();
+      commit_valid[0] = 1'b1;
+      commit[0].ftq_idx = ftq_idx_t'(i);
+    end
+    trained = 0;
+    for (int c = 0; c < 20 && trained < expected.size(); c++) begin
+      patch_cycle();
+      train_ready = 1'b1;
+      #2;
+      if (train_valid) begin
+        check(train_entry == expected[trained], $sformatf("%s: trained entry %0d", name, trained));
+        if (train_entry != expected[trained]) begin
+          $display("  seen     %p %p", train_entry.block.slot, train_entry.meta.btb);
+          $display("  expected %p %p", expected[trained].block.slot, expected[trained].meta.btb);
+          $display("  seen     %p", train_entry.meta.bim);
+          $display("  expected %p", expected[trained].meta.bim);
+          $display("  seen     %p", train_entry.meta.tage.slot);
+          $display("  expected %p", expected[trained].meta.tage.slot);
+        end
+        trained++;
+      end
+    end
+    check(trained == expected.size(), $sformatf("%s: %0d entries trained", name, trained));
+    patch_cycle();
+  endtask
+
+  // Two writes of one lane in consecutive cycles, the second in the cycle in
+  // which the block enters the queue, and a later block that was in S1 then.
+  task automatic landed_consecutive();
+    bkw_ftq_entry_t first;
+    bkw_ftq_entry_t second;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    first = patch_entry();
+    second = patch_entry();
+    patch_cycle();
+    bim_wr = patch_bim(1, 5'b00011);
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b0001, data: '{default: '0}};
+    tage_wr[0].data[0] = '{ctr: 3'd5, useful: 1'b1, tag: 10'h001};
+    patch_cycle();
+    bim_wr = patch_bim(1, 5'b11100);
+    btb_wr = patch_btb(1, 9, BR_COND, 1'b0, 20'h00042);
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b0001, data: '{default: '0}};
+    tage_wr[0].data[0] = '{ctr: 3'd6, useful: 1'b0, tag: 10'h001};
+    patch_write(first);
+    patch_cycle();
+    bim_wr = patch_bim(2, 5'b00101);
+    patch_write(second);
+    patch_cycle();
+    bim_wr = patch_bim(2, 5'b11010);
+    repeat (3) patch_cycle();
+
+    first.meta.bim[1] = 5'b11100;
+    first.meta.bim[2] = 5'b11010;
+    set_way(first, 1, 9);
+    first.meta.tage.slot[0].provider_ctr = 3'd6;
+    first.meta.tage.slot[0].useful[0] = 1'b0;
+    second.meta = first.meta;
+    expected = '{first, second};
+    landed_finish(expected, "consecutive writes of one lane");
+  endtask
+
+  // A BTB way that held a predicted slot is evicted and refilled. The slot
+  // follows only a refill that hits the block at its offset with its type.
+  // Both blocks were in S2 and S1 when the first write landed.
+  task automatic landed_evict_refill();
+    bkw_ftq_entry_t other;
+    bkw_ftq_entry_t same;
+    bkw_btb_wr_t evict;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    other = patch_entry();
+    set_way(other, 1, 3);
+    set_slot(other, 0, 1, 3, BR_COND, 1'b0, 20'h000aa);
+    same = patch_entry();
+    set_way(same, 2, 6);
+    set_way(same, 3, 11);
+    set_slot(same, 0, 2, 6, BR_IND, 1'b0, 20'h12345);
+    set_slot(same, 1, 3, 11, BR_CALL, 1'b0, 20'h0abcd);
+
+    // Way 1: evicted, then refilled with another branch of the block
+    patch_cycle();
+    evict = patch_btb(1, 3, BR_COND, 1'b1, 20'h000bb);
+    evict.entry.tag = evict.entry.tag ^ 8'h01;
+    btb_wr = evict;
+    patch_cycle();
+    btb_wr = patch_btb(1, 7, BR_JUMP, 1'b1, 20'h000cc);
+    // Way 2: evicted by another context, then refilled with the same branch
+    patch_cycle();
+    evict = patch_btb(2, 6, BR_IND, 1'b1, 20'h54321);
+    evict.entry.asid_hash = evict.entry.asid_hash ^ 4'h8;
+    btb_wr = evict;
+    patch_cycle();
+    btb_wr = patch_btb(2, 6, BR_IND, 1'b1, 20'h6789a);
+    // Way 3: refilled with the same branch, then evicted
+    patch_cycle();
+    btb_wr = patch_btb(3, 11, BR_CALL, 1'b1, 20'h0dcba);
+    patch_cycle();
+    evict = patch_btb(3, 13, BR_CALL, 1'b0, 20'h0ffff);
+    evict.entry.tag = evict.entry.tag ^ 8'h80;
+    btb_wr = evict;
+    patch_cycle();
+    patch_write(other);
+    patch_cycle();
+    patch_write(same);
+    repeat (3) patch_cycle();
+
+    for (int i = 0; i < 2; i++) begin
+      bkw_ftq_entry_t entry;
+      entry = i == 0 ? other : same;
+      entry.meta.btb = '0;
+      set_way(entry, 1, 7);
+      set_way(entry, 2, 6);
+      entry.meta.btb.way_valid[3] = 1'b1;
+      entry.meta.btb.way_off[3] = 4'd13;
+      expected.push_back(entry);
+    end
+    expected[1].block.slot[0].rvc = 1'b1;
+    expected[1].block.slot[0].target[20:1] = 20'h6789a;
+    expected[1].block.slot[1].rvc = 1'b1;
+    expected[1].block.slot[1].target[20:1] = 20'h0dcba;
+    landed_finish(expected, "BTB eviction and refill");
+  endtask
+
+  // Tagged writes apply through their low columns only, and only to entries
+  // that read the tagged tables.
+  task automatic landed_tage_columns();
+    bkw_ftq_entry_t both;
+    bkw_ftq_entry_t unread;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    both = patch_entry();
+    both.meta.tage.slot[1].provider = TageProvW'(1);
+    both.meta.tage.slot[1].provider_ctr = 3'd1;
+    unread = patch_entry();
+    unread.meta.tage.read = 1'b0;
+    patch_cycle();
+    patch_write(both);
+    patch_cycle();
+    patch_write(unread);
+    patch_cycle();
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b0010, data: '{default: '1}};
+    patch_cycle();
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b1000, data: '{default: '1}};
+    patch_cycle();
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b0100, data: '{default: '0}};
+    tage_wr[0].data[0] = '{ctr: 3'd6, useful: 1'b1, tag: 10'h0};
+    tage_wr[0].data[1] = '{ctr: 3'd5, useful: 1'b1, tag: 10'h0};
+    tage_wr[3] = '{valid: 1'b1, row: AltRow ^ 10'h2, lane_en: 4'b0101, data: '{default: '0}};
+    repeat (3) patch_cycle();
+
+    both.meta.tage.slot[1].provider_ctr = 3'd5;
+    both.meta.tage.slot[1].useful[0] = 1'b1;
+    expected = '{both, unread};
+    landed_finish(expected, "tagged columns");
+  endtask
+
+  // Staging for training: the entry shows the writes up to two cycles before
+  // training is first offered it, and the FTQ copy keeps taking later ones.
+  task automatic landed_stage_cycle();
+    bkw_ftq_entry_t first;
+    bkw_ftq_entry_t second;
+    int offered;
+    landed_begin();
+    first = patch_entry();
+    second = patch_entry();
+    patch_cycle();
+    patch_write(first);
+    patch_cycle();
+    patch_write(second);
+    patch_cycle();
+    fetch_ready = 1'b1;
+    patch_cycle();
+    fetch_ready = 1'b1;
+    patch_cycle();
+
+    // Cycle k commits the first entry, so training is offered it from k+2
+    patch_cycle();
+    commit_valid[0] = 1'b1;
+    commit[0].ftq_idx = 6'd0;
+    bim_wr = patch_bim(0, 5'b00111);
+    patch_cycle();
+    commit_valid[0] = 1'b1;
+    commit[0].ftq_idx = 6'd1;
+    bim_wr = patch_bim(1, 5'b01111);
+    patch_cycle();
+    check(train_valid, "stage cycle: first entry not offered in cycle k+2");
+    bim_wr = patch_bim(2, 5'b11011);
+    patch_cycle();
+    patch_cycle();
+    train_ready = 1'b1;
+    #2;
+    first.meta.bim[0] = 5'b00111;
+    check(train_valid && train_entry == first, "stage cycle: first entry as offered");
+    if (train_entry != first) $display("  seen %p", train_entry.meta.bim);
+    offered = 0;
+    for (int c = 0; c < 6 && offered == 0; c++) begin
+      patch_cycle();
+      train_ready = 1'b1;
+      #2;
+      if (train_valid && train_entry.ckpt.path == second.ckpt.path) begin
+        second.meta.bim[0] = 5'b00111;
+        second.meta.bim[1] = 5'b01111;
+        second.meta.bim[2] = 5'b11011;
+        check(train_entry == second, "stage cycle: second entry took every write");
+        if (train_entry != second) $display("  seen %p", train_entry.meta.bim);
+        offered = 1;
+      end
+    end
+    check(offered == 1, "stage cycle: second entry never offered");
+    patch_cycle();
+  endtask
+
+  // A sweep starts in cycle s. The entry already queued and the one written in
+  // cycle s-1 take the writes from before it, the one written in s+1 none.
+  task automatic landed_sweep_edges();
+    bkw_ftq_entry_t queued;
+    bkw_ftq_entry_t swept_late;
+    bkw_ftq_entry_t after;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    queued = patch_entry();
+    swept_late = patch_entry();
+    after = patch_entry();
+    patch_cycle();
+    patch_write(queued);
+    repeat (2) patch_cycle();
+    patch_cycle();
+    bim_wr = patch_bim(0, 5'b00001);
+    btb_wr = patch_btb(0, 2, BR_COND, 1'b0, 20'h00010);
+    patch_cycle();
+    bim_wr = patch_bim(3, 5'b11110);
+    patch_write(swept_late);
+    patch_cycle();
+    sweep.active[GRP_BIM] = 1'b1;
+    sweep.active[GRP_BTB] = 1'b1;
+    patch_cycle();
+    sweep.active[GRP_BIM] = 1'b1;
+    sweep.active[GRP_BTB] = 1'b1;
+    patch_write(after);
+    patch_cycle();
+    sweep = '0;
+    repeat (3) patch_cycle();
+
+    queued.meta.bim[0] = 5'b00001;
+    queued.meta.bim[3] = 5'b11110;
+    set_way(queued, 0, 2);
+    swept_late.meta = queued.meta;
+    expected = '{queued, swept_late, after};
+    landed_finish(expected, "sweep edges");
+  endtask
+
+  // A reset of the unit drops the writes that landed before it
+  task automatic landed_lone_reset();
+    bkw_ftq_entry_t entry;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    patch_cycle();
+    bim_wr = patch_bim(0, 5'b01110);
+    btb_wr = patch_btb(0, 2, BR_COND, 1'b0, 20'h00010);
+    #1 rst_ni = 1'b0;
+    patch_cycle();
+    bim_wr = patch_bim(1, 5'b01110);
+    patch_cycle();
+    rst_ni = 1'b1;
+    patch_serial = 0;
+    entry = patch_entry();
+    patch_write(entry);
+    repeat (3) patch_cycle();
+    expected = '{entry};
+    landed_finish(expected, "lone reset");
+  endtask
+
+  // A back-end redirect in the cycle a write lands: the queued entry takes it,
+  // and the S2 block of that cycle is not written.
+  task automatic landed_redirect();
+    bkw_ftq_entry_t queued;
+    bkw_ftq_entry_t dropped;
+    bkw_ftq_entry_t later;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    queued = patch_entry();
+    dropped = patch_entry();
+    later = patch_entry();
+    patch_cycle();
+    patch_write(queued);
+    patch_cycle();
+    resolve_valid[0] = 1'b1;
+    resolve[0] = '0;
+    resolve[0].ftq_idx = 6'd0;
+    resolve[0].off = 4'd15;
+    resolve[0].br_type = BR_JUMP;
+    resolve[0].taken = 1'b1;
+    resolve[0].target = PatchPc;
+    resolve[0].mispredict = 1'b1;
+    bim_wr = patch_bim(2, 5'b01100);
+    patch_write(dropped);
+    patch_cycle();
+    patch_cycle();
+    // The block after the redirect read in the cycle after it
+    later.meta.bim[2] = 5'b01100;
+    patch_write(later);
+    repeat (3) patch_cycle();
+
+    queued.meta.bim[2] = 5'b01100;
+    queued.block.taken = 1'b1;
+    queued.block.target = PatchPc;
+    queued.outcome.truncated = 1'b1;
+    queued.outcome.extra = '{
+        valid: 1'b1,
+        off: 4'd15,
+        br_type: BR_JUMP,
+        rvc: 1'b0,
+        taken: 1'b1,
+        target: PatchPc
+    };
+    expected = '{queued, later};
+    landed_finish(expected, "redirect with a landing write");
+  endtask
+
+  // The S2 block ahead enters the queue in the cycle of the first write. The
+  // block behind it then stays out of the queue while more writes of the same
+  // table land, which a chain of forced tagged writes to the bank it reads can
+  // do for as long as such records are formed each cycle. Only the first write
+  // is to its row.
+  task automatic landed_log_depth(int others, string name);
+    bkw_ftq_entry_t ahead;
+    bkw_ftq_entry_t behind;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    ahead = patch_entry();
+    behind = patch_entry();
+    patch_cycle();
+    patch_write(ahead);
+    bim_wr = patch_bim(0, 5'b11011);
+    for (int i = 0; i < others; i++) begin
+      patch_cycle();
+      bim_wr = other_bim(i, 1, 5'b00000);
+    end
+    patch_cycle();
+    patch_write(behind);
+    repeat (3) patch_cycle();
+
+    ahead.meta.bim[0] = 5'b11011;
+    behind.meta.bim[0] = 5'b11011;
+    expected = '{ahead, behind};
+    landed_finish(expected, name);
+  endtask
+
+  task automatic landed_cases();
+    landed_consecutive();
+    landed_evict_refill();
+    landed_tage_columns();
+    landed_stage_cycle();
+    landed_sweep_edges();
+    landed_lone_reset();
+    landed_redirect();
+    landed_log_depth(11, "twelve writes before the block enters");
+    if ($test$plusargs("landed_log_depth_13")) begin
+      landed_log_depth(12, "thirteen writes before the block enters");
+    end
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     serial = 0;
@@ -990,6 +1389,7 @@ module tb_ftq;
 
     foreach (Seeds[i]) run_round(Seeds[i]);
     patch_case();
+    landed_cases();
 
     for (int i = 0; i < NumScenarios; i++) begin
       scenario_e item;
