@@ -453,6 +453,46 @@ module tb_bimodal;
     train_fwd = '0;
   endtask
 
+
+  // Forwarded records as the forwarding stage hands them over: the previous record, the
+  // newest queued lanes merged into one record, and the oldest record of the window
+  task automatic directed_staged_forwarding();
+    bkw_ftq_entry_t e;
+    logic [8:0] row = 9'(row_of(TrainPc));
+    train_fwd = '0;
+
+    // two branches of one forwarded lane
+    e = cond_entry();
+    add_slot(e, 0, 4, BR_COND, 1);
+    add_slot(e, 1, 6, BR_COND, 1);
+    train_entry  = e;
+    train_fwd[0] = '{valid: 1'b1, row: row, lane_en: 4'b0010, data: {4{5'b00001}}};
+    train_fwd[1] = '{valid: 1'b1, row: row, lane_en: 4'b1010, data: {4{5'h1F}}};
+    train_fwd[2] = '{valid: 1'b1, row: row, lane_en: 4'b0010, data: {4{5'h00}}};
+    expect_train(1, 4'b0010, {5'h10, 5'h10, 5'b00101, 5'h10},
+                 "two branches of one lane start from the previous record");
+
+    // the merged record gives the lane when the previous record wrote another one
+    train_fwd[0].lane_en = 4'b0001;
+    train_fwd[1].data[1] = 5'b00001;
+    expect_train(1, 4'b0010, {5'h10, 5'h10, 5'b00101, 5'h10},
+                 "two branches of one lane start from the merged record");
+
+    // the oldest record applies only where no newer one wrote the lane
+    train_fwd[1].lane_en = 4'b1000;
+    train_fwd[2].data[1] = 5'b10100;
+    expect_train(1, 4'b0010, {5'h10, 5'h10, 5'b10101, 5'h10},
+                 "two branches of one lane start from the oldest record");
+
+    // not taken then taken in one forwarded lane leaves it as forwarded
+    e = cond_entry();
+    add_slot(e, 0, 4, BR_COND, 0);
+    add_slot(e, 1, 6, BR_COND, 1);
+    train_entry = e;
+    expect_train(0, 4'b0000, '0, "a forwarded lane that returns to its value is not written");
+    train_fwd = '0;
+  endtask
+
   // RANDOM TRAINING
   function automatic bkw_ftq_entry_t random_entry();
     bkw_ftq_entry_t e = '0;
@@ -531,6 +571,7 @@ module tb_bimodal;
     reset_mid_traffic();
     random_table();
     directed_training();
+    directed_staged_forwarding();
     random_training();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -988,6 +988,74 @@ module tb_btb;
     expect_write(0, at(4) + 39'h70, BR_COND, "truncated entry trains the slot at the end offset");
   endtask
 
+
+  // Fills accepted in consecutive cycles, as the rule stage sees them: each block of the same
+  // set has its own tag, and the record of the fill before it arrives as the newest record
+  task automatic directed_back_to_back_fills();
+    vaddr_t pc[4];
+    int bank_of[4];
+    int expect_way[4];
+    bkw_btb_wr_t previous[$];
+    pc[0] = TrainPc;
+    pc[1] = TrainPc ^ 39'h02_0000_0000;  // same set, other tag
+    pc[2] = TrainPc ^ 39'h00_0000_0020;  // other bank
+    pc[3] = TrainPc ^ 39'h04_0000_0000;
+
+    @(negedge clk);
+    train_fwd = '0;
+    train_accept = 1'b0;
+    train_clear = 1'b1;
+    @(negedge clk);
+    train_clear = 1'b0;
+
+    // bank 0, bank 0, bank 1, bank 0 in four consecutive cycles, every set full
+    bank_of = '{0, 0, 1, 0};
+    expect_way = '{0, 1, 0, 2};
+    for (int n = 0; n < 4; n++) begin
+      bkw_ftq_entry_t e = extra_entry(11, BR_CALL, at(11) + 39'h40);
+      e.block.start_pc = pc[n];
+      e.block.target = slot_pc(pc[n], 4'd11) + 39'h40;
+      e.outcome.extra.target = e.block.target;
+      e.meta.btb.way_valid = 4'b1111;
+      train_entry = e;
+      train_fwd = '0;
+      for (int k = 0; k < previous.size() && k < NumFwd; k++) begin
+        train_fwd[k] = previous[previous.size()-1-k];
+      end
+      train_accept = 1'b1;
+      #1;
+      check(
+          train_wr.valid && int'(train_wr.way) == expect_way[n] &&
+            int'(train_wr.set[0]) == bank_of[n],
+          $sformatf(
+          "fill %0d in consecutive cycles uses way %0d of bank %0d, got way %0d",
+          n,
+          expect_way[n],
+          bank_of[n],
+          train_wr.way
+          ));
+      previous.push_back(train_wr);
+      @(negedge clk);
+    end
+    train_accept = 1'b0;
+    train_fwd = '0;
+
+    // an in-place update in between leaves the counter
+    train_entry = slot_entry(0, 6, 1, BR_COND, at(6) + 39'h100, at(6) + 39'h120);
+    train_accept = 1'b1;
+    #1;
+    check(train_wr.valid && train_wr.way == 2'd1, "in-place update between fills");
+    @(negedge clk);
+    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    #1;
+    check(train_wr.valid && train_wr.way == 2'd3, "in-place update does not advance the counter");
+    @(negedge clk);
+    train_accept = 1'b0;
+    #1;
+    check(train_wr.valid && train_wr.way == 2'd0, "counter wraps after four fills of bank 0");
+  endtask
+
   // TRAINING MODEL
   typedef struct {
     bit valid;
@@ -1273,6 +1341,7 @@ module tb_btb;
           formed_wraps
           ));
     directed_training();
+    directed_back_to_back_fills();
     random_training();
 
     $display("%0d passed, %0d failed", passed, failed);

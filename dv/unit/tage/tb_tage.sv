@@ -46,16 +46,18 @@ module tb_tage;
   logic train_accept;
   bkw_tage_wr_t [NumTables-1:0] train_wr;
   tage_use_alt_t train_use_alt;
+  tage_use_alt_t train_use_alt_next;  // as S2 sees it while the entry is in the rule stage
 
   bkw_tage_train train (
-      .clk_i    (clk),
-      .rst_ni   (rst_ni),
-      .clear_i  (train_clear),
-      .entry_i  (train_entry),
-      .fwd_i    (train_fwd),
-      .accept_i (train_accept),
-      .wr_o     (train_wr),
-      .use_alt_o(train_use_alt)
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .clear_i       (train_clear),
+      .entry_i       (train_entry),
+      .fwd_i         (train_fwd),
+      .accept_i      (train_accept),
+      .wr_o          (train_wr),
+      .use_alt_o     (train_use_alt),
+      .use_alt_next_o(train_use_alt_next)
   );
 
   always #5 clk = ~clk;
@@ -791,6 +793,7 @@ module tb_tage;
     for (int t = 0; t < NumTables; t++) training_writes += int'(train_wr[t].valid);
     check(writes_match(train_wr, e, exp), "TAGE training writes");
     check(int'(train_use_alt) == state.use_alt, "use-alternate counter");
+    check(int'(train_use_alt_next) == next_state.use_alt, "use-alternate counter after the entry");
     @(posedge clk);
     #1;
     if (clear) state = StateInit;
@@ -970,6 +973,62 @@ module tb_tage;
     check(only_writes(got_wr, 8'h00), "branch at the trap offset is not trained");
   endtask
 
+
+  // Both slots of one entry move the use-alternate counter, which S2 sees in the same cycle
+  function automatic bkw_ftq_entry_t weak_pair(bit outcome);
+    bkw_ftq_entry_t e = hand_entry(3, 3'd0, 8'h00, 1'b1, outcome);
+    e.block.slot[1] = e.block.slot[0];
+    e.block.slot[1].off = 4'd9;
+    e.outcome.slot[1] = e.outcome.slot[0];
+    e.meta.tage.slot[1] = e.meta.tage.slot[0];
+    e.meta.tage.slot[1].provider = 4'd5;
+    e.meta.tage.slot[1].hit = 8'b0001_0000;
+    return e;
+  endfunction
+
+  task automatic directed_use_alt_pair();
+    bkw_ftq_entry_t e;
+    clear_training();
+
+    // weak taken providers over a not-taken base, both wrong. After each edge the entry is
+    // still offered, so the value after it is two steps past the committed one.
+    e = weak_pair(1'b0);
+    train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(train_use_alt == 4'sd2 && train_use_alt_next == 4'sd4,
+          "two slots move the counter twice within the rule stage");
+    for (int n = 0; n < 2; n++) train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(train_use_alt == 4'sd6 && train_use_alt_next == 4'sd7, "the second slot saturates at 7");
+    train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(train_use_alt == 4'sd7 && train_use_alt_next == 4'sd7, "saturated at 7");
+
+    // slot 0 up at 7 saturates, then slot 1 steps down
+    e = weak_pair(1'b0);
+    e.outcome.slot[1].taken = 1'b1;
+    train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(train_use_alt == 4'sd6 && train_use_alt_next == 4'sd6,
+          "up and down within one entry from 7 in slot order");
+
+    // both right, down to -8
+    e = weak_pair(1'b1);
+    e.meta.tage.slot[0].tage_taken = 1'b1;
+    e.meta.tage.slot[1].tage_taken = 1'b1;
+    for (int n = 0; n < 8; n++) train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(train_use_alt == -4'sd8 && train_use_alt_next == -4'sd8,
+          "two steps per entry saturate at -8");
+
+    // a queued record that makes slot 1's provider strong stops its step
+    e = weak_pair(1'b0);
+    begin
+      bkw_tage_wr_t [NumFwd-1:0][NumTables-1:0] fwd = '0;
+      fwd[0][4].valid = 1'b1;
+      fwd[0][4].row = e.meta.tage.index[4];
+      fwd[0][4].lane_en = 4'b0100;
+      fwd[0][4].data[1] = '{ctr: 3'd2, useful: 1'b0, tag: e.meta.tage.tag[4]};
+      train_step(e, fwd, 1'b0, 1'b0, got_wr);
+      check(train_use_alt_next == -4'sd7, "forwarded strong counter stops the second step");
+    end
+  endtask
+
   // RANDOM TRAINING
   function automatic bkw_ftq_entry_t random_entry();
     bkw_ftq_entry_t e = '0;
@@ -1065,6 +1124,7 @@ module tb_tage;
     reset_mid_traffic();
     random_table();
     directed_training();
+    directed_use_alt_pair();
     random_training();
 
     $display("S2 checks with a provider %0d, with an alternate %0d, alternate used %0d",

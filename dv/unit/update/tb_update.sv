@@ -613,6 +613,423 @@ module tb_update;
     cycle++;
   endtask
 
+  // FORWARDING CASES
+  // The stand-in rules chain their values through the forwarded records: the BTB tag, each
+  // bimodal lane and each TAGE tag column of the newest record in the window plus one.
+  localparam vaddr_t HomePc = 39'h10_0000_0000;  // BTB set 0, bimodal row 0
+  localparam int HomeIndex = 5;
+  localparam logic [BtbTagW-1:0] HomeTag = 8'h08;
+  localparam logic [TageTagMaxW-1:0] HomeTageTag = 10'h287;  // lanes 0 and 1 of slot 0
+
+  bkw_btb_wr_t  btb_log [$];
+  bkw_bim_wr_t  bim_log [$];
+  bkw_tage_wr_t tage_log[$];  // table 1 only
+
+  // Block in set k and row k for small k
+  function automatic vaddr_t other_pc(int k);
+    return HomePc | vaddr_t'(k << 5);
+  endfunction
+
+  function automatic bkw_ftq_entry_t case_entry(vaddr_t pc, int way, bit btb, logic [3:0] bim_lanes,
+                                                int index, logic [3:0] tage_lanes);
+    bkw_ftq_entry_t entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.asid_hash = 4'h3;
+    entry.block.slot[0].way = BtbWayW'(way);
+    entry.block.slot[0].br_type = BR_COND;
+    entry.outcome.slot[0].valid = btb;
+    entry.outcome.slot[0].target = pc + 39'h40;
+    entry.block.slot[1].off = bim_lanes;
+    entry.outcome.slot[1].valid = bim_lanes != '0;
+    for (int l = 0; l < BimLanes; l++) entry.meta.bim[l] = BimLaneW'(3 + l);
+    entry.meta.tage.read = tage_lanes != '0;
+    entry.meta.tage.index[0] = TageIdxW'(index);
+    entry.meta.tage.tag[0] = {5'b10100, tage_lanes, tage_lanes != '0};
+    return entry;
+  endfunction
+
+  function automatic bkw_ftq_entry_t home_entry();
+    return case_entry(HomePc, 0, 1'b1, 4'b0001, HomeIndex, 4'b0011);
+  endfunction
+
+  function automatic bkw_ftq_entry_t other_entry(int k);
+    return case_entry(other_pc(k), 0, 1'b1, 4'b0001, 100 + k, 4'b0011);
+  endfunction
+
+  function automatic bkw_ftq_entry_t silent_entry(vaddr_t pc);
+    return case_entry(pc, 0, 1'b0, 4'b0000, HomeIndex, 4'b0000);
+  endfunction
+
+  // One directed cycle, checked by the model, with the issued writes logged
+  task automatic case_cycle(bit valid, bkw_ftq_entry_t entry, logic [2:0] swept, bit hostile);
+    @(negedge clk);
+    train_valid = valid;
+    train_entry = entry;
+    sweep.active = '0;
+    sweep.active[GRP_BTB] = swept[0];
+    sweep.active[GRP_BIM] = swept[1];
+    sweep.active[GRP_TAGE] = swept[2];
+    s1_blk = '0;
+    if (hostile) begin
+      s0_blk = hostile_blk();
+      tage_bank = hostile_tage_bank();
+    end else begin
+      s0_blk = '0;
+      tage_bank = '0;
+    end
+    #4;
+    if (btb_wr.valid) btb_log.push_back(btb_wr);
+    if (bim_wr.valid) bim_log.push_back(bim_wr);
+    if (tage_wr[0].valid) tage_log.push_back(tage_wr[0]);
+    model_step();
+    cycle++;
+  endtask
+
+  task automatic offer(bkw_ftq_entry_t entry);
+    case_cycle(1'b1, entry, 3'b000, 1'b0);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) case_cycle(1'b0, '0, 3'b000, 1'b0);
+  endtask
+
+  task automatic case_start();
+    reset_dut(2);
+    btb_log.delete();
+    bim_log.delete();
+    tage_log.delete();
+  endtask
+
+  // Tag of the newest BTB write to set 0 way 0, and the lane 0 value of row 0
+  function automatic logic [BtbTagW-1:0] home_btb_tag();
+    for (int i = btb_log.size() - 1; i >= 0; i--) begin
+      if (btb_log[i].set == '0 && btb_log[i].way == '0) return btb_log[i].entry.tag;
+    end
+    return 'x;
+  endfunction
+
+  function automatic logic [BimLaneW-1:0] home_bim_lane();
+    for (int i = bim_log.size() - 1; i >= 0; i--) begin
+      if (bim_log[i].row == '0 && bim_log[i].lane_en[0]) return bim_log[i].data[0];
+    end
+    return 'x;
+  endfunction
+
+  function automatic logic [TageTagMaxW-1:0] home_tage_tag();
+    for (int i = tage_log.size() - 1; i >= 0; i--) begin
+      if (tage_log[i].row == TageIdxW'(HomeIndex)) return tage_log[i].data[0].tag;
+    end
+    return 'x;
+  endfunction
+
+  // Home tag values after n chained home records
+  function automatic logic [TageTagMaxW-1:0] chained_tage(int n);
+    logic [5:0] high = HomeTageTag[9:4];
+    logic [3:0] low = HomeTageTag[3:0];
+    return {high + 6'(n), low + 4'(n)};
+  endfunction
+
+  function automatic void expect_home(int n, string what);
+    logic [BtbTagW-1:0] btb_tag_seen = home_btb_tag();
+    logic [BimLaneW-1:0] bim_seen = home_bim_lane();
+    logic [TageTagMaxW-1:0] tage_seen = home_tage_tag();
+    check(btb_tag_seen === HomeTag + BtbTagW'(n), $sformatf(
+          "%s: BTB tag %h, expected %h", what, btb_tag_seen, HomeTag + BtbTagW'(n)));
+    check(bim_seen === BimLaneW'(3 + n), $sformatf(
+          "%s: bimodal lane %h, expected %h", what, bim_seen, BimLaneW'(3 + n)));
+    check(tage_seen === chained_tage(n), $sformatf(
+          "%s: TAGE tag %h, expected %h", what, tage_seen, chained_tage(n)));
+  endfunction
+
+  // Back-to-back entries on the same BTB set and way, bimodal lane and TAGE row and lanes
+  task automatic directed_back_to_back();
+    case_start();
+    offer(home_entry());
+    check(use_alt == 0, "use-alternate counter before the first rule stage");
+    offer(home_entry());
+    check(use_alt == 1, "S2 sees the entry in the rule stage");
+    offer(home_entry());
+    check(use_alt == 2, "S2 sees the second entry in the rule stage");
+    idle(1);
+    check(use_alt == 3, "S2 sees the third entry in the rule stage");
+    idle(3);
+    check(btb_log.size() == 3 && bim_log.size() == 3 && tage_log.size() == 3,
+          "three back-to-back records land");
+    if (btb_log.size() == 3) begin
+      for (int n = 0; n < 3; n++) begin
+        check(btb_log[n].entry.tag == HomeTag + BtbTagW'(n), $sformatf(
+              "back-to-back record %0d chains the BTB way", n));
+        check(btb_log[n].entry.priv == 2'(n), $sformatf(
+              "back-to-back record %0d sees the counter after the one before", n));
+        check(bim_log[n].data[0] == BimLaneW'(3 + n), $sformatf(
+              "back-to-back record %0d chains the bimodal lane", n));
+        check(tage_log[n].data[0].tag == chained_tage(n), $sformatf(
+              "back-to-back record %0d chains both TAGE columns", n));
+      end
+    end
+  endtask
+
+  // An entry without a record between two that write the same rows, and one that writes
+  // another table only
+  task automatic directed_dropped_between();
+    case_start();
+    offer(home_entry());
+    offer(silent_entry(HomePc));
+    offer(home_entry());
+    idle(4);
+    expect_home(1, "a dropped entry in between");
+    check(use_alt == 2, "a dropped entry leaves the use-alternate counter");
+
+    case_start();
+    offer(home_entry());
+    offer(case_entry(HomePc, 0, 1'b0, 4'b0000, HomeIndex, 4'b1100));
+    offer(home_entry());
+    idle(4);
+    expect_home(1, "an entry writing the other slot's TAGE lanes in between");
+    check(tage_log.size() == 3 && tage_log[2].data[0].tag == chained_tage(1),
+          "the other slot's lanes do not forward slot 0's columns");
+  endtask
+
+  // Seventeen home records and others, ending with the oldest home record at the edge of
+  // the window of the home entry. The record before it is a home record as well, so a
+  // forward from one record too far shows as a different value.
+  task automatic fill_edge(int others);
+    case_start();
+    offer(home_entry());
+    offer(home_entry());
+    for (int k = 1; k <= others; k++) offer(other_entry(k));
+  endtask
+
+  task automatic directed_tail();
+    // The 16 records before the entry include the previous one, so the edge record is seen
+    fill_edge(15);
+    offer(home_entry());
+    idle(4);
+    expect_home(2, "oldest record of the window with the previous entry in the rule stage");
+
+    // One more record pushes the edge record out
+    fill_edge(16);
+    offer(home_entry());
+    idle(4);
+    expect_home(0, "record pushed out by the previous entry");
+
+    // The previous entry forms no record, so the edge record stays in the window
+    fill_edge(15);
+    offer(silent_entry(other_pc(16)));
+    offer(home_entry());
+    idle(4);
+    expect_home(2, "tail with a dropped previous entry");
+
+    // The same with a previous entry of another set that writes nothing
+    fill_edge(15);
+    offer(silent_entry(HomePc));
+    offer(home_entry());
+    idle(4);
+    expect_home(2, "tail with a dropped previous entry of the same rows");
+
+    // Gaps of one and two cycles, with the newest record in slot 0 or behind it
+    for (int gap = 1; gap <= 3; gap++) begin
+      fill_edge(15);
+      idle(gap);
+      offer(home_entry());
+      idle(4);
+      expect_home(2, $sformatf("tail after a gap of %0d cycles", gap));
+
+      fill_edge(16);
+      idle(gap);
+      offer(home_entry());
+      idle(4);
+      expect_home(0, $sformatf("record one too old after a gap of %0d cycles", gap));
+    end
+
+    // Dropped entry followed by a gap
+    fill_edge(15);
+    offer(silent_entry(HomePc));
+    idle(1);
+    offer(home_entry());
+    idle(4);
+    expect_home(2, "tail after a dropped entry and a gap");
+
+    // Back-to-back home entries across the edge, each chaining on the one before
+    fill_edge(16);
+    offer(home_entry());
+    offer(home_entry());
+    idle(4);
+    expect_home(1, "second home entry past the edge chains on the first");
+  endtask
+
+  // Many records on one BTB set, bimodal row and TAGE row in the window. The expected
+  // values follow the newest writer of each way, lane and column.
+  function automatic logic [3:0] deep_lanes(int n);
+    return 4'(1 << (n % BimLanes)) | ((n % 3 == 0) ? 4'b0001 : 4'b0000);
+  endfunction
+
+  function automatic logic [3:0] deep_columns(int n);
+    return (n % 3 == 0) ? 4'b0011 : (n % 3 == 1) ? 4'b0001 : 4'b0010;
+  endfunction
+
+  task automatic directed_deep();
+    localparam int Records = 12;
+    int way_last[2];
+    int lane_last[BimLanes];
+    int low_last;
+    int high_last;
+    logic [BtbTagW-1:0] btb_expect[Records];
+    logic [BimLaneW-1:0] bim_expect[Records][BimLanes];
+    logic [TageTagMaxW-1:0] tage_expect[Records];
+    case_start();
+    way_last = '{-1, -1};
+    foreach (lane_last[l]) lane_last[l] = -1;
+    low_last  = -1;
+    high_last = -1;
+    for (int n = 0; n < Records; n++) begin
+      logic [TageTagMaxW-1:0] own = {5'b10100, deep_columns(n), 1'b1};
+      btb_expect[n] = (way_last[n%2] < 0) ? HomeTag : btb_expect[way_last[n%2]] + 1'b1;
+      way_last[n%2] = n;
+      for (int l = 0; l < BimLanes; l++) begin
+        bim_expect[n][l] = (lane_last[l] < 0) ? BimLaneW'(3 + l) :
+            bim_expect[lane_last[l]][l] + 1'b1;
+      end
+      for (int l = 0; l < BimLanes; l++) if (deep_lanes(n) [l]) lane_last[l] = n;
+      tage_expect[n] = own;
+      if (low_last >= 0) tage_expect[n][3:0] = tage_expect[low_last][3:0] + 1'b1;
+      if (high_last >= 0) tage_expect[n][9:4] = tage_expect[high_last][9:4] + 1'b1;
+      if (deep_columns(n) [0]) low_last = n;
+      if (deep_columns(n) [1]) high_last = n;
+      offer(case_entry(HomePc, n % 2, 1'b1, deep_lanes(n), HomeIndex, deep_columns(n)));
+    end
+    idle(4);
+    check(btb_log.size() == Records && bim_log.size() == Records && tage_log.size() == Records,
+          "twelve records on the same rows land");
+    for (
+        int n = 0;
+        n < Records && n < btb_log.size() && n < bim_log.size() && n < tage_log.size();
+        n++
+    ) begin
+      check(btb_log[n].entry.tag == btb_expect[n], $sformatf(
+            "deep record %0d BTB tag %h, expected %h", n, btb_log[n].entry.tag, btb_expect[n]));
+      for (int l = 0; l < BimLanes; l++) begin
+        if (deep_lanes(n) [l]) begin
+          check(bim_log[n].data[l] == bim_expect[n][l], $sformatf(
+                "deep record %0d bimodal lane %0d %h, expected %h",
+                n,
+                l,
+                bim_log[n].data[l],
+                bim_expect[n][l]
+                ));
+        end
+      end
+      check(tage_log[n].data[0].tag == tage_expect[n], $sformatf(
+            "deep record %0d TAGE tag %h, expected %h", n, tage_log[n].data[0].tag, tage_expect[n]
+            ));
+    end
+  endtask
+
+  // Sweeps against the entry in the rule stage and the entry being accepted
+  task automatic directed_sweep_stages();
+    // All groups swept while the entry is in the rule stage
+    case_start();
+    offer(home_entry());
+    case_cycle(1'b0, '0, 3'b111, 1'b0);
+    idle(1);
+    check(use_alt == 0, "sweep clears the use-alternate counter");
+    offer(home_entry());
+    idle(4);
+    check(btb_log.size() == 1 && bim_log.size() == 1 && tage_log.size() == 1,
+          "entry in the rule stage at a sweep writes nothing");
+    expect_home(0, "after a sweep in the rule stage");
+    check(btb_log.size() == 1 && btb_log[0].entry.priv == 2'd0,
+          "sweep in the rule stage clears the replacement counter");
+    check(use_alt == 1, "only the entry after the sweep moves the counter");
+
+    // BTB group swept in the rule stage, the other tables keep the record
+    case_start();
+    offer(home_entry());
+    case_cycle(1'b0, '0, 3'b001, 1'b0);
+    offer(home_entry());
+    idle(4);
+    check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
+          "BTB sweep in the rule stage drops the BTB write only");
+    if (btb_log.size() == 1) begin
+      check(btb_log[0].entry.tag == HomeTag && btb_log[0].entry.priv == 2'd0,
+            "BTB write after a sweep in the rule stage forwards nothing");
+    end
+    check(home_bim_lane() == BimLaneW'(4) && home_tage_tag() == chained_tage(1),
+          "unswept tables still forward the record");
+
+    // BTB group swept in the cycle of acceptance only
+    case_start();
+    case_cycle(1'b1, home_entry(), 3'b001, 1'b0);
+    offer(home_entry());
+    idle(4);
+    check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
+          "BTB sweep at acceptance drops the BTB write only");
+    if (btb_log.size() == 1) begin
+      check(btb_log[0].entry.tag == HomeTag && btb_log[0].entry.priv == 2'd0,
+            "entry accepted in a BTB sweep leaves the replacement counter");
+    end
+
+    // Sweep starts with one entry in the rule stage and another accepted
+    case_start();
+    offer(home_entry());
+    case_cycle(1'b1, home_entry(), 3'b111, 1'b0);
+    offer(home_entry());
+    idle(4);
+    check(btb_log.size() == 1 && bim_log.size() == 1 && tage_log.size() == 1,
+          "entries in both stages at the first sweep cycle write nothing");
+    expect_home(0, "after a sweep that met both stages");
+
+    // Records from before a one-cycle sweep are not forwarded to the next entry
+    case_start();
+    offer(home_entry());
+    idle(3);
+    case_cycle(1'b0, '0, 3'b111, 1'b0);
+    offer(home_entry());
+    idle(4);
+    check(btb_log.size() == 2, "both records land around the sweep");
+    expect_home(0, "entry accepted right after a sweep");
+  endtask
+
+  // Reset alone while an entry is in the rule stage
+  task automatic directed_reset_rule_stage();
+    case_start();
+    offer(home_entry());
+    offer(home_entry());
+    reset_dut(1);
+    check(use_alt == 0, "reset clears the use-alternate counter");
+    idle(4);
+    check(btb_log.size() == 0 && bim_log.size() == 0 && tage_log.size() == 0,
+          "reset drops the entries in both stages");
+    offer(home_entry());
+    idle(4);
+    expect_home(0, "entry after a reset");
+    check(btb_log.size() == 1 && btb_log[0].entry.priv == 2'd0,
+          "reset clears the replacement counter");
+  endtask
+
+  // A record in every cycle with every bank held by the prediction stages. Every write must
+  // wait for the force and training must never stall.
+  task automatic directed_pressure();
+    int landed_before [Bound+1];
+    int ready_low = 0;
+    case_start();
+    landed_before = latency_hist;
+    for (int n = 0; n < 48; n++) begin
+      case_cycle(1'b1, other_entry(n % 24), 3'b000, 1'b1);
+      if (!train_ready) ready_low++;
+    end
+    repeat (Bound + 2) case_cycle(1'b0, '0, 3'b000, 1'b1);
+    check(ready_low == 0, $sformatf("training stalled %0d times at full rate", ready_low));
+    check(btb_log.size() == 48 && bim_log.size() == 48 && tage_log.size() == 48,
+          "every record at full rate lands");
+    for (int age = 0; age < Bound; age++) begin
+      check(latency_hist[age] == landed_before[age], $sformatf(
+            "write landed at age %0d under constant bank pressure", age));
+    end
+    check(latency_hist[Bound] - landed_before[Bound] == 3 * 48,
+          "every write under pressure lands at the bound");
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -629,6 +1046,13 @@ module tb_update;
     model_reset();
 
     directed_bound();
+    directed_back_to_back();
+    directed_dropped_between();
+    directed_tail();
+    directed_deep();
+    directed_sweep_stages();
+    directed_reset_rule_stage();
+    directed_pressure();
 
     reset_dut(2);
     for (int n = 0; n < RandomCycles; n++) begin
