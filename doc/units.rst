@@ -125,7 +125,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``.
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records).
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
 
@@ -139,11 +139,11 @@ Ports of each unit
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 
-``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``.
+``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block). Between writes ``wr_i`` still shows the S2 block.
 
-``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``alloc_i``, ``write_entry_i``, ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the logged writes applied).
+``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``s0_fire_i``, ``s1_fire_i``, ``s1_blk_i``, ``s1_slot_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``write_entry_i`` (the S2 block), ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the writes applied that landed while its block was in S1 and S2).
 
-``bkw_ftq_log #(write_t, Depth, UsesNeeded)``: ``push_i``, ``write_i``, ``use_i``, ``clear_i``, ``valid_o``, ``write_o`` (newest first).
+``bkw_ftq_log``: ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of landed writes), ``block_i``, ``tage_meta_i`` (the block whose rows are kept), ``btb_log_i``, ``slot_log_i``, ``bim_log_i``, ``tage_log_i`` (newest write per BTB way, per slot that it still holds, per bimodal lane and per low tagged column), ``btb_log_o``, ``slot_log_o``, ``bim_log_o``, ``tage_log_o``.
 
 ``bkw_ftq_patch #(Cfg, Sources)``: ``entry_i``, ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of writes per source, newest first), ``entry_o``.
 

@@ -80,6 +80,8 @@ module bkw_bpu
   bkw_leave_t                            leave;
   logic                                  s1_redirect;
   logic                                  s2_redirect;
+  logic                                  s0_fire;
+  logic                                  s1_fire;
 
   // TAGE NETS
   bkw_tage_req_t                         tage_req;
@@ -140,7 +142,9 @@ module bkw_bpu
       .tage_base_dir_o(tage_base_dir),
       .tage_meta_i    (tage_meta),
       .s1_redirect_o  (s1_redirect),
-      .s2_redirect_o  (s2_redirect)
+      .s2_redirect_o  (s2_redirect),
+      .s0_fire_o      (s0_fire),
+      .s1_fire_o      (s1_fire)
   );
 
   bkw_ubtb #(
@@ -231,7 +235,11 @@ module bkw_bpu
       .btb_wr_i       (btb_wr),
       .bim_wr_i       (bim_wr),
       .tage_wr_i      (tage_wr),
-      .sweep_i        (sweep)
+      .sweep_i        (sweep),
+      .s0_fire_i      (s0_fire),
+      .s1_fire_i      (s1_fire),
+      .s1_blk_i       (s1_blk),
+      .s1_slot_i      (btb_resp.slot)
   );
 
   // TRAINING

@@ -27,7 +27,11 @@ module bkw_ftq
     input bkw_btb_wr_t btb_wr_i,  // table writes as they land
     input bkw_bim_wr_t bim_wr_i,
     input bkw_tage_wr_t [Cfg.tage_tables-1:0] tage_wr_i,
-    input bkw_sweep_t sweep_i
+    input bkw_sweep_t sweep_i,
+    input logic s0_fire_i,  // a block enters S1
+    input logic s1_fire_i,  // the S1 block enters S2
+    input bkw_rd_req_t s1_blk_i,
+    input bkw_slot_t [1:0] s1_slot_i
 );
 
   // SIZES
@@ -449,7 +453,8 @@ module bkw_ftq
   // LANDED TABLE WRITES
   // Saved counters, tags and BTB way state are kept current with every table
   // write. The writes are registered first, and the entry written in the last
-  // cycle takes the recent writes that its blocks' reads came too early for.
+  // cycle takes the writes that landed while its block was in S1 and S2. The
+  // S2 block is read from wr_i in every cycle, whether or not it is written.
   bkw_btb_wr_t snoop_btb;
   bkw_bim_wr_t snoop_bim;
   bkw_tage_wr_t [Cfg.tage_tables-1:0] snoop_tage;
@@ -467,8 +472,11 @@ module bkw_ftq
       .bim_wr_i     (bim_wr_i),
       .tage_wr_i    (tage_wr_i),
       .sweep_i      (sweep_i),
+      .s0_fire_i    (s0_fire_i),
+      .s1_fire_i    (s1_fire_i),
+      .s1_blk_i     (s1_blk_i),
+      .s1_slot_i    (s1_slot_i),
       .write_i      (alloc_ready_o),
-      .alloc_i      (alloc_we),
       .write_entry_i(wr_i.entry),
       .btb_o        (snoop_btb),
       .bim_o        (snoop_bim),

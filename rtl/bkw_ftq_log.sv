@@ -1,77 +1,100 @@
-// Recent landed writes of one table, kept until the blocks that read before them are in the FTQ.
-module bkw_ftq_log #(
-    parameter type         write_t    = logic,
-    parameter int unsigned Depth      = 12,
-    parameter int unsigned UsesNeeded = 2
+// Folds one cycle of landed writes into the newest writes kept for a block on its way to the FTQ.
+module bkw_ftq_log
+  import bkw_pkg::*;
+#(
+    parameter bkw_cfg_t Cfg = BKW_CFG
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               push_i,   // a write landed in the last cycle
-    input  write_t             write_i,
-    input  logic               use_i,    // an entry took the log in this cycle
-    input  logic               clear_i,  // the table is swept
-    output logic   [Depth-1:0] valid_o,  // index 0 is the newest
-    output write_t [Depth-1:0] write_o
+    // Only the low columns of the tagged writes are kept, and only the
+    // context, the slots and the tagged indices of the block are compared.
+    // verilator lint_off UNUSEDSIGNAL
+    input  bkw_btb_wr_t                          btb_i,
+    input  bkw_bim_wr_t                          bim_i,
+    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_i,
+    input  bkw_block_t                           block_i,
+    input  bkw_tage_meta_t                       tage_meta_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_log_i,    // newest write per way
+    input  bkw_btb_wr_t    [                1:0] slot_log_i,   // newest that holds each slot
+    input  bkw_bim_wr_t                          bim_log_i,    // lane_en marks the lanes held
+    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_log_i,   // low columns only
+    output bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_log_o,
+    output bkw_btb_wr_t    [                1:0] slot_log_o,
+    output bkw_bim_wr_t                          bim_log_o,
+    output bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_log_o
 );
 
-  typedef logic [$clog2(UsesNeeded + 1)-1:0] uses_t;
+  localparam int unsigned NumWays = Cfg.btb_ways;
+  localparam int unsigned NumTables = Cfg.tage_tables;
 
-  // Every use counts on every slot, so uses never decrease towards the older
-  // slots and the slots that are done sit at the top.
-  write_t [Depth-1:0] write_q;
-  logic   [Depth-1:0] valid_q;
-  uses_t  [Depth-1:0] uses_q;
-  logic   [Depth-1:0] valid_next;
-  uses_t  [Depth-1:0] uses_next;
+  typedef logic [BtbWayW-1:0] way_t;
+
+  // BTB WAYS OF THE SET
+  logic set_match;
+  logic written_hit;
+
+  assign set_match = btb_i.valid && (btb_i.set == btb_set(block_i.start_pc));
+  assign written_hit = (btb_i.entry.br_type != BR_NONE) && (btb_i.entry.tag == btb_tag(
+      block_i.start_pc
+  )) && (btb_i.entry.priv == block_i.priv) && (btb_i.entry.asid_hash == block_i.asid_hash);
 
   always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) begin
-      uses_next[i]  = uses_q[i] + uses_t'(use_i && valid_q[i]);
-      valid_next[i] = valid_q[i] && !clear_i && (uses_next[i] != uses_t'(UsesNeeded));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      uses_q  <= '0;
-    end else if (push_i) begin
-      for (int unsigned i = 1; i < Depth; i++) begin
-        valid_q[i] <= valid_next[i-1];
-        uses_q[i]  <= uses_next[i-1];
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      btb_log_o[w] = btb_log_i[w];
+      if (set_match && (btb_i.way == way_t'(w))) begin
+        btb_log_o[w] = btb_i;
       end
-      valid_q[0] <= !clear_i;
-      uses_q[0]  <= '0;
-    end else begin
-      valid_q <= valid_next;
-      uses_q  <= uses_next;
     end
   end
 
-  // Data needs no reset because every slot is guarded by its valid bit
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      for (int unsigned i = 1; i < Depth; i++) begin
-        write_q[i] <= write_q[i-1];
+  // A slot follows only a write that still holds its branch. Applied before
+  // the way writes, it only shows when the newest write of the way does not
+  // hold the branch.
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      slot_log_o[s] = slot_log_i[s];
+      if (set_match && written_hit && block_i.slot[s].valid &&
+          (btb_i.way == block_i.slot[s].way) && (btb_i.entry.off == block_i.slot[s].off) &&
+          (btb_i.entry.br_type == block_i.slot[s].br_type)) begin
+        slot_log_o[s] = btb_i;
       end
-      write_q[0] <= write_i;
     end
   end
 
-  assign valid_o = valid_q;
-  assign write_o = write_q;
+  // BIMODAL LANES OF THE ROW
+  logic row_match;
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  // A write leaves early only if the log is too shallow
-  a_depth :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !valid_next[Depth-1])
-  else $error("a logged table write was dropped before the FTQ took it");
+  assign row_match = bim_i.valid && (bim_i.row == bim_row(block_i.start_pc));
 
-  // Live slots form one run from slot 0
-  a_packed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & (valid_q + 1'b1)) == '0)
-  else $error("the log holds a gap");
-`endif
+  always_comb begin
+    bim_log_o = bim_log_i;
+    if (row_match) begin
+      bim_log_o.valid = 1'b1;
+      bim_log_o.row   = bim_i.row;
+      for (int unsigned l = 0; l < BimLanes; l++) begin
+        if (bim_i.lane_en[l]) begin
+          bim_log_o.lane_en[l] = 1'b1;
+          bim_log_o.data[l]    = bim_i.data[l];
+        end
+      end
+    end
+  end
+
+  // LOW COLUMNS AT THE TAGGED INDICES
+  always_comb begin
+    for (int unsigned t = 0; t < NumTables; t++) begin
+      tage_log_o[t] = tage_log_i[t];
+      if (tage_meta_i.read && tage_i[t].valid && (tage_i[t].row == tage_meta_i.index[t])) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if (tage_i[t].lane_en[2*s]) begin
+            tage_log_o[t].valid          = 1'b1;
+            tage_log_o[t].row            = tage_i[t].row;
+            tage_log_o[t].lane_en[2*s]   = 1'b1;
+            tage_log_o[t].data[s].ctr    = tage_i[t].data[s].ctr;
+            tage_log_o[t].data[s].useful = tage_i[t].data[s].useful;
+          end
+        end
+      end
+    end
+  end
 
 endmodule

@@ -33,7 +33,9 @@ module bkw_pred_pipe
     output logic            [1:0] tage_base_dir_o,
     input  bkw_tage_meta_t        tage_meta_i,
     output logic                  s1_redirect_o,
-    output logic                  s2_redirect_o
+    output logic                  s2_redirect_o,
+    output logic                  s0_fire_o,
+    output logic                  s1_fire_o
 );
 
   // STAGE PAYLOADS
@@ -112,6 +114,8 @@ module bkw_pred_pipe
   assign s0_fire       = s1_ready && !stall_early_i;
 
   assign ftq_write     = s2_fire && !be_valid;
+  assign s0_fire_o     = s0_fire;
+  assign s1_fire_o     = s1_fire;
   assign s2_redirect_o = ftq_write && s2_differs;
   assign s1_redirect_o = s1_fire && s1_differs && !be_valid && !s2_redirect_o;
 

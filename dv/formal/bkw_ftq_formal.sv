@@ -122,7 +122,11 @@ module bkw_ftq_formal
       .btb_wr_i       ('0),
       .bim_wr_i       ('0),
       .tage_wr_i      ('0),
-      .sweep_i        ('0)
+      .sweep_i        ('0),
+      .s0_fire_i      (1'b0),
+      .s1_fire_i      (1'b0),
+      .s1_blk_i       ('0),
+      .s1_slot_i      ('0)
   );
 
   // REFERENCE POINTERS

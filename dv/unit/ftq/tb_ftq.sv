@@ -32,6 +32,10 @@ module tb_ftq;
   bkw_bim_wr_t bim_wr;
   bkw_tage_wr_t [BKW_CFG.tage_tables-1:0] tage_wr;
   bkw_sweep_t sweep;
+  logic s0_fire;
+  logic s1_fire;
+  bkw_rd_req_t s1_blk;
+  bkw_slot_t [1:0] s1_slot;
 
   bkw_ftq dut (
       .clk_i          (clk),
@@ -54,7 +58,11 @@ module tb_ftq;
       .btb_wr_i       (btb_wr),
       .bim_wr_i       (bim_wr),
       .tage_wr_i      (tage_wr),
-      .sweep_i        (sweep)
+      .sweep_i        (sweep),
+      .s0_fire_i      (s0_fire),
+      .s1_fire_i      (s1_fire),
+      .s1_blk_i       (s1_blk),
+      .s1_slot_i      (s1_slot)
   );
 
   always #5 clk = ~clk;
@@ -711,6 +719,7 @@ module tb_ftq;
   localparam logic [TageIdxW-1:0] AltRow = 10'd5;
 
   int patch_serial;
+  bkw_ftq_entry_t view;  // the S1 and S2 blocks as the queue sees them
   int patch_trained;
 
   function automatic bkw_ftq_entry_t patch_entry();
@@ -780,8 +789,27 @@ module tb_ftq;
     else entry.block.slot[s].target[20:1] = field;
   endfunction
 
+  // The S2 block that the queue sees on wr between writes. Every case uses one
+  // block PC and one set of tagged indices, so the view is the same for all.
+  function automatic bkw_ftq_entry_t stage_view();
+    bkw_ftq_entry_t entry;
+    entry = '0;
+    entry.block.start_pc = PatchPc;
+    entry.block.priv = PatchPriv;
+    entry.block.asid_hash = PatchAsid;
+    entry.meta.tage.read = 1'b1;
+    entry.meta.tage.index[0] = ProviderRow;
+    entry.meta.tage.index[3] = AltRow;
+    return entry;
+  endfunction
+
   task automatic patch_idle();
     wr = '0;
+    wr.entry = view;
+    s0_fire = 1'b0;
+    s1_fire = 1'b0;
+    s1_blk = '{valid: 1'b0, pc: PatchPc, priv: PatchPriv, asid_hash: PatchAsid};
+    s1_slot = view.block.slot;
     fetch_ready = 1'b0;
     resolve_valid = '0;
     commit_valid = '0;
@@ -811,6 +839,7 @@ module tb_ftq;
     int fetched;
 
     // Fresh queue
+    view = stage_view();
     @(negedge clk);
     patch_idle();
     sweep = '0;
@@ -974,8 +1003,10 @@ module tb_ftq;
   // Each case starts from a fresh queue. Cycle numbers count the cycles after
   // the reset, every write lands in the cycle in which it is driven, and a
   // block written to the queue in cycle a read the tables before its first
-  // listed write unless the case says otherwise.
+  // listed write unless the case says otherwise. No block enters S1 or S2
+  // unless the case says so, which the queue takes as reads before any write.
   task automatic landed_begin();
+    view = stage_view();
     @(negedge clk);
     patch_idle();
     sweep = '0;
@@ -1085,6 +1116,7 @@ module tb_ftq;
     set_way(same, 3, 11);
     set_slot(same, 0, 2, 6, BR_IND, 1'b0, 20'h12345);
     set_slot(same, 1, 3, 11, BR_CALL, 1'b0, 20'h0abcd);
+    view = same;
 
     // Way 1: evicted, then refilled with another branch of the block
     patch_cycle();
@@ -1355,6 +1387,83 @@ module tb_ftq;
     landed_finish(expected, name);
   endtask
 
+  // A is in S2 and B in S1 when a bimodal write of their row lands, and many
+  // writes of other rows follow. A is written in cycle k while B moves to S2
+  // and reads the tagged tables. C enters S1 in cycle k+2 and moves to S2 when
+  // B is written after a long wait. C saved other values than the writes
+  // before its reads, so that a write applied too early shows.
+  task automatic landed_held_in_stages(int others);
+    bkw_ftq_entry_t ahead;
+    bkw_ftq_entry_t behind;
+    bkw_ftq_entry_t late;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    ahead = patch_entry();
+    behind = patch_entry();
+    late = patch_entry();
+    late.meta.bim[2] = 5'b10001;
+    late.meta.tage.slot[0].provider_ctr = 3'd1;
+
+    patch_cycle();
+    s0_fire = 1'b1;
+    patch_cycle();
+    bim_wr = patch_bim(0, 5'b11011);
+    for (int i = 0; i < others; i++) begin
+      patch_cycle();
+      bim_wr = other_bim(i, 1, 5'b00000);
+      btb_wr = patch_btb(i % 4, 3, BR_COND, 1'b0, 20'h00001);
+      btb_wr.set = btb_wr.set ^ BtbSetW'(i + 1);
+    end
+    // Alternate of slot 0, before the tagged read of B
+    patch_cycle();
+    tage_wr[3] = '{valid: 1'b1, row: AltRow, lane_en: 4'b0001, data: '{default: '0}};
+    tage_wr[3].data[0] = '{ctr: 3'd2, useful: 1'b1, tag: 10'h0};
+    bim_wr = patch_bim(1, 5'b01110);
+    patch_cycle();
+    patch_write(ahead);
+    s1_fire = 1'b1;
+    // Cycle k+1: provider of slot 0 and lane 2, before the read of C
+    patch_cycle();
+    tage_wr[0] = '{valid: 1'b1, row: ProviderRow, lane_en: 4'b0001, data: '{default: '0}};
+    tage_wr[0].data[0] = '{ctr: 3'd6, useful: 1'b1, tag: 10'h0};
+    bim_wr = patch_bim(2, 5'b00100);
+    patch_cycle();
+    s0_fire = 1'b1;
+    patch_cycle();
+    bim_wr = patch_bim(3, 5'b01011);
+    btb_wr = patch_btb(2, 7, BR_JUMP, 1'b0, 20'h00077);
+    for (int i = 0; i < others; i++) begin
+      patch_cycle();
+      bim_wr = other_bim(i, 2, 5'b00000);
+    end
+    patch_cycle();
+    patch_write(behind);
+    s1_fire = 1'b1;
+    patch_cycle();
+    bim_wr = patch_bim(0, 5'b10110);
+    patch_cycle();
+    patch_write(late);
+    repeat (3) patch_cycle();
+
+    ahead.meta.bim[0] = 5'b10110;
+    ahead.meta.bim[1] = 5'b01110;
+    ahead.meta.bim[2] = 5'b00100;
+    ahead.meta.bim[3] = 5'b01011;
+    set_way(ahead, 2, 7);
+    ahead.meta.tage.slot[0].alt_ctr = 3'd2;
+    ahead.meta.tage.slot[0].useful[3] = 1'b1;
+    ahead.meta.tage.slot[0].provider_ctr = 3'd6;
+    ahead.meta.tage.slot[0].useful[0] = 1'b1;
+    behind.meta = ahead.meta;
+    behind.meta.tage.slot[0].alt_ctr = 3'd7;
+    behind.meta.tage.slot[0].useful[3] = 1'b0;
+    late.meta.bim[0] = 5'b10110;
+    late.meta.bim[3] = 5'b01011;
+    set_way(late, 2, 7);
+    expected = '{ahead, behind, late};
+    landed_finish(expected, "blocks held in S1 and S2");
+  endtask
+
   task automatic landed_cases();
     landed_consecutive();
     landed_evict_refill();
@@ -1364,9 +1473,9 @@ module tb_ftq;
     landed_lone_reset();
     landed_redirect();
     landed_log_depth(11, "twelve writes before the block enters");
-    if ($test$plusargs("landed_log_depth_13")) begin
-      landed_log_depth(12, "thirteen writes before the block enters");
-    end
+    landed_log_depth(12, "thirteen writes before the block enters");
+    landed_log_depth(70, "seventy-one writes before the block enters");
+    landed_held_in_stages(30);
   endtask
 
   initial begin
@@ -1386,6 +1495,10 @@ module tb_ftq;
     bim_wr = '0;
     tage_wr = '0;
     sweep = '0;
+    s0_fire = 1'b0;
+    s1_fire = 1'b0;
+    s1_blk = '0;
+    s1_slot = '0;
 
     foreach (Seeds[i]) run_round(Seeds[i]);
     patch_case();
