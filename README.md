@@ -98,7 +98,7 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | missed: 0.54 over the trace suite, 0.06 to 0.70 per trace | `make test` |
 | mutants killed or proved equivalent | 26 killed, 3 proved equivalent, 1 waived of 30 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
-| line and branch coverage at least 90% | 98.8% of lines and 99.5% of branches from the top-level tests, 99.1% and 100% with the unit tests merged, every cover point reached (measured before the last change to the FTQ's landed-write records) | `make coverage` |
+| line and branch coverage at least 90% | 98.8% of lines and 99.6% of branches from the top-level tests, 99.2% and 100% with the unit tests merged, every cover point reached | `make coverage` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 91 ps to spare, 402,000 cells, 76,700 um2. No layout was run on this netlist | `make synth` |
 | synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
 
