@@ -1689,45 +1689,28 @@ package bkw_tb_pkg;
     logic   imli_inc;
   } bkw_stage_pred_t;
 
-  function automatic bit is_backward(vaddr_t br_pc, vaddr_t target);
-    return target < br_pc;
-  endfunction
-
-  // Block formation from two slots and their directions
+  // Block formation from two slots and their directions, by the model's own rule
   function automatic bkw_stage_pred_t form_pred(vaddr_t pc, bkw_slot_t [1:0] slot, bit cut,
                                                 logic [1:0] dir);
     bkw_stage_pred_t pred = '0;
-    int taken_idx = -1;
-    logic [1:0] goes;
-    for (int i = 0; i < 2; i++) begin
-      goes[i] = slot[i].br_type != BR_COND || dir[i];
-      if (taken_idx < 0 && slot[i].valid && goes[i]) taken_idx = i;
-    end
+    bkw_btb_resp_t resp = '0;
+    bit cond_dir[2];
+    bkw_block_t block;
+    bkw_spec_op_t op;
+    resp.slot = slot;
+    resp.cut = cut;
+    for (int i = 0; i < 2; i++) cond_dir[i] = dir[i];
+    bkw_ref_pkg::form_block_dirs(pc, '0, '0, resp, cond_dir, block, op);
 
-    if (taken_idx >= 0) begin
-      bkw_slot_t taken = slot[taken_idx];
-      pred.taken = 1'b1;
-      pred.taken_slot = taken_idx[0];
-      pred.end_off = taken.off;
-      pred.target = taken.target;
-      pred.call = taken.br_type inside {BR_CALL, BR_INDCALL};
-      pred.ret = taken.br_type == BR_RET;
-      if (pred.call || pred.ret) pred.ret_addr = after_insn(slot_pc(pc, taken.off), taken.rvc);
-      pred.imli_inc = taken.br_type == BR_COND && is_backward(slot_pc(pc, taken.off), taken.target);
-    end else if (cut) begin
-      pred.end_off = slot[1].off;
-      pred.target  = after_insn(slot_pc(pc, slot[1].off), slot[1].rvc);
-    end else begin
-      pred.end_off = '1;
-      pred.target  = next_window(pc);
-    end
-
-    for (int i = 0; i < 2; i++)
-    if (slot[i].valid && slot[i].br_type == BR_COND && slot[i].off <= pred.end_off && !goes[i] &&
-        is_backward(
-            slot_pc(pc, slot[i].off), slot[i].target
-        ))
-      pred.imli_clear = 1'b1;
+    pred.taken = block.taken;
+    pred.taken_slot = block.taken_slot;
+    pred.end_off = block.end_off;
+    pred.target = block.target;
+    pred.call = op.call;
+    pred.ret = op.ret;
+    if (op.call || op.ret) pred.ret_addr = op.ret_addr;
+    pred.imli_clear = op.imli_clear;
+    pred.imli_inc = op.imli_inc;
     return pred;
   endfunction
 
@@ -1737,10 +1720,6 @@ package bkw_tb_pkg;
     for (int way = 0; way < BKW_CFG.btb_ways; way++)
     if (meta.way_hit[way] && meta.way_off[way] >= pc[WinLsb-1:1]) offsets[meta.way_off[way]] = 1'b1;
     return $countones(offsets) > 2;
-  endfunction
-
-  function automatic bit bimodal_dir(bkw_bim_row_t row, off_t off);
-    return row[off[3:2]][off[1:0]];
   endfunction
 
   // MICRO-BTB SHADOW
@@ -1962,7 +1941,7 @@ package bkw_tb_pkg;
           block.slot[i].br_type == view.br_type && block.slot[i].target == view.target)
         keep = 1;
       for (int i = 0; i < 2; i++) begin
-        dir[i] = bimodal_dir(entry.meta.bim, block.slot[i].off);
+        dir[i] = bkw_ref_pkg::bim_dir(entry.meta.bim, block.slot[i].off);
         if (keep && block.slot[i].off <= view.end_off) dir[i] = block.slot[i].off == view.end_off;
       end
       pred[1] = form_pred(block.start_pc, block.slot, btb_cut(block.start_pc, entry.meta.btb), dir);
@@ -2059,7 +2038,7 @@ package bkw_tb_pkg;
       // Second review case S5: a confirmed micro-BTB hit that TAGE keeps taken against bimodal
       for (int i = 0; i < 2; i++)
       if (keep && pred[0] == pred[2] && block.taken && block.taken_slot == i &&
-          block.slot[i].br_type == BR_COND && !bimodal_dir(
+          block.slot[i].br_type == BR_COND && !bkw_ref_pkg::bim_dir(
               entry.meta.bim, block.slot[i].off
           ) && entry.meta.tage.read && entry.meta.tage.slot[i].tage_taken)
         open_s5 = 1;
@@ -2905,7 +2884,7 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
-  // Landed-write log under load: late commits train in bursts while tight loops keep the
+  // Landed writes under load: late commits train in bursts while tight loops keep the
   // prediction stages on the banks that training writes, and frequent redirects leave gaps
   // between FTQ writes while writes of one table land.
   class bkw_test_log_depth extends bkw_test;
