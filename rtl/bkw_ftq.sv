@@ -231,6 +231,7 @@ module bkw_ftq
   bkw_spec_t [1:0] resolve_ckpt;
   bkw_leave_t [1:0] resolve_leave;
   logic [1:0][1:0] resolve_backward;
+  logic [1:0][1:0] resolve_oh_j;
   logic [1:0][1:0] slot_hit;
   logic [1:0] resolve_mispredict;
   logic [1:0] resolve_plain;
@@ -260,12 +261,14 @@ module bkw_ftq
       resolve_ckpt[p] = '0;
       resolve_leave[p] = '0;
       resolve_backward[p] = '0;
+      resolve_oh_j[p] = '0;
       for (int unsigned e = 0; e < Depth; e++) begin
         if (resolve_hit[p][e]) begin
           resolve_block[p] |= entries[e].block;
           resolve_ckpt[p] |= entries[e].ckpt;
           resolve_leave[p] |= entries[e].leave;
           resolve_backward[p] |= backward[e];
+          resolve_oh_j[p] |= {entries[e].meta.sc.slot[1].oh_j, entries[e].meta.sc.slot[0].oh_j};
         end
       end
 
@@ -285,6 +288,7 @@ module bkw_ftq
       match_clear = (resolve.br_type == BR_COND) && !resolve.taken &&
           ((slot_hit[p] & resolve_backward[p]) != 2'b00);
 
+      resolve_op[p] = '0;
       resolve_op[p].valid = 1'b1;
       resolve_op[p].taken = taken;
       resolve_op[p].br_pc = br_pc;
@@ -295,6 +299,17 @@ module bkw_ftq
       resolve_op[p].ret_addr = after_insn(br_pc, resolve.rvc);
       resolve_op[p].imli_clear = before_clear || match_clear;
       resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && (resolve.target < br_pc);
+
+      // j-1 vector writes of the conditional slots up to the resolved instruction
+      for (int unsigned i = 0; i < 2; i++) begin
+        off_t off;
+        off = resolve_block[p].slot[i].off;
+        resolve_op[p].vec_en[i] = resolve_block[p].slot[i].valid &&
+            (resolve_block[p].slot[i].br_type == BR_COND) &&
+            ((off < resolve.off) || (off == resolve.off && resolve.br_type == BR_COND));
+        resolve_op[p].vec_idx[i] = imli_vec_index(resolve_block[p].start_pc, off[OffW-1:1]);
+        resolve_op[p].vec_bit[i] = resolve_oh_j[p][i];
+      end
     end
   end
 

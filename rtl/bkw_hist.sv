@@ -58,7 +58,20 @@ module bkw_hist
     bkw_spec_t base;
     bkw_spec_t next;
     imli_t imli_cleared;
+    imli_vec_t vec_next;
     bkw_folds_t folds_next;
+
+    // The vector is taken from the ports, because the step arrays form a false loop through
+    // the pipeline's base for Verilator.
+    logic unused_base_vec;
+
+    assign unused_base_vec = ^base.imli_vec;
+
+    if (u == 0) begin : gen_repair_vec
+      assign vec_next = imli_vec_apply(repair_i.base.imli_vec, repair_i.op);
+    end else begin : gen_update_vec
+      assign vec_next = imli_vec_apply(upd_i.base.imli_vec, upd_i.op);
+    end
 
     assign base = step_upd[u].base;
     assign step_push[u] = step_upd[u].op.taken;
@@ -71,6 +84,7 @@ module bkw_hist
       next.path  = step_push[u] ? path_next(base.path, step_upd[u].op.br_pc) : base.path;
       next.folds = folds_next;
       next.ras   = base.ras;
+      next.imli_vec = vec_next;
       if (step_upd[u].op.imli_inc && imli_cleared != ImliMax) begin
         next.imli = imli_cleared + imli_t'(1);
       end else begin

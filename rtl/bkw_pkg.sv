@@ -26,6 +26,7 @@ package bkw_pkg;
     logic [3:0][15:0] sc_hist_len;
     int unsigned      imli_bits;
     int unsigned      imli_oh_entries;
+    int unsigned      imli_vec_entries;    // speculative j-1 outcomes
     int unsigned      ind_tables;
     int unsigned      ind_entries;
     int unsigned      ind_tag_bits;
@@ -64,6 +65,7 @@ package bkw_pkg;
       sc_hist_len: {16'd48, 16'd24, 16'd12, 16'd6},
       imli_bits: 8,
       imli_oh_entries: 256,
+      imli_vec_entries: 16,
       ind_tables: 4,
       ind_entries: 64,
       ind_tag_bits: 9,
@@ -104,9 +106,17 @@ package bkw_pkg;
   localparam int unsigned TageProvW = $clog2(BKW_CFG.tage_tables + 1);
   localparam int unsigned ScIdxW = $clog2(BKW_CFG.sc_entries);
   localparam int unsigned ScCtrW = BKW_CFG.sc_ctr_bits;
+  localparam int unsigned ScRowW = ScIdxW - 1;  // entries of a lane in a global, SIC or OH table
+  localparam int unsigned ScBiasIdxW = $clog2(BKW_CFG.sc_bias_entries / 2);  // bias entries of a lane
+  localparam int unsigned NumScTables = BKW_CFG.sc_tables + 3;  // bias, global, IMLI-SIC, IMLI-OH
   localparam int unsigned ScSumW = 10;
+  localparam int unsigned ScThrW = 5;
+  localparam int unsigned ScThrCtrW = 6;
   localparam int unsigned ImliW = BKW_CFG.imli_bits;
   localparam int unsigned ImliOhIdxW = $clog2(BKW_CFG.imli_oh_entries);
+  localparam int unsigned ImliVecW = BKW_CFG.imli_vec_entries;
+  localparam int unsigned ImliVecIdxW = $clog2(ImliVecW);
+  localparam int unsigned OhPositions = 8;  // instruction pairs of a window, off[3:1]
   localparam int unsigned IndIdxW = $clog2(BKW_CFG.ind_entries);
   localparam int unsigned IndTagW = BKW_CFG.ind_tag_bits;
   localparam int unsigned IndRegionW = $clog2(BKW_CFG.ind_region_entries);
@@ -130,6 +140,9 @@ package bkw_pkg;
   typedef logic [GhistPtrW-1:0] ghist_ptr_t;
   typedef logic [PathW-1:0] path_t;
   typedef logic [ImliW-1:0] imli_t;
+  typedef logic [ImliVecW-1:0] imli_vec_t;
+  typedef logic signed [ScSumW-1:0] sc_sum_t;
+  typedef logic [ScThrW-1:0] sc_thr_t;
   typedef logic [PrivW-1:0] priv_t;
   typedef logic [AsidW-1:0] asid_t;
   typedef logic [AsidHashW-1:0] asid_hash_t;
@@ -248,16 +261,20 @@ package bkw_pkg;
     bkw_tage_slot_meta_t [1:0]                       slot;
   } bkw_tage_meta_t;
 
+  // Per-slot corrector metadata. A slot is used when it is a conditional slot of a block that
+  // read both the corrector and the tagged tables.
   typedef struct packed {
-    logic [BKW_CFG.sc_tables+2:0][ScCtrW-1:0] ctr;  // bias, global tables, IMLI-SIC, IMLI-OH
-    logic signed [ScSumW-1:0] sum;
-    logic sc_taken;
-    logic overridden;
+    logic       used;
+    logic [1:0] lane;   // bias lane, {TAGE taken, TAGE confident}
+    sc_sum_t    sum;    // sum with that bias lane
+    logic       above;  // |sum| at or above the threshold
+    logic       oh_j;   // IMLI-OH outcomes at j and j-1, kept for every valid slot
+    logic       oh_j1;
   } bkw_sc_slot_meta_t;
 
   typedef struct packed {
+    logic                    read;  // the corrector tables were read for this block
     bkw_sc_slot_meta_t [1:0] slot;
-    logic [1:0][1:0]         oh_bits;  // IMLI-OH outcomes at j and j-1 per slot
   } bkw_sc_meta_t;
 
   typedef struct packed {
@@ -299,6 +316,7 @@ package bkw_pkg;
     path_t         path;
     bkw_folds_t    folds;
     imli_t         imli;
+    imli_vec_t     imli_vec;  // IMLI-OH outcome at j-1, by slot_pc[5:2]
     bkw_ras_ckpt_t ras;
   } bkw_spec_t;
 
@@ -313,6 +331,9 @@ package bkw_pkg;
     vaddr_t ret_addr;
     logic   imli_clear;
     logic   imli_inc;
+    logic [1:0]                  vec_en;   // j-1 vector writes in slot order, the later wins
+    logic [1:0][ImliVecIdxW-1:0] vec_idx;
+    logic [1:0]                  vec_bit;
   } bkw_spec_op_t;
 
   // FTQ ENTRY
@@ -385,6 +406,24 @@ package bkw_pkg;
     bkw_tage_entry_t [1:0] data;
   } bkw_tage_wr_t;
 
+  // Corrector write of one slot lane of one table. Global, IMLI-SIC and IMLI-OH lanes use the
+  // low ScRowW bits of idx.
+  typedef struct packed {
+    logic                  en;
+    logic [ScBiasIdxW-1:0] idx;
+    logic [ScCtrW-1:0]     ctr;
+  } bkw_sc_lane_wr_t;
+
+  // Table 0 bias, 1 to 4 global, 5 IMLI-SIC, 6 IMLI-OH, each with a lane per slot
+  typedef bkw_sc_lane_wr_t [NumScTables-1:0][1:0] bkw_sc_wr_t;
+
+  // IMLI outcome history writes of the trained conditional slots, in slot order
+  typedef struct packed {
+    logic [1:0]                 en;
+    logic [1:0][ImliOhIdxW-1:0] idx;
+    logic [1:0]                 taken;
+  } bkw_imli_wr_t;
+
   // Which bank of a table a pipeline stage reads this cycle
   typedef struct packed {
     logic valid;
@@ -407,6 +446,27 @@ package bkw_pkg;
   } bkw_tage_req_t;
 
   typedef logic signed [3:0] tage_use_alt_t;
+
+  // Early read of the corrector tables, with the state at the start of the block
+  typedef struct packed {
+    logic                                     valid;
+    vaddr_t                                   pc;
+    imli_t                                    imli;
+    logic [BKW_CFG.sc_tables-1:0][ScIdxW-1:0] fold;
+  } bkw_sc_rd_t;
+
+  // S1 block as the corrector needs it, per slot
+  typedef struct packed {
+    logic [1:0] used;
+    logic [1:0] oh_j;
+    logic [1:0] oh_j1;
+  } bkw_sc_s1_t;
+
+  // Corrector result of one slot for each bias lane {TAGE taken, TAGE confident}
+  typedef struct packed {
+    sc_sum_t [3:0] sum;
+    logic    [3:0] above;
+  } bkw_sc_opts_t;
 
   typedef struct packed {
     logic           valid;
@@ -515,5 +575,52 @@ package bkw_pkg;
   endfunction
 
   localparam logic [BimLaneW-1:0] BimLaneInit = 5'b10000;
+
+  // TAGE confidence: a tagged provider whose counter is -4, -3, 2 or 3
+  function automatic logic tage_confident(logic [TageProvW-1:0] provider,
+                                          logic [TageCtrW-1:0] ctr);
+    return (provider != '0) && (ctr[TageCtrW-1] != ctr[TageCtrW-2]);
+  endfunction
+
+  // CORRECTOR HASHES
+  function automatic logic [ScBiasIdxW-3:0] sc_bias_row(vaddr_t pc);
+    return pc[10:5] ^ pc[16:11];
+  endfunction
+
+  function automatic logic [ScRowW-1:0] sc_global_row(vaddr_t pc, logic [ScIdxW-1:0] fold);
+    logic [ScIdxW-1:0] index;
+    index = pc[12:5] ^ fold;
+    return index[ScIdxW-1:1];
+  endfunction
+
+  function automatic logic [ScRowW-1:0] sc_sic_row(vaddr_t pc, imli_t imli);
+    return pc[11:5] ^ imli[ScRowW-1:0];
+  endfunction
+
+  function automatic logic [ScRowW-1:0] sc_oh_row(vaddr_t pc, logic oh_j, logic oh_j1);
+    return {pc[9:5], oh_j, oh_j1};
+  endfunction
+
+  // IMLI outcome history index of the instruction pair at off[3:1] of a block at pc
+  function automatic logic [ImliOhIdxW-1:0] imli_oh_index(vaddr_t pc, logic [2:0] pos,
+                                                          imli_t imli);
+    return {pc[9:5], pos} ^ imli;
+  endfunction
+
+  function automatic logic [ImliVecIdxW-1:0] imli_vec_index(vaddr_t pc, logic [2:0] pos);
+    return {pc[5], pos};
+  endfunction
+
+  // j-1 vector after the writes of one operation
+  function automatic imli_vec_t imli_vec_apply(imli_vec_t vec, bkw_spec_op_t op);
+    imli_vec_t result;
+    result = vec;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (op.vec_en[w]) begin
+        result[op.vec_idx[w]] = op.vec_bit[w];
+      end
+    end
+    return result;
+  endfunction
 
 endpackage
