@@ -1,9 +1,9 @@
 Direction prediction
 ====================
 
-The final direction of a conditional slot comes from an eight-table TAGE over the bimodal base, corrected by a statistical corrector with IMLI components. We adopt the IMLI design of "The Inner Most Loop Iteration counter: a new dimension in branch history" (Seznec, San Miguel, Albericio), sections "IMLI-SIC component" and "IMLI-OH component", and build neither a loop predictor nor speculative local history. This note fixes the tables, hashes and rules. The tagged tables, the corrector and the IMLI outcome history are not built yet. The reference model and the RTL take these rules as they stand.
+The final direction of a conditional slot comes from an eight-table TAGE over the bimodal base, corrected by a statistical corrector with IMLI components. We adopt the IMLI design of "The Inner Most Loop Iteration counter: a new dimension in branch history" (Seznec, San Miguel, Albericio), sections "IMLI-SIC component" and "IMLI-OH component", and build neither a loop predictor nor speculative local history. This note fixes the tables, hashes and rules, which the reference model and the RTL take as they stand.
 
-Every table that prediction reads and training writes is split into two single-port banks by the low bit of its row index. Rows hold one lane per slot, so both slots of a block read one row. Counters are two's complement.
+The TAGE and bimodal tables are split into two single-port banks by the low bit of their row index. Rows hold one lane per slot, so both slots of a block read one row. Counters are two's complement.
 
 TAGE
 ----
@@ -67,42 +67,62 @@ The use-alternate counter, the LFSR, the attempt and failure counts and the cred
 Statistical corrector
 ---------------------
 
-The corrector adds seven 5-bit counters per conditional slot, each contributing ``2c + 1``, into a sum of -217 to 217.
+The corrector adds seven 5-bit counters per conditional slot, each contributing ``2c + 1``, into a sum of -217 to 217. Every table keeps one lane per slot, so slot s of a block always uses lane s. The tables hold 10,240 bits in all and are built from flops, so a read and a write never compete for a port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 65
+   :widths: 16 12 72
 
    * - table
      - entries
-     - row index (two slot lanes per row unless stated)
+     - entry of lane s
    * - bias
      - 512
-     - 64 rows of eight lanes, ``pc[10:5] ^ pc[16:11]``. Lane ``4s + 2·tage_taken + confident``
+     - ``{pc[10:5] ^ pc[16:11], tage_taken, confident}``, 256 entries per lane
    * - global 1 to 4
      - 256 each
-     - 128 rows, ``(pc[12:5] ^ fold_sc_g)[7:1]``. History lengths 6, 12, 24, 48
+     - ``(pc[12:5] ^ fold_sc_g)[7:1]``, 128 entries per lane. History lengths 6, 12, 24, 48
    * - IMLI-SIC
      - 256
-     - 128 rows, ``(pc[11:5] ^ imli[6:0])``
+     - ``pc[11:5] ^ imli[6:0]``, 128 entries per lane
    * - IMLI-OH
      - 256
-     - 128 rows, ``{pc[9:5], oh_j, oh_j1}``
+     - ``{pc[9:5], oh_j, oh_j1}``, 128 entries per lane
 
-S1 reads every corrector table with the early tables and forms, per slot, the partial sum of the global, IMLI-SIC and IMLI-OH counters. It then adds each of the four bias lanes of the slot and compares each of the four sums with the threshold. S2 selects the result that matches the TAGE direction and confidence. The corrector's direction is the sign of the sum (taken when at least 0). It overrides TAGE when it disagrees and ``|sum|`` is at least the threshold.
+Here ``pc`` is the start PC of the block, ``fold_sc_g`` and ``imli`` are the folds and IMLI counter of the block's snapshot (the state before its own operation), and ``oh_j`` and ``oh_j1`` are the slot's IMLI-OH bits (IMLI state, below). Every counter starts at 0.
 
-The threshold starts at 12 and adapts through a 6-bit signed counter. When the corrector's direction differs from TAGE's, a wrong corrector direction adds one to the counter and a right one subtracts one. At 31 the threshold grows by one and at -32 it shrinks by one, within 6 to 31, and the counter returns to 0.
+Prediction
+~~~~~~~~~~
 
-The corrector trains a slot when its direction was wrong or ``|sum|`` was below the threshold. Every counter that contributed moves toward the outcome with saturation at -16 and 15.
+A block reads the corrector when its early read takes place and the corrector group is not being swept. S0 reads, per lane, the bias entries of all four bias lanes, the global and IMLI-SIC entries, and the IMLI-OH entries for all four values of ``{oh_j, oh_j1}``. A slot uses the corrector when the block read the corrector and the tagged tables and the slot is a valid conditional slot.
+
+S1 forms, per slot, the sum of the global, IMLI-SIC and IMLI-OH counters and adds each of the slot's four bias entries. Each of the four sums is compared with the threshold as it stands in the cycle in which S1 fires. S2 takes the sum of the bias lane ``{tage_taken, confident}``, where ``tage_taken`` is the TAGE direction and ``confident`` tells that the provider is a tagged table whose counter is -4, -3, 2 or 3. The corrector's direction is taken when that sum is at least 0. It overrides the TAGE direction when the two differ and ``|sum|`` is at least the threshold. The override is an S2 prediction like any other and costs at most two bubbles.
+
+The FTQ entry keeps, per block, whether the corrector was read and, per slot, whether the slot used it, the bias lane, the sum of that lane, whether ``|sum|`` reached the threshold, and the IMLI-OH bits. A slot that does not use the corrector keeps lane, sum and flag at zero, and its direction is the TAGE direction.
+
+Training
+~~~~~~~~
+
+Training of the corrector happens in the rule stage of the update engine, for every entry that training accepts, unless the corrector group is swept in the cycle of acceptance or in the rule stage's own cycle. The trained slots are those that used the corrector and that TAGE would train (a recorded outcome at or before the end, before the trap offset of a trapped entry). Slot 0 is trained before slot 1.
+
+1. When the corrector's direction differed from the TAGE direction (``tage_taken`` of the bias lane), a 6-bit signed threshold counter moves up by one if the corrector was wrong and down by one if it was right. When it reaches 31 the threshold grows by one and the counter returns to 0, and when it reaches -32 the threshold shrinks by one and the counter returns to 0. The threshold stays within 6 to 31 and starts at 12.
+2. When the corrector's direction was wrong, or ``|sum|`` was below the threshold at prediction, each of the seven counters that formed the sum moves toward the outcome, saturating at -16 and 15.
+
+Training reads the counters as they are in the tables in the rule stage's cycle, not as they were at prediction, and writes a lane only when its counter changes. These writes land at the end of the rule stage's cycle, so the next entry's rule stage and every early read from the next cycle on see them. They form no training-queue record and never wait for a bank. The threshold and its counter are reset to 12 and 0 by reset and by a sweep of the corrector group, and S1 sees a threshold update from the cycle after the rule stage that made it.
 
 IMLI state
 ----------
 
 The IMLI counter is part of the speculative state (prediction note, "IMLI counter"). The corrector indexes with its value at the start of the block.
 
-The outcome history has 256 one-bit entries in flops, indexed by ``(slot_pc[9:2] ^ imli)``. It is written at training with each trained conditional branch's outcome, at the index formed from the count stored in the entry's checkpoint, and is never speculative.
+The outcome history has 256 one-bit entries in flops. The entry of the instruction pair at ``off[3:1]`` of a block is ``{pc[9:5], off[3:1]} ^ imli``, with the IMLI counter at the start of the block. S0 reads all eight pairs of the block's window combinationally, in the cycle in which it fires, so the read sees every write of earlier cycles. Training writes it in the rule stage, with the outcome of every trained conditional slot, at the index formed from the entry's own checkpoint, slot 1 after slot 0. A conditional branch that the BTB did not know does not write it. It is never speculative, starts at 0 and belongs to the corrector group.
 
-The IMLI-OH index needs the outcome of the branch in the previous outer iteration at the same inner iteration (j) and at the one before (j-1). The bit at (PC, j) still holds the previous outer iteration's outcome when it is read, because it is only overwritten after this inner iteration commits. The bit at (PC, j-1) does not, since iteration j-1 of the current outer iteration may already have written it. We therefore keep a speculative 16-bit vector indexed by ``slot_pc[5:2]``. When a slot is predicted, the bit read at (PC, j) is stored into the vector, and the next inner iteration uses that stored bit as its j-1 outcome. The vector is part of the checkpoint and is restored with the IMLI counter. Both bits of each slot are kept in the FTQ entry, so training updates the counter that made the prediction.
+The IMLI-OH index needs the outcome of the branch in the previous outer iteration at the same inner iteration (j) and at the one before (j-1). The bit at j still holds the previous outer iteration's outcome when it is read, because it is only overwritten after this inner iteration commits. The bit at j-1 may already hold the current outer iteration's outcome, so a speculative 16-bit vector keeps the bit read at j for the next inner iteration. For a valid slot at offset ``off``:
+
+* ``oh_j`` is the outcome history bit of the slot's instruction pair, as S0 read it for the block;
+* ``oh_j1`` is bit ``{pc[5], off[3:1]}`` of the vector in the block's snapshot.
+
+The vector is part of the speculative state and of every checkpoint. A block writes ``oh_j`` of each of its conditional slots up to its end offset into the vector at ``{pc[5], off[3:1]}``, slot 1 after slot 0, as part of its operation (prediction note, "Speculative-state operation"). The next inner iteration of the branch therefore reads, as its j-1 bit, the bit that iteration j-1 read at its own j.
 
 Early correction
 ----------------

@@ -302,6 +302,8 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - table writes as they reach the bank, one per table and cycle (``tage_wr`` is ``bkw_tage_wr_t [7:0]``, index 0 for table 1)
    * - ``train_valid``, ``train_ready``, ``train_entry``
      - the update engine takes the entry at the train pointer when both are high. ``train_entry`` shows the saved table values with the writes that landed after the entry's reads (prediction note, Training), up to two cycles before the first cycle in which ``train_valid`` is high for that entry. Later writes reach training through the training queue
+   * - ``sc_wr``, ``imli_wr``
+     - ``bkw_sc_wr_t`` and ``bkw_imli_wr_t``: corrector and IMLI outcome history writes of the rule stage of training, which land at the end of the cycle. ``sc_wr`` is indexed by table (0 bias, 1 to 4 global, 5 IMLI-SIC, 6 IMLI-OH) and slot lane
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept. An entry taken by training while its table's group is swept writes nothing to that table
 

@@ -29,7 +29,7 @@ Early tables (BTB, bimodal, corrector, indirect base) are read for every block w
 
 A stage fires when the next stage can take its block. S2 fires when the FTQ has room. S0 does not fire in a cycle in which a forced write takes one of its early banks, and S1 does not fire in a cycle in which a forced write takes a late bank that its block needs. A stalled stage keeps the data it read.
 
-Two predictions of one block differ when their taken flag, taken slot, end offset, target or speculative-state operation (below) differ. S1 compares its prediction with S0's when S1 fires, and S2 compares with S1's when S2 fires. A back-end mispredict overrides everything in the pipeline and restarts S0 at the resolved target in the next cycle.
+Two predictions of one block differ when their taken flag, taken slot, end offset, target or speculative-state operation (below) differ. The writes into the IMLI j-1 vector are left out of this comparison, because S0 never knows them (see below). S1 compares its prediction with S0's when S1 fires, and S2 compares with S1's when S2 fires. A back-end mispredict overrides everything in the pipeline and restarts S0 at the resolved target in the next cycle.
 
 Block formation
 ---------------
@@ -51,7 +51,10 @@ Each block applies one operation to the speculative state:
 * ``taken``, with the branch address ``br_pc`` and the target, when the block ends in a taken branch;
 * ``call`` for ``BR_CALL`` and ``BR_INDCALL``, and ``ret`` for ``BR_RET``, of the taken branch, with the return address of the instruction after it;
 * ``imli_clear`` when a conditional slot up to the end of the block is predicted not taken and is backward (its target lies below its address, compared as unsigned numbers);
-* ``imli_inc`` when the taken branch is a backward conditional branch.
+* ``imli_inc`` when the taken branch is a backward conditional branch;
+* a write of ``oh_j`` into the IMLI j-1 vector at ``{pc[5], off[3:1]}`` for every conditional slot up to the end of the block, slot 1 after slot 0 (direction note, "IMLI state").
+
+S0 forms the operation from the micro-BTB's view, which holds no vector writes. A block that S1 passes on without a disagreement therefore applies its vector writes in the cycle in which S1 fires: they are written into the vector before the operation of the block that S0 fires in the same cycle, and that block's snapshot includes them. The vector writes of a block depend only on its slots and its end offset, so they cannot differ between S1 and S2 unless the end offset differs too.
 
 Main BTB
 --------
@@ -124,7 +127,7 @@ S1 and S2 predictions
 
 S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return-stack top and for indirect branches from the indirect base table when it hits.
 
-S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE provider (or the bimodal base without one) corrected by the statistical corrector, and an indirect slot takes the tagged indirect target when a tagged table provides. The corrector and the indirect predictor are not built yet, so S2's direction is the TAGE direction for a block that read the tagged tables and the bimodal direction otherwise, and its targets are S1's.
+S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. An indirect slot takes the tagged indirect target when a tagged table provides. The indirect predictor is not built yet, so S2's targets are S1's.
 
 The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read, and S1 sees no BTB way as valid and every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
 
@@ -172,15 +175,18 @@ IMLI counter
 
 The IMLI counter is 8 bits. An operation applies ``imli_clear`` first (the counter becomes 0) and then ``imli_inc`` (add one, saturating at 255).
 
+The IMLI j-1 vector is 16 bits. An operation writes its vector bits in slot order, so a later write to the same bit wins.
+
 Repair
 ~~~~~~
 
 Every stage keeps a snapshot of the speculative state as it was before its block's operation. S1 and S2 repair by applying their own operation to the snapshot. A back-end mispredict repairs from the FTQ entry's checkpoint and the operation of the resolved instruction, formed from:
 
 * ``imli_clear`` when a conditional slot of the entry before the resolved offset is backward, or when the resolved instruction is a not-taken backward conditional branch (a not-taken branch is backward when its BTB slot's target lies below it);
-* ``taken``, ``call``, ``ret`` and ``imli_inc`` from the resolved branch, with ``br_pc`` at the resolved offset and the resolved target.
+* ``taken``, ``call``, ``ret`` and ``imli_inc`` from the resolved branch, with ``br_pc`` at the resolved offset and the resolved target;
+* vector writes of ``oh_j`` (as the entry keeps it) for every conditional slot of the entry before the resolved offset, and for the slot at the resolved offset when the resolved instruction is a conditional branch.
 
-A ``BR_NONE`` redirect has no taken branch. In the cycle of the redirect each resolve port's checkpoint, leaving bits and operation are registered with the winner. In the next cycle the history manager applies the repair and then S0's own operation on top of it, so S0 starts from the repaired state without the checkpoint multiplexers in the resolve cycle. The reset state is all zero: ring, pointer, path, folds and IMLI counter.
+A ``BR_NONE`` redirect has no taken branch. In the cycle of the redirect each resolve port's checkpoint, leaving bits and operation are registered with the winner. In the next cycle the history manager applies the repair and then S0's own operation on top of it, so S0 starts from the repaired state without the checkpoint multiplexers in the resolve cycle. The reset state is all zero: ring, pointer, path, folds, IMLI counter and j-1 vector.
 
 FTQ
 ---
@@ -210,7 +216,7 @@ A sweep is not a write. A block written to the FTQ in or after the first cycle o
 
 Then, where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls in cycle c while a write is still waiting from one of the 14th to 16th newest records formed before cycle c-2. With the bound of eight cycles below this cannot happen.
 
-Training thus sees every earlier write to the values that an entry saves, whether the write has landed or is still queued. Where the entry saved nothing it does not see the current contents of a table:
+Training thus sees every earlier write to the values that an entry saves, whether the write has landed or is still queued. The corrector and the IMLI outcome history are outside this scheme: training reads the corrector's counters from the tables themselves and writes both in the rule stage (direction note, "Statistical corrector"). Where the entry saved nothing it does not see the current contents of a table:
 
 * The BTB rule knows the type, compressed flag and target of a way only through a predicted slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
 * The TAGE rule knows a counter only for the slot's provider and alternate or through a queued record. It finds the provider or alternate gone only through a queued record, and a landed write with another tag replaces the saved counter like any other.
@@ -254,3 +260,5 @@ After reset, and for maintenance, a sweep writes every row of each table concern
 * A block held in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way, even when the sweep has ended by the time it moves on.
 * A block whose tagged read came before the first cycle of a sweep of the TAGE group keeps what it read.
 * The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.
+
+The corrector tables and the IMLI outcome history are flops. A sweep of the corrector group clears entry ``row`` of every lane of every corrector table and of the outcome history in each of its first 256 cycles, and holds the threshold and its counter at 12 and 0.

@@ -19,6 +19,10 @@ Units
      - bimodal table and its training rule
    * - ``bkw_tage``, ``bkw_tage_train``
      - eight tagged TAGE tables with S1 hashing and S2 provider selection, and their training rule with its state
+   * - ``bkw_sc``
+     - corrector tables in flops, S0 read, S1 sums and threshold compares, training rule with the threshold state
+   * - ``bkw_imli``
+     - IMLI outcome history in flops, read in S0 and written by training
    * - ``bkw_hist``
      - global ring, path history, folds, IMLI counter, leaving bits and the one update function
    * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_log``, ``bkw_ftq_patch``
@@ -121,11 +125,31 @@ Connections
      - ``bkw_sweep_t``
      - pm, tables, update, pipe, ftq
      - groups being swept and the row written in both banks this cycle
+   * - ``sc_rd``
+     - ``bkw_sc_rd_t``
+     - pipe, sc
+     - S0 fires and reads the corrector, with the IMLI counter and folds of its snapshot
+   * - ``sc_s1``, ``sc_opts``
+     - ``bkw_sc_s1_t``, ``bkw_sc_opts_t [1:0]``
+     - pipe, sc
+     - S1's slot use and IMLI-OH bits, and the four sums and threshold flags per slot that S2 takes when S1 fires
+   * - ``imli_oh``
+     - ``logic [7:0]``
+     - imli, pipe
+     - outcome history bits of the eight instruction pairs of S0's window, read at S0's PC and IMLI counter
+   * - ``rule_entry``, ``sc_train``
+     - ``bkw_ftq_entry_t``, ``logic``
+     - update, sc, imli
+     - the entry in the rule stage of training, and that it trains the corrector group in this cycle
+   * - ``sc_wr``, ``imli_wr``
+     - ``bkw_sc_wr_t``, ``bkw_imli_wr_t``
+     - sc, imli
+     - writes of the rule stage, also seen by the testbench
 
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``.
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
 
@@ -149,7 +173,11 @@ Ports of each unit
 
 ``bkw_train_fwd``: ``load_i`` (the offered entry moves to the rule stage), ``entry_i`` (offered entry), ``rule_entry_i`` (entry in the rule stage), ``btb_q_i``, ``bim_q_i``, ``tage_q_i`` (the 17 queue slots, newest first), ``shifted_i`` (slot 0 holds a record), ``push_i`` (slot 0 takes a record at this edge), ``btb_fwd_o``, ``bim_fwd_o``, ``tage_fwd_o`` (the rule stage's forwarded records, newest first).
 
-``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
+``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``rule_entry_o``, ``sc_train_o``, ``group_busy_o``, ``busy_o``.
+
+``bkw_sc``: ``rd_i``, ``s1_i``, ``s1_o`` (combinational from the held read data, S1's slots and the threshold), ``train_i``, ``entry_i`` (the rule stage's entry), ``wr_o``, ``sweep_i``, ``busy_o``.
+
+``bkw_imli``: ``rd_pc_i``, ``rd_imli_i``, ``oh_o`` (combinational), ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
 
 ``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 

@@ -246,6 +246,16 @@ module tb_ftq;
       end
     end
     op.imli_inc = op.taken && request.br_type == BR_COND && request.target < br_pc;
+    for (int i = 0; i < 2; i++) begin
+      bkw_slot_t slot;
+      slot = entry.block.slot[i];
+      if (slot.valid && slot.br_type == BR_COND &&
+          (slot.off < request.off || (slot.off == request.off && request.br_type == BR_COND))) begin
+        op.vec_en[i] = 1'b1;
+      end
+      op.vec_idx[i] = {entry.block.start_pc[5], slot.off[3:1]};
+      op.vec_bit[i] = entry.meta.sc.slot[i].oh_j;
+    end
     return op;
   endfunction
 
