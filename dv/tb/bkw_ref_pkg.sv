@@ -51,6 +51,8 @@ package bkw_ref_pkg;
     bit           late;        // late_rd seen for the block
     longint       late_cycle;  // -1 reads the tagged tables as they are now
     bit           late_swept;
+    bit           sc_read;     // the corrector was read, not swept
+    int           sc_thr;      // threshold in the cycle S1 fired
   } read_snap_t;
 
   typedef struct {
@@ -92,6 +94,22 @@ package bkw_ref_pkg;
     int        row;
     tage_row_t old;
   } tage_undo_t;
+
+  // Corrector counter or outcome-history bit before a write
+  typedef struct {
+    longint cycle;
+    int     table_idx;  // NumScTables for the outcome history
+    int     lane;
+    int     idx;
+    logic [ScCtrW-1:0] old;
+  } sc_undo_t;
+
+  localparam int ScThrInit = 12;
+  localparam int ScThrMin = 6;
+  localparam int ScThrMax = 31;
+  localparam int ScCtrMax = (1 << (ScCtrW - 1)) - 1;
+  localparam int ScImliFirst = BKW_CFG.sc_tables + 1;  // IMLI-SIC, then IMLI-OH
+  localparam int OhTable = NumScTables;  // outcome history in the undo records
 
   // TAGE training state, advanced in training order
   typedef struct {
@@ -396,6 +414,7 @@ package bkw_ref_pkg;
     ghist_ptr_t ptr;
     path_t      path;
     imli_t      imli;
+    imli_vec_t  imli_vec;
 
     function new();
       reset();
@@ -406,6 +425,7 @@ package bkw_ref_pkg;
       ptr  = '0;
       path = '0;
       imli = '0;
+      imli_vec = '0;
     endfunction
 
     function bit bit_at(int signed pos);
@@ -422,15 +442,17 @@ package bkw_ref_pkg;
       end
       if (op.imli_clear) imli = '0;
       if (op.imli_inc && imli != '1) imli = imli + 1'b1;
+      imli_vec = imli_vec_apply(imli_vec, op);
     endfunction
 
-    // Pointer, path and IMLI come back from the checkpoint. The ring is not
+    // Pointer, path, IMLI counter and j-1 vector come back from the checkpoint. The ring is not
     // restored because every bit above the restored pointer is rewritten before
     // any fold can see it.
     function void restore(bkw_spec_t ckpt);
       ptr  = ckpt.ptr;
       path = ckpt.path;
       imli = ckpt.imli;
+      imli_vec = ckpt.imli_vec;
     endfunction
 
     // The closed form XOR of bit(a) << (a mod W) over ages a < L equals the XOR of
@@ -495,6 +517,7 @@ package bkw_ref_pkg;
       state.ptr  = ptr;
       state.path = path;
       state.imli = imli;
+      state.imli_vec = imli_vec;
       if (with_folds) state.folds = folds();
       return state;
     endfunction
@@ -507,11 +530,58 @@ package bkw_ref_pkg;
     logic [1:0] repl[2];  // per BTB bank
     tage_row_t tage[TageTables][TageRows];
     tage_undo_t tage_undo[$];  // old rows of recent writes, oldest first
+    logic [ScCtrW-1:0] sc[NumScTables][2][1 << ScBiasIdxW];  // table, slot lane, entry
+    bit oh[BKW_CFG.imli_oh_entries];
+    sc_undo_t sc_undo[$];  // old values of recent writes, oldest first
 
     function new();
       init_btb();
       init_bim();
       init_tage();
+      init_sc(-1);
+    endfunction
+
+    // CORRECTOR AND OUTCOME HISTORY
+    // A sweep clears everything in its first cycle. The old values stay readable
+    // for blocks that read before it.
+    function void init_sc(longint cycle);
+      if (cycle < 0) sc_undo.delete();
+      foreach (sc[t, lane, idx]) write_sc(t, lane, idx, '0, cycle);
+      foreach (oh[idx]) write_oh(idx, 1'b0, cycle);
+    endfunction
+
+    // A negative cycle keeps no undo record
+    function void write_sc(int table_idx, int lane, int idx, logic [ScCtrW-1:0] value,
+                           longint cycle);
+      if (cycle >= 0 && sc[table_idx][lane][idx] != value)
+        sc_undo.push_back('{cycle: cycle, table_idx: table_idx, lane: lane, idx: idx,
+                          old: sc[table_idx][lane][idx]});
+      sc[table_idx][lane][idx] = value;
+    endfunction
+
+    function void write_oh(int idx, bit value, longint cycle);
+      if (cycle >= 0 && oh[idx] != value)
+        sc_undo.push_back('{cycle: cycle, table_idx: OhTable, lane: 0, idx: idx, old: oh[idx]});
+      oh[idx] = value;
+    endfunction
+
+    // Values as a read at the start of cycle since saw them
+    function logic [ScCtrW-1:0] sc_at(int table_idx, int lane, int idx, longint since);
+      if (since >= 0)
+        foreach (sc_undo[i])
+        if (sc_undo[i].cycle >= since && sc_undo[i].table_idx == table_idx &&
+            sc_undo[i].lane == lane && sc_undo[i].idx == idx)
+          return sc_undo[i].old;
+      if (table_idx == OhTable) return ScCtrW'(oh[idx]);
+      return sc[table_idx][lane][idx];
+    endfunction
+
+    function bit oh_at(int idx, longint since);
+      return sc_at(OhTable, 0, idx, since) != 0;
+    endfunction
+
+    function void prune_sc(longint oldest);
+      while (sc_undo.size() > 0 && sc_undo[0].cycle < oldest) void'(sc_undo.pop_front());
     endfunction
 
     function void init_tage();
@@ -633,6 +703,8 @@ package bkw_ref_pkg;
       snap.late = 1'b0;
       snap.late_cycle = -1;
       snap.late_swept = 1'b0;
+      snap.sc_read = 1'b0;
+      snap.sc_thr = ScThrInit;
       return snap;
     endfunction
   endclass
@@ -670,6 +742,23 @@ package bkw_ref_pkg;
     bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
     bit tage_parked;  // reduced mode requested or active
     tage_state_t tage_state;
+
+    // Corrector and IMLI outcome history
+    bit sc_on = 1'b0;  // the design has the corrector and shows sc_wr
+    bit imli_off = 1'b0;  // IMLI-SIC and IMLI-OH give 0 and are not trained
+    int sc_thr;
+    int sc_thr_ctr;
+    bit rule_valid;  // an entry reaches the rule stage in rule_cycle
+    longint rule_cycle;
+    bit rule_swept;  // swept in the cycle of acceptance
+    bkw_ftq_entry_t rule_entry;
+    int rule_idx;
+    int unsigned sc_used;
+    int unsigned sc_overrides;
+    int unsigned sc_trained;
+    int unsigned sc_lane_writes;
+    int unsigned oh_writes;
+    int unsigned sc_thr_moves;
 
     // Pipeline alignment
     read_snap_t inflight[$];
@@ -753,6 +842,12 @@ package bkw_ref_pkg;
       tage_aged = 0;
       tage_throttled = 0;
       alt_used = 0;
+      sc_used = 0;
+      sc_overrides = 0;
+      sc_trained = 0;
+      sc_lane_writes = 0;
+      oh_writes = 0;
+      sc_thr_moves = 0;
       tage_parked = 1'b0;
       cycle = 0;
       reset();
@@ -762,6 +857,10 @@ package bkw_ref_pkg;
       tables.init_btb();
       tables.init_bim();
       tables.init_tage();
+      tables.init_sc(-1);
+      sc_thr = ScThrInit;
+      sc_thr_ctr = 0;
+      rule_valid = 1'b0;
       tage_state = TageStateInit;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
@@ -923,6 +1022,27 @@ package bkw_ref_pkg;
       end
     endfunction
 
+    // Lane, sum and flag are zero for a slot that does not use the corrector. The
+    // outcome-history bits are kept for valid slots only.
+    function void compare_sc_meta(string where, int idx, bkw_block_t block, bkw_sc_meta_t expected,
+                                  bkw_sc_meta_t seen);
+      vaddr_t pc = block.start_pc;
+      if (!sc_on) return;
+      check({where, ".sc.read"}, idx, pc, expected.read, seen.read);
+      for (int s = 0; s < 2; s++) begin
+        string name = $sformatf("%s.sc.slot[%0d]", where, s);
+        bkw_sc_slot_meta_t want = expected.slot[s];
+        bkw_sc_slot_meta_t got = seen.slot[s];
+        check({name, ".used"}, idx, pc, want.used, got.used);
+        check({name, ".lane"}, idx, pc, want.lane, got.lane);
+        check({name, ".sum"}, idx, pc, want.sum, got.sum);
+        check({name, ".above"}, idx, pc, want.above, got.above);
+        if (!block.slot[s].valid) continue;
+        check({name, ".oh_j"}, idx, pc, want.oh_j, got.oh_j);
+        check({name, ".oh_j1"}, idx, pc, want.oh_j1, got.oh_j1);
+      end
+    endfunction
+
     // The return-stack checkpoint is not compared until the return stack exists
     function void compare_ckpt(string where, int idx, vaddr_t pc, bkw_spec_t expected,
                                bkw_spec_t seen, bkw_leave_t expected_leave, bkw_leave_t seen_leave);
@@ -930,6 +1050,7 @@ package bkw_ref_pkg;
       check({where, ".ckpt.path"}, idx, pc, expected.path, seen.path);
       check({where, ".ckpt.folds"}, idx, pc, expected.folds, seen.folds);
       check({where, ".ckpt.imli"}, idx, pc, expected.imli, seen.imli);
+      check({where, ".ckpt.imli_vec"}, idx, pc, expected.imli_vec, seen.imli_vec);
       check({where, ".leave"}, idx, pc, expected_leave, seen_leave);
     endfunction
 
@@ -976,7 +1097,81 @@ package bkw_ref_pkg;
           if (entry.meta.tage.slot[i].alt_used) alt_used++;
         end
       end
+      sc_predict(snap, resp, tage_read, entry, cond_dir);
       form_block_dirs(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, resp, cond_dir, entry.block, op);
+
+      // j-1 vector writes of the conditional slots up to the end
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = resp.slot[i];
+        if (!slot.valid || slot.br_type != BR_COND || slot.off > entry.block.end_off) continue;
+        op.vec_en[i]  = 1'b1;
+        op.vec_idx[i] = imli_vec_index(snap.rd.pc, slot.off[3:1]);
+        op.vec_bit[i] = entry.meta.sc.slot[i].oh_j;
+      end
+    endfunction
+
+    // CORRECTOR
+    // Entry of one table in the lane of a slot
+    function int sc_entry(int table_idx, vaddr_t pc, bkw_spec_t ckpt, logic [1:0] lane, bit oh_j,
+                          bit oh_j1);
+      if (table_idx == 0) return int'({sc_bias_row(pc), lane});
+      if (table_idx < ScImliFirst) return int'(sc_global_row(pc, ckpt.folds.sc_idx[table_idx-1]));
+      if (table_idx == ScImliFirst) return int'(sc_sic_row(pc, ckpt.imli));
+      return int'(sc_oh_row(pc, oh_j, oh_j1));
+    endfunction
+
+    function bit sc_table_on(int table_idx);
+      return !imli_off || table_idx < ScImliFirst;
+    endfunction
+
+    // Sum of a slot for its bias lane, with the counters as a read in cycle since saw them
+    function bkw_sc_slot_meta_t sc_slot_predict(vaddr_t pc, bkw_spec_t ckpt, int slot_lane,
+                                                bit tage_dir, bit confident, bit oh_j, bit oh_j1,
+                                                int threshold, longint since);
+      bkw_sc_slot_meta_t meta = '0;
+      int sum = 0;
+      meta.used = 1'b1;
+      meta.lane = {tage_dir, confident};
+      meta.oh_j = oh_j;
+      meta.oh_j1 = oh_j1;
+      for (int t = 0; t < NumScTables; t++) begin
+        int idx = sc_entry(t, pc, ckpt, meta.lane, oh_j, oh_j1);
+        logic signed [ScCtrW-1:0] ctr = tables.sc_at(t, slot_lane, idx, since);
+        if (sc_table_on(t)) sum += 2 * int'(ctr) + 1;
+      end
+      meta.sum = sc_sum_t'(sum);
+      meta.above = (sum < 0 ? -sum : sum) >= threshold;
+      return meta;
+    endfunction
+
+    // Outcome-history bits of every valid slot and the corrected direction of every
+    // slot that uses the corrector
+    function void sc_predict(read_snap_t snap, bkw_btb_resp_t resp, bit tage_read,
+                             ref bkw_ftq_entry_t entry, ref bit cond_dir[2]);
+      vaddr_t pc = snap.rd.pc;
+      entry.meta.sc.read = snap.sc_read;
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = resp.slot[s];
+        bkw_tage_slot_meta_t tage = entry.meta.tage.slot[s];
+        bit oh_j;
+        bit oh_j1;
+        bit sc_dir;
+        if (!slot.valid) continue;
+        oh_j = tables.oh_at(imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli), snap.cycle);
+        oh_j1 = entry.ckpt.imli_vec[imli_vec_index(pc, slot.off[3:1])];
+        entry.meta.sc.slot[s].oh_j = oh_j;
+        entry.meta.sc.slot[s].oh_j1 = oh_j1;
+        if (!snap.sc_read || !tage_read || slot.br_type != BR_COND) continue;
+        entry.meta.sc.slot[s] = sc_slot_predict(pc, entry.ckpt, s, tage.tage_taken, tage_confident(
+                                                tage.provider, tage.provider_ctr), oh_j, oh_j1,
+                                                snap.sc_thr, snap.cycle);
+        sc_used++;
+        sc_dir = !entry.meta.sc.slot[s].sum[ScSumW-1];
+        if (sc_dir != tage.tage_taken && entry.meta.sc.slot[s].above) begin
+          cond_dir[s] = sc_dir;
+          sc_overrides++;
+        end
+      end
     endfunction
 
     function bit has_cond(bkw_btb_resp_t resp);
@@ -1014,6 +1209,7 @@ package bkw_ref_pkg;
       end
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
+      snap.sc_read = sc_on && !sweep_now[GRP_SC];
       inflight.push_back(snap);
     endfunction
 
@@ -1057,6 +1253,7 @@ package bkw_ref_pkg;
       inflight[last].late = 1'b1;
       inflight[last].late_cycle = cycle;
       inflight[last].late_swept = sweep_now[GRP_TAGE];
+      inflight[last].sc_thr = sc_thr;
       resp = btb_lookup(
           inflight[last].rd.pc,
           inflight[last].rd.priv,
@@ -1135,6 +1332,7 @@ package bkw_ref_pkg;
         mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
+      compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
       compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
 
       if (entry.block.cut) cut_blocks++;
@@ -1188,6 +1386,14 @@ package bkw_ref_pkg;
         op.ret = res.br_type == BR_RET;
         op.ret_addr = after_insn(op.br_pc, res.rvc);
         op.imli_inc = res.br_type == BR_COND && backward(op.br_pc, res.target);
+      end
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = entry.block.slot[i];
+        if (!slot.valid || slot.br_type != BR_COND) continue;
+        if (slot.off > res.off || (slot.off == res.off && res.br_type != BR_COND)) continue;
+        op.vec_en[i]  = 1'b1;
+        op.vec_idx[i] = imli_vec_index(entry.block.start_pc, slot.off[3:1]);
+        op.vec_bit[i] = entry.meta.sc.slot[i].oh_j;
       end
       return op;
     endfunction
@@ -1290,6 +1496,14 @@ package bkw_ref_pkg;
         end
         check("be_redirect.op.imli_clear", idx, pc, op.imli_clear, seen.op.imli_clear);
         check("be_redirect.op.imli_inc", idx, pc, op.imli_inc, seen.op.imli_inc);
+        check("be_redirect.op.vec_en", idx, pc, op.vec_en, seen.op.vec_en);
+        for (int w = 0; w < 2; w++)
+        if (op.vec_en[w] && seen.op.vec_en[w]) begin
+          check($sformatf("be_redirect.op.vec_idx[%0d]", w), idx, pc, op.vec_idx[w],
+                seen.op.vec_idx[w]);
+          check($sformatf("be_redirect.op.vec_bit[%0d]", w), idx, pc, op.vec_bit[w],
+                seen.op.vec_bit[w]);
+        end
       end else if (compare_seen && seen.valid) begin
         mismatch("be_redirect.valid", -1, seen.target, 0, 1);
       end
@@ -1333,6 +1547,7 @@ package bkw_ref_pkg;
           end
           if (g == GRP_BIM) tables.init_bim();
           if (g == GRP_TAGE) tables.init_tage();
+          if (g == GRP_SC) tables.init_sc(cycle);
         end
         if (active) begin
           swept_at[g] = cycle;
@@ -1850,9 +2065,11 @@ package bkw_ref_pkg;
       compare_block("train.block", idx, slot.entry.block, seen.block,
                     !slot.entry.outcome.truncated);
       compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta, cond_slots(slot.entry.block));
+      compare_sc_meta("train.meta", idx, slot.entry.block, slot.entry.meta.sc, seen.meta.sc);
       compare_ckpt("train", idx, pc, slot.entry.ckpt, seen.ckpt, slot.entry.leave, seen.leave);
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
+      sc_accept(slot.entry, idx);
 
       cond_trained += trained_conds(slot.entry);
       record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
@@ -1884,6 +2101,150 @@ package bkw_ref_pkg;
       if (record.tage[t].valid)
         tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], blind: tage_blinds[t],
                                    cycle: cycle, ftq_idx: idx, start_pc: pc});
+    endfunction
+
+    // CORRECTOR TRAINING
+    function void sc_accept(bkw_ftq_entry_t entry, int idx);
+      rule_valid = 1'b1;
+      rule_cycle = cycle + 1;
+      rule_swept = sweep_now[GRP_SC];
+      rule_entry = entry;
+      rule_idx = idx;
+    endfunction
+
+    function logic [ScCtrW-1:0] sc_ctr_step(logic [ScCtrW-1:0] ctr, bit taken);
+      logic signed [ScCtrW-1:0] value = ctr;
+      if (taken && value != ScCtrMax) return ctr + 1'b1;
+      if (!taken && value != -ScCtrMax - 1) return ctr - 1'b1;
+      return ctr;
+    endfunction
+
+    function void sc_thr_step(bit sc_wrong);
+      sc_thr_ctr += sc_wrong ? 1 : -1;
+      if (sc_thr_ctr == 31) begin
+        if (sc_thr < ScThrMax) sc_thr++;
+        sc_thr_ctr = 0;
+        sc_thr_moves++;
+      end else if (sc_thr_ctr == -32) begin
+        if (sc_thr > ScThrMin) sc_thr--;
+        sc_thr_ctr = 0;
+        sc_thr_moves++;
+      end
+    endfunction
+
+    // Corrector and outcome-history writes of one entry, with the counters as the
+    // tables hold them now. The threshold moves here.
+    function void train_sc(bkw_ftq_entry_t entry, output bkw_sc_wr_t sc_wr,
+                           output bkw_imli_wr_t imli_wr);
+      vaddr_t pc = entry.block.start_pc;
+      logic [1:0] cond = cond_slots(entry.block);
+      sc_wr   = '0;
+      imli_wr = '0;
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = entry.block.slot[s];
+        bkw_sc_slot_meta_t meta = entry.meta.sc.slot[s];
+        bit outcome;
+        bit sc_dir;
+        if (!cond[s] || !entry.outcome.slot[s].valid || !trained_off(entry, slot.off)) continue;
+        outcome = entry.outcome.slot[s].taken;
+        imli_wr.en[s] = 1'b1;
+        imli_wr.idx[s] = imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli);
+        imli_wr.taken[s] = outcome;
+        if (!meta.used) continue;
+
+        sc_trained++;
+        sc_dir = !meta.sum[ScSumW-1];
+        if (sc_dir != meta.lane[1]) sc_thr_step(sc_dir != outcome);
+        if (sc_dir == outcome && meta.above) continue;
+        for (int t = 0; t < NumScTables; t++) begin
+          int idx = sc_entry(t, pc, entry.ckpt, meta.lane, meta.oh_j, meta.oh_j1);
+          logic [ScCtrW-1:0] old = tables.sc[t][s][idx];
+          logic [ScCtrW-1:0] next = sc_ctr_step(old, outcome);
+          if (!sc_table_on(t) || next == old) continue;
+          sc_wr[t][s] = '{en: 1'b1, idx: ScBiasIdxW'(idx), ctr: next};
+        end
+      end
+    endfunction
+
+    function int sc_idx_width(int table_idx);
+      return table_idx == 0 ? ScBiasIdxW : ScRowW;
+    endfunction
+
+    function void apply_sc(bkw_sc_wr_t sc_wr, bkw_imli_wr_t imli_wr, longint at);
+      for (int t = 0; t < NumScTables; t++)
+      for (int lane = 0; lane < 2; lane++)
+      if (sc_wr[t][lane].en) begin
+        int idx = int'(sc_wr[t][lane].idx) & ((1 << sc_idx_width(t)) - 1);
+        tables.write_sc(t, lane, idx, sc_wr[t][lane].ctr, at);
+      end
+      for (int s = 0; s < 2; s++) if (imli_wr.en[s]) tables.write_oh(imli_wr.idx[s], imli_wr.taken[s], at);
+    endfunction
+
+    // Rule stage of the entry accepted in the cycle before. Its writes land at the end
+    // of this cycle, after this cycle's reads, and the threshold is seen by S1 from
+    // the next cycle. A sweep holds the threshold and shows no writes.
+    function void sc_rule_stage(bkw_sc_wr_t seen_sc, bkw_imli_wr_t seen_imli);
+      bkw_sc_wr_t want_sc = '0;
+      bkw_imli_wr_t want_imli = '0;
+      bit active = rule_valid && rule_cycle == cycle;
+      vaddr_t pc = rule_entry.block.start_pc;
+      int ftq_idx = active ? rule_idx : -1;
+      if (rule_valid && rule_cycle <= cycle) rule_valid = 1'b0;
+      if (sweep_now[GRP_SC]) begin
+        sc_thr = ScThrInit;
+        sc_thr_ctr = 0;
+        return;
+      end
+      if (active && !rule_swept) train_sc(rule_entry, want_sc, want_imli);
+
+      for (int t = 0; t < NumScTables; t++)
+      for (int lane = 0; lane < 2; lane++) begin
+        string name = $sformatf("sc_wr[%0d][%0d]", t, lane);
+        bkw_sc_lane_wr_t want = want_sc[t][lane];
+        bkw_sc_lane_wr_t got = seen_sc[t][lane];
+        int width = sc_idx_width(t);
+        int idx = int'(got.idx) & ((1 << width) - 1);
+        check({name, ".en"}, ftq_idx, pc, want.en, got.en);
+        if (got.en !== 1'b1) continue;
+        sc_lane_writes++;
+        if (want.en) begin
+          check({name, ".idx"}, ftq_idx, pc, int'(want.idx) & ((1 << width) - 1), idx);
+          check({name, ".ctr"}, ftq_idx, pc, want.ctr, got.ctr);
+        end
+        if (tables.sc[t][lane][idx] == got.ctr)
+          unchanged_write(name, ftq_idx, pc, got, 1'b0);
+      end
+
+      check("imli_wr.en", ftq_idx, pc, want_imli.en, seen_imli.en);
+      for (int s = 0; s < 2; s++)
+      if (want_imli.en[s] && seen_imli.en[s]) begin
+        check($sformatf("imli_wr.idx[%0d]", s), ftq_idx, pc, want_imli.idx[s], seen_imli.idx[s]);
+        check($sformatf("imli_wr.taken[%0d]", s), ftq_idx, pc, want_imli.taken[s],
+              seen_imli.taken[s]);
+      end
+      if (seen_imli.en[0] === 1'b1) oh_writes++;
+      if (seen_imli.en[1] === 1'b1) oh_writes++;
+      apply_sc(seen_sc, seen_imli, cycle);
+    endfunction
+
+    // Early reads are in order, and a block written without one reads two cycles back
+    function void prune_sc_undo();
+      longint oldest = cycle - 4;
+      if (inflight.size() > 0 && inflight[0].cycle < oldest) oldest = inflight[0].cycle;
+      tables.prune_sc(oldest);
+    endfunction
+
+    function void report_corrector();
+      if (!sc_on) begin
+        $display("ref: corrector not compared, sc_wr is not observed");
+        return;
+      end
+      $display("ref: %0d slots used the corrector, %0d overrides, %0d trained", sc_used,
+               sc_overrides, sc_trained);
+      $display("ref: %0d corrector lane writes, %0d outcome-history writes", sc_lane_writes,
+               oh_writes);
+      $display("ref: threshold %0d after %0d moves, counter %0d", sc_thr, sc_thr_moves,
+               sc_thr_ctr);
     endfunction
 
     // UNSEEN CONTENTS
@@ -2036,6 +2397,7 @@ package bkw_ref_pkg;
       if (inflight[i].late && inflight[i].late_cycle < oldest_read)
         oldest_read = inflight[i].late_cycle;
       tables.prune_tage(oldest_read);
+      prune_sc_undo();
       prune_landed();
       for (int t = 0; t < TageTables; t++)
       while (tage_expected[t].size() > 0 &&
@@ -2074,15 +2436,18 @@ package bkw_ref_pkg;
     // Predicts along the committed path with every table write applied at once.
     // A block predicted taken at an offset that holds no traced branch restarts
     // at the next halfword, because the trace does not give the length of a
-    // non-branch instruction. The tagged tables take part whatever tage_on says.
+    // non-branch instruction. The tagged tables and the corrector take part whatever
+    // tage_on and sc_on say.
     function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc);
       bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0};
       vaddr_t pc = start_pc;
       int unsigned next = 0;
       bit tage_was_on = tage_on;
+      bit sc_was_on = sc_on;
 
       reset();
       tage_on = 1'b1;
+      sc_on = 1'b1;
       foreach (trace[i]) result.insns += trace[i].insns;
 
       while (next < trace.size()) begin
@@ -2096,6 +2461,8 @@ package bkw_ref_pkg;
         bkw_btb_wr_t btb_wr;
         bkw_bim_wr_t bim_wr;
         tage_writes_t tage_wr;
+        bkw_sc_wr_t sc_wr;
+        bkw_imli_wr_t imli_wr;
         logic [TageTables-1:0][1:0] aged;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
@@ -2108,6 +2475,9 @@ package bkw_ref_pkg;
         end
 
         snap.late = 1'b1;
+        snap.cycle = -1;
+        snap.sc_read = 1'b1;
+        snap.sc_thr = sc_thr;
         predict(snap, entry, op, 1'b0);
         block = entry.block;
         next_block = block.target;
@@ -2181,10 +2551,13 @@ package bkw_ref_pkg;
         if (any_write) tage_state = next_state;
         if (btb_wr.valid) tables.write_btb(btb_wr);
         if (bim_wr.valid) tables.write_bim(bim_wr);
+        train_sc(entry, sc_wr, imli_wr);
+        apply_sc(sc_wr, imli_wr, -1);
         hist.apply(path_op);
         pc = next_block;
       end
       tage_on = tage_was_on;
+      sc_on = sc_was_on;
       return result;
     endfunction
   endclass

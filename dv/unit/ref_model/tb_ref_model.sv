@@ -953,6 +953,356 @@ module tb_ref_model;
     expect_eq("pruned", model.tables.tage_undo.size(), 0);
   endtask
 
+  // CORRECTOR
+  // Block at 0x12340: pc[10:5] = pc[12:5] = pc[11:5] = 0x1a, pc[9:5] = 0x1a, pc[16:11] = 0x24,
+  // so the bias row is 0x3e.
+  localparam vaddr_t ScPc = 39'h1_2340;
+
+  function automatic logic [ScCtrW-1:0] ctr5(int value);
+    return ScCtrW'(value);
+  endfunction
+
+  task automatic test_sc_sum();
+    bkw_spec_t ckpt = '0;
+    bkw_sc_slot_meta_t meta;
+
+    model.reset();
+    ckpt.imli = 8'd5;
+    ckpt.folds.sc_idx[0] = 8'h55;  // row (0x1a ^ 0x55) >> 1 = 0x27
+    ckpt.folds.sc_idx[1] = 8'h0f;  // row 0x0a
+    ckpt.folds.sc_idx[2] = 8'hf0;  // row 0x75
+    ckpt.folds.sc_idx[3] = 8'h00;  // row 0x0d
+    model.tables.sc[0][1][8'hfa] = ctr5(15);  // bias lane {taken, not confident}
+    model.tables.sc[0][1][8'hfb] = ctr5(-16);  // bias lane {taken, confident}
+    model.tables.sc[1][1][8'h27] = ctr5(-16);
+    model.tables.sc[2][1][8'h0a] = ctr5(3);
+    model.tables.sc[3][1][8'h75] = ctr5(0);
+    model.tables.sc[4][1][8'h0d] = ctr5(-1);
+    model.tables.sc[5][1][8'h1f] = ctr5(7);  // 0x1a ^ imli 5
+    model.tables.sc[6][1][8'h6a] = ctr5(-5);  // {0x1a, oh_j 1, oh_j1 0}
+    model.tables.sc[0][0][8'hfa] = ctr5(-16);  // slot 0 lane, not read by slot 1
+
+    // 31 - 31 + 7 + 1 - 1 + 15 - 9
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b0, 1'b1, 1'b0, 12, -1);
+    expect_eq("sc used", meta.used, 1);
+    expect_eq("sc bias lane", meta.lane, 2'b10);
+    expect_eq("sc sum", meta.sum, 10'sd13);
+    expect_eq("sc sum at threshold 12", meta.above, 1);
+    expect_eq("sc oh bits", {meta.oh_j, meta.oh_j1}, 2'b10);
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b0, 1'b1, 1'b0, 14, -1);
+    expect_eq("sc sum below threshold 14", meta.above, 0);
+
+    // The confident lane takes the other bias entry: 13 - 31 - 31
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b1, 1'b1, 1'b0, 12, -1);
+    expect_eq("sc confident lane", meta.lane, 2'b11);
+    expect_eq("sc confident sum", meta.sum, -10'sd49);
+    expect_eq("sc negative sum above", meta.above, 1);
+
+    // Without the IMLI components: 13 - 15 + 9
+    model.imli_off = 1'b1;
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b0, 1'b1, 1'b0, 12, -1);
+    expect_eq("sc sum without IMLI", meta.sum, 10'sd7);
+    model.imli_off = 1'b0;
+
+    // A read before a write sees the old counter
+    model.tables.write_sc(5, 1, 8'h1f, ctr5(-7), 30);
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b0, 1'b1, 1'b0, 12, 30);
+    expect_eq("sc read before the write", meta.sum, 10'sd13);
+    meta = model.sc_slot_predict(ScPc, ckpt, 1, 1'b1, 1'b0, 1'b1, 1'b0, 12, 31);
+    expect_eq("sc read after the write", meta.sum, -10'sd15);
+    model.tables.prune_sc(31);
+    expect_eq("sc undo pruned", model.tables.sc_undo.size(), 0);
+
+    expect_eq("confident -4", tage_confident(3'd2, 3'b100), 1);
+    expect_eq("confident 2", tage_confident(3'd2, 3'b010), 1);
+    expect_eq("weak -1", tage_confident(3'd2, 3'b111), 0);
+    expect_eq("bimodal provider", tage_confident(3'd0, 3'b011), 0);
+  endtask
+
+  // A conditional branch at offset 4 and one at offset 9, both forward. The bimodal table
+  // says not taken and no tagged table hits, so the bias lane is 0.
+  task automatic test_sc_override();
+    btb_set_t set = '0;
+    bkw_rd_req_t rd = '{valid: 1'b1, pc: ScPc, priv: '0, asid_hash: '0};
+    read_snap_t snap;
+    bkw_ftq_entry_t entry;
+    bkw_spec_op_t op;
+
+    model.reset();
+    model.tage_on = 1'b1;
+    model.sc_on = 1'b1;
+    set[0] = way_entry(ScPc, 4'd4, BR_COND, 0, ScPc + 39'h40, 0);
+    set[1] = way_entry(ScPc, 4'd9, BR_COND, 0, ScPc + 39'h40, 1);
+    model.tables.btb[btb_set(ScPc)] = set;
+    model.tables.sc[0][0][8'hf8] = ctr5(15);
+    model.tables.oh[8'hd1] = 1'b1;  // {0x1a, 3'd2} ^ imli 3
+    model.hist.imli = 8'd3;
+    model.hist.imli_vec[2] = 1'b1;  // {pc[5], 3'd2}
+    snap = model.tables.snapshot(rd, 0, 0);
+    snap.late = 1'b1;
+    snap.sc_read = 1'b1;
+    snap.sc_thr = 12;
+    snap.cycle = -1;
+
+    // 31 + 6 overrides the TAGE direction
+    model.predict(snap, entry, op);
+    expect_eq("override read", entry.meta.sc.read, 1);
+    expect_eq("override tage not taken", entry.meta.tage.slot[0].tage_taken, 0);
+    expect_eq("override slot 0", entry.meta.sc.slot[0], bkw_sc_slot_meta_t'{used: 1'b1, lane: 2'b00, sum: 10'sd37,
+              above: 1'b1, oh_j: 1'b1, oh_j1: 1'b1});
+    expect_eq("override taken", entry.block.taken, 1);
+    expect_eq("override end", entry.block.end_off, 4);
+    expect_eq("slot 1 sum", entry.meta.sc.slot[1].sum, 10'sd7);
+    expect_eq("slot 1 below", entry.meta.sc.slot[1].above, 0);
+    expect_eq("vector write up to the end", op.vec_en, 2'b01);
+    expect_eq("vector index", op.vec_idx[0], 4'd2);
+    expect_eq("vector bit", op.vec_bit[0], 1);
+
+    // Below the threshold the TAGE direction stands
+    snap.sc_thr = 38;
+    model.predict(snap, entry, op);
+    expect_eq("no override above", entry.meta.sc.slot[0].above, 0);
+    expect_eq("no override taken", entry.block.taken, 0);
+    expect_eq("vector writes of both slots", op.vec_en, 2'b11);
+    expect_eq("slot 1 vector index", op.vec_idx[1], 4'd4);
+
+    // An unread corrector leaves lane, sum and flag at zero and keeps the outcome bits
+    snap.sc_read = 1'b0;
+    model.predict(snap, entry, op);
+    expect_eq("unread", entry.meta.sc.read, 0);
+    expect_eq("unread slot 0", entry.meta.sc.slot[0], bkw_sc_slot_meta_t'{used: 1'b0, lane: 2'b00, sum: 10'sd0,
+              above: 1'b0, oh_j: 1'b1, oh_j1: 1'b1});
+    expect_eq("unread taken", entry.block.taken, 0);
+
+    // Without the tagged read the slot does not use it
+    snap.sc_read = 1'b1;
+    snap.late = 1'b0;
+    model.predict(snap, entry, op);
+    expect_eq("no tagged read", entry.meta.sc.slot[0].used, 0);
+    model.tage_on = 1'b0;
+    model.sc_on = 1'b0;
+  endtask
+
+  function automatic bkw_ftq_entry_t sc_entry_taken(bit taken, int sum, bit above);
+    bkw_ftq_entry_t entry = '0;
+    entry.block.start_pc = ScPc;
+    entry.block.end_off = 15;
+    entry.block.slot[0] = make_slot(4'd4, BR_COND, 0, ScPc + 39'h40);
+    entry.ckpt.imli = 8'd3;
+    entry.meta.tage.read = 1'b1;
+    entry.meta.sc.read = 1'b1;
+    entry.meta.sc.slot[0] = '{used: 1'b1, lane: 2'b00, sum: sc_sum_t'(sum), above: above,
+                              oh_j: 1'b1, oh_j1: 1'b1};
+    entry.outcome.slot[0] = '{valid: 1'b1, taken: taken, target: ScPc + 39'h40};
+    return entry;
+  endfunction
+
+  task automatic test_sc_training();
+    bkw_ftq_entry_t entry = sc_entry_taken(1'b1, 5, 1'b0);
+    bkw_sc_wr_t sc;
+    bkw_imli_wr_t imli;
+
+    // Right but below the threshold: all seven counters move, the threshold counter falls
+    model.reset();
+    model.train_sc(entry, sc, imli);
+    expect_eq("bias write", sc[0][0], bkw_sc_lane_wr_t'{en: 1'b1, idx: 8'hf8, ctr: ctr5(1)});
+    for (int t = 1; t <= 4; t++) expect_eq("global write", sc[t][0], bkw_sc_lane_wr_t'{en: 1, idx: 8'h0d, ctr: 1});
+    expect_eq("SIC write", sc[5][0], bkw_sc_lane_wr_t'{en: 1'b1, idx: 8'h19, ctr: ctr5(1)});
+    expect_eq("OH write", sc[6][0], bkw_sc_lane_wr_t'{en: 1'b1, idx: 8'h6b, ctr: ctr5(1)});
+    expect_eq("other lane", sc[0][1].en, 0);
+    expect_eq("history write", imli, bkw_imli_wr_t'{en: 2'b01, idx: {8'h00, 8'hd1}, taken: 2'b01});
+    expect_eq("right corrector", model.sc_thr_ctr, -1);
+    expect_eq("threshold kept", model.sc_thr, 12);
+
+    // Saturated counters are not written
+    foreach (model.tables.sc[t]) model.tables.sc[t][0][t == 0 ? 8'hf8 : t == 5 ? 8'h19 :
+                                                       t == 6 ? 8'h6b : 8'h0d] = ctr5(15);
+    model.train_sc(entry, sc, imli);
+    expect_eq("saturated", sc, '0);
+
+    // Right and above the threshold trains no counter
+    model.reset();
+    entry = sc_entry_taken(1'b1, 20, 1'b1);
+    model.train_sc(entry, sc, imli);
+    expect_eq("confident and right", sc, '0);
+    expect_eq("history written anyway", imli.en, 2'b01);
+
+    // Agreeing with TAGE leaves the threshold alone
+    entry = sc_entry_taken(1'b0, -3, 1'b0);
+    model.train_sc(entry, sc, imli);
+    expect_eq("agrees with TAGE", model.sc_thr_ctr, -1);
+    expect_eq("agreeing counter", sc[0][0].ctr, ctr5(-1));
+
+    // Thirty-one wrong overrides grow the threshold
+    model.sc_thr_ctr = 0;
+    entry = sc_entry_taken(1'b0, 5, 1'b0);
+    for (int n = 0; n < 30; n++) model.train_sc(entry, sc, imli);
+    expect_eq("counter at 30", model.sc_thr_ctr, 30);
+    expect_eq("threshold before", model.sc_thr, 12);
+    model.train_sc(entry, sc, imli);
+    expect_eq("threshold grows", model.sc_thr, 13);
+    expect_eq("counter returns to 0", model.sc_thr_ctr, 0);
+
+    // Thirty-two right ones shrink it
+    entry = sc_entry_taken(1'b1, 5, 1'b0);
+    for (int n = 0; n < 32; n++) model.train_sc(entry, sc, imli);
+    expect_eq("threshold shrinks", model.sc_thr, 12);
+    expect_eq("counter returns to 0 again", model.sc_thr_ctr, 0);
+
+    // Bounds
+    model.sc_thr = 31;
+    model.sc_thr_ctr = 30;
+    entry = sc_entry_taken(1'b0, 5, 1'b0);
+    model.train_sc(entry, sc, imli);
+    expect_eq("threshold at most 31", model.sc_thr, 31);
+    model.sc_thr = 6;
+    model.sc_thr_ctr = -31;
+    entry = sc_entry_taken(1'b1, 5, 1'b0);
+    model.train_sc(entry, sc, imli);
+    expect_eq("threshold at least 6", model.sc_thr, 6);
+
+    // A slot that did not use the corrector writes the history only, and a slot after
+    // the end nothing
+    model.reset();
+    entry.meta.sc.slot[0].used = 1'b0;
+    model.train_sc(entry, sc, imli);
+    expect_eq("unused slot", sc, '0);
+    expect_eq("unused slot history", imli.en, 2'b01);
+    entry.block.end_off = 3;
+    model.train_sc(entry, sc, imli);
+    expect_eq("after the end", imli.en, 2'b00);
+  endtask
+
+  // Writes of the rule stage land at the end of the cycle after acceptance
+  task automatic test_sc_rule_stage();
+    bkw_ftq_entry_t entry = sc_entry_taken(1'b1, 5, 1'b0);
+    bkw_sc_wr_t sc = '0;
+    bkw_imli_wr_t imli = '0;
+
+    model.reset();
+    model.sc_on = 1'b1;
+    model.cycle = 100;
+    model.sc_accept(entry, 0);
+    model.sc_rule_stage('0, '0);
+    expect_eq("nothing in the cycle of acceptance", model.mismatches, 0);
+    model.cycle = 101;
+    sc[0][0] = '{en: 1'b1, idx: 8'hf8, ctr: ctr5(1)};
+    for (int t = 1; t <= 4; t++) sc[t][0] = '{en: 1'b1, idx: 8'h0d, ctr: ctr5(1)};
+    sc[5][0] = '{en: 1'b1, idx: 8'h19, ctr: ctr5(1)};
+    sc[6][0] = '{en: 1'b1, idx: 8'h6b, ctr: ctr5(1)};
+    imli.en[0] = 1'b1;
+    imli.idx[0] = 8'hd1;
+    imli.taken[0] = 1'b1;
+    model.sc_rule_stage(sc, imli);
+    expect_eq("rule stage writes", model.mismatches, 0);
+    expect_eq("bias landed", model.tables.sc[0][0][8'hf8], ctr5(1));
+    expect_eq("history landed", model.tables.oh[8'hd1], 1);
+    expect_eq("read in the rule stage cycle", model.tables.oh_at(8'hd1, 101), 0);
+    expect_eq("read in the next cycle", model.tables.oh_at(8'hd1, 102), 1);
+    expect_eq("threshold counter", model.sc_thr_ctr, -1);
+    model.cycle = 102;
+    model.sc_rule_stage('0, '0);
+    expect_eq("one rule stage", model.mismatches, 0);
+
+    // A sweep in the cycle of acceptance suppresses the writes and holds the threshold
+    model.sc_thr = 20;
+    model.sweep_now[GRP_SC] = 1'b1;
+    model.sc_accept(entry, 0);
+    model.sweep_now[GRP_SC] = 1'b0;
+    model.cycle = 103;
+    model.sc_rule_stage('0, '0);
+    expect_eq("swept at acceptance", model.mismatches, 0);
+    model.sweep_now[GRP_SC] = 1'b1;
+    model.sc_rule_stage('0, '0);
+    expect_eq("threshold held", model.sc_thr, 12);
+    model.sweep_now[GRP_SC] = 1'b0;
+    model.sc_on = 1'b0;
+  endtask
+
+  // Vector writes of the back-end repair and of the history
+  task automatic test_imli_vector();
+    bkw_ftq_entry_t entry = '0;
+    bkw_resolve_t res;
+    bkw_spec_op_t op = '0;
+    bkw_ref_hist hist = new();
+    bkw_spec_t ckpt;
+
+    entry.block.start_pc = 39'h4_0020;  // pc[5] = 1
+    entry.block.end_off = 15;
+    entry.block.slot[0] = make_slot(4'd3, BR_COND, 0, 39'h4_0100);
+    entry.block.slot[1] = make_slot(4'd9, BR_COND, 1, 39'h4_0100);
+    entry.meta.sc.slot[0].oh_j = 1'b1;
+    res = make_resolve(0, 4'd9, BR_COND, 1, 39'h4_0100, 1);
+    op = model.resolve_op(entry, res);
+    expect_eq("repair writes both", op.vec_en, 2'b11);
+    expect_eq("repair slot 0 index", op.vec_idx[0], 4'b1001);
+    expect_eq("repair slot 1 index", op.vec_idx[1], 4'b1100);
+    expect_eq("repair bits", op.vec_bit, 2'b01);
+    res.br_type = BR_NONE;
+    op = model.resolve_op(entry, res);
+    expect_eq("trap at slot 1", op.vec_en, 2'b01);
+    res = make_resolve(0, 4'd2, BR_JUMP, 1, 39'h4_0100, 1);
+    op = model.resolve_op(entry, res);
+    expect_eq("before both slots", op.vec_en, 2'b00);
+
+    // The later write of one bit wins, and a restore brings the vector back
+    op = '0;
+    op.vec_en = 2'b11;
+    op.vec_idx[0] = 4'd5;
+    op.vec_idx[1] = 4'd5;
+    op.vec_bit = 2'b01;
+    hist.apply(op);
+    expect_eq("later write wins", hist.imli_vec, 16'h0000);
+    op.vec_en = 2'b01;
+    hist.apply(op);
+    expect_eq("vector bit", hist.imli_vec, 16'h0020);
+    ckpt = hist.ckpt();
+    expect_eq("vector in the checkpoint", ckpt.imli_vec, 16'h0020);
+    hist.reset();
+    hist.restore(ckpt);
+    expect_eq("vector restored", hist.imli_vec, 16'h0020);
+  endtask
+
+  // One inner loop of 16 iterations whose branch repeats the outcome of the previous outer
+  // iteration at the iteration before (the IMLI-OH case). The loop branch sits three windows
+  // further on, so that it shares neither an outcome-history entry nor a j-1 vector bit with
+  // the branch at any IMLI value of the loop.
+  task automatic test_sc_trace();
+    bkw_trace_rec_t trace[$];
+    bkw_accuracy_t with_imli;
+    bkw_accuracy_t without;
+    logic [15:0] lfsr = 16'hace1;
+    bit row[16];
+    bit prev[16];
+
+    foreach (row[j]) row[j] = 1'b0;
+    for (int i = 0; i < 120; i++) begin
+      bit out;
+      prev = row;
+      for (int j = 0; j < 16; j++) begin
+        if (j == 0) begin
+          lfsr = lfsr_step(lfsr, out);
+          row[j] = out;
+        end else begin
+          row[j] = prev[j-1];
+        end
+        trace.push_back('{pc: 39'h1004, rvc: 0, br_type: BR_COND, taken: row[j],
+                        target: 39'h1040, insns: 2});
+        trace.push_back('{pc: 39'h1064, rvc: 0, br_type: BR_COND, taken: j != 15,
+                        target: j != 15 ? 39'h1000 : 39'h1068, insns: 2});
+      end
+      trace.push_back('{pc: 39'h1068, rvc: 0, br_type: BR_JUMP, taken: 1, target: 39'h1000,
+                      insns: 1});
+    end
+    with_imli = model.run_trace(trace, 39'h1000);
+    model.imli_off = 1'b1;
+    without = model.run_trace(trace, 39'h1000);
+    model.imli_off = 1'b0;
+    $display("IMLI-OH trace: %0d mispredicts with IMLI, %0d without", with_imli.misp,
+             without.misp);
+    expect_eq("IMLI-OH halves the mispredicts", with_imli.misp * 2 < without.misp, 1);
+  endtask
+
   // IMMEDIATE TRAINING
   task automatic test_trace();
     bkw_trace_rec_t trace  [$];
@@ -996,6 +1346,12 @@ module tb_ref_model;
     test_unseen_contents();
     test_tage_undo();
     test_trace();
+    test_sc_sum();
+    test_sc_override();
+    test_sc_training();
+    test_sc_rule_stage();
+    test_imli_vector();
+    test_sc_trace();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model self-test failed");
     $finish;
