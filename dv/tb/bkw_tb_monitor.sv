@@ -1,7 +1,8 @@
 // Ports the monitor does not read yet stay so that the testbench connects every
 // DUT port. The sampling process is testbench code and uses blocking assignments.
 // tage_wr_i may be left open while the design has no tagged tables. The model
-// then checks TAGE only when +tage is given.
+// then checks TAGE only when +tage is given. sc_wr_i works the same way for the
+// corrector, with +sc.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 module bkw_tb_monitor
@@ -35,6 +36,8 @@ module bkw_tb_monitor
     input  bkw_btb_wr_t          btb_wr_i,
     input  bkw_bim_wr_t          bim_wr_i,
     input  bkw_tage_wr_t   [7:0] tage_wr_i,
+    input  bkw_sc_wr_t           sc_wr_i,
+    input  bkw_imli_wr_t         imli_wr_i,
     input  logic                 train_valid_i,
     input  logic                 train_ready_i,
     input  bkw_ftq_entry_t       train_entry_i,
@@ -98,6 +101,7 @@ module bkw_tb_monitor
       if (!tage_decided) begin
         tage_decided  = 1'b1;
         model.tage_on = $test$plusargs("tage") || !$isunknown(tage_valid());
+        model.sc_on   = $test$plusargs("sc") || !$isunknown(sc_wr_i);
       end
       model.tage_parked = pwr_req_i || pwr_ack_i;
 
@@ -123,6 +127,7 @@ module bkw_tb_monitor
       if (model.tage_on)
         for (int t = 0; t < TageTables; t++)
         if (tage_wr_i[t].valid === 1'b1) model.tage_write(t, tage_wr_i[t]);
+      if (model.sc_on) model.sc_rule_stage(sc_wr_i, imli_wr_i);
 
       // RESOLVE, COMMIT AND S2 WRITE
       void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));
@@ -155,6 +160,7 @@ module bkw_tb_monitor
     model.final_check();
     mismatches = model.mismatches;
     model.report();
+    model.report_corrector();
   endfunction
 
   final report();

@@ -1560,6 +1560,8 @@ package bkw_tb_pkg;
     bkw_btb_wr_t    btb_wr;
     bkw_bim_wr_t    bim_wr;
     tage_wr_set_t   tage_wr;
+    bkw_sc_wr_t     sc_wr;
+    bkw_imli_wr_t   imli_wr;
     logic           train_valid;
     logic           train_ready;
     bkw_ftq_entry_t train_entry;
@@ -3041,6 +3043,15 @@ package bkw_tb_pkg;
         $display("METRIC mpki_ratio %0.3f", ratio);
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
+      end
+
+      // Baseline without IMLI-SIC and IMLI-OH, for the trace programs
+      if (trace_oracle != null) begin
+        bkw_ref_pkg::bkw_ref_model plain = new();
+        bkw_ref_pkg::bkw_accuracy_t accuracy;
+        plain.imli_off = 1'b1;
+        accuracy = plain.run_trace(backend.trace, image.boot_addr);
+        $display("METRIC mpki_model_no_imli %0.3f", bkw_ref_pkg::mpki(accuracy));
       end
       $display("METRIC mispredicts %0d", backend.mispredicts);
       $display("METRIC traps %0d", backend.traps);

@@ -80,6 +80,8 @@ module tb_bpu;
       .btb_wr_i       (dut.btb_wr),
       .bim_wr_i       (dut.bim_wr),
       .tage_wr_i      (dut.tage_wr),
+      .sc_wr_i        (dut.sc_wr),
+      .imli_wr_i      (dut.imli_wr),
       .train_valid_i  (dut.train_valid),
       .train_ready_i  (dut.train_ready),
       .train_entry_i  (dut.train_entry),
@@ -150,6 +152,8 @@ module tb_bpu;
     seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
     seen.tage_wr = dut.tage_wr;
+    seen.sc_wr = dut.sc_wr;
+    seen.imli_wr = dut.imli_wr;
     seen.since_release = rst_n ? since_release : 0;
     return seen;
   endfunction
