@@ -127,4 +127,53 @@ The vector is part of the speculative state and of every checkpoint. A block wri
 Early correction
 ----------------
 
-A four-entry buffer holds, for each recent direction mispredict of a conditional slot, the FTQ index, the provider table (bimodal or tagged table t), row, lane and the provider counter trained with the resolved outcome. It is filled one cycle after the resolve. S1 takes a bimodal value from the buffer in place of the table value, and S2 a tagged provider counter, until the entry's training write for that table lands, its training writes nothing to that table, or the entry is squashed. The oldest entry is replaced when the buffer is full. The buffer is not built yet.
+A direction mispredict trains its counter only when the entry commits and its write lands, which can take tens of cycles. A tight loop would repeat the mispredict on every instance predicted meanwhile, so a four-entry buffer keeps the trained counter from the resolve until the write lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``valid``
+     - the entry holds a counter
+   * - ``ftq_idx``
+     - FTQ entry of the mispredicted branch
+   * - ``table``
+     - 0 for the bimodal table, t for tagged table t
+   * - ``row``
+     - bimodal row ``bim_row(pc)``, or the entry's row index for table t
+   * - ``position``
+     - offset of the branch for the bimodal table, slot lane s for a tagged table
+   * - ``tag``
+     - the entry's tag for table t (unused for the bimodal table)
+   * - ``ctr``
+     - the provider's counter moved toward the resolved outcome: ``{prediction, hysteresis}`` of the bimodal entry, or the 3-bit tagged counter
+   * - ``formed``
+     - the entry's training has written the counter into a record
+
+Filling
+~~~~~~~
+
+When the winning resolve of a back-end mispredict is a ``BR_COND`` branch at a valid conditional slot s of its entry, the buffer takes that slot's provider at the end of the resolve cycle, so the first block after the redirect finds it in S1 and S2. The provider is ``meta.tage.slot[s].provider`` for an entry that read the tagged tables and the bimodal table otherwise. The counter comes from the entry as the FTQ holds it in the resolve cycle (saved values kept current with landed writes), moved toward the resolved outcome with saturation. An entry with the same table, row, position and, for a tagged table, tag is replaced. Otherwise the fill takes the lowest invalid entry or, with none invalid, the entry at a two-bit pointer that then advances.
+
+Use
+~~~
+
+* S1, in the cycle it fires, replaces the bimodal value of every entry for the bimodal table whose row is the row of its block: the prediction bit at ``position`` and the hysteresis bit of its lane take ``ctr``. The replaced row gives the S1 directions and is the row that the FTQ entry saves.
+* S2, in the cycle it writes the FTQ, replaces the counter of lane s of tagged table t by ``ctr`` for every entry whose table is t, whose row and tag are the block's index and tag for table t, and whose position is s, before the provider and alternate are chosen. The replaced counters are those that the FTQ entry saves.
+
+Release
+~~~~~~~
+
+An entry is invalidated at the end of a cycle in which one of these happens:
+
+* its counter is not formed yet and a back-end redirect discards its FTQ entry;
+* the rule stage trains its FTQ entry and the record writes nothing at its table, row and position (the low column of lane s for a tagged table), and otherwise the counter is formed in that cycle;
+* its counter was formed in an earlier cycle and a write of its table that covers its row and position lands;
+* its table's group is swept.
+
+The rule stage knows the FTQ index of its entry because training passes it along with the entry.
+
+A write formed by an older record can land after the rule stage and release the entry before its own write lands. The table then gives the older value for a few cycles. We accept this because it only delays learning and keeps the release free of record tracking.
+

@@ -12,6 +12,8 @@ bkw_bimodal.sv
 bkw_bim_train.sv
 bkw_tage.sv
 bkw_tage_train.sv
+bkw_sc.sv
+bkw_imli.sv
 bkw_ftq_patch.sv
 bkw_ftq_log.sv
 bkw_ftq_snoop.sv

@@ -33,6 +33,7 @@ module bkw_bpu
   logic btb_clk;
   logic bim_clk;
   logic tage_clk;
+  logic sc_clk;
 
   bkw_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -65,6 +66,13 @@ module bkw_bpu
       .clk_o    (tage_clk)
   );
 
+  bkw_clock_gate u_sc_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_SC]),
+      .test_en_i(test_en_i),
+      .clk_o    (sc_clk)
+  );
+
   // PREDICTION NETS
   bkw_rd_req_t                           s0_blk;
   bkw_rd_req_t                           s1_blk;
@@ -91,6 +99,18 @@ module bkw_bpu
   bkw_tage_meta_t                        tage_meta;
   bkw_tage_wr_t    [Cfg.tage_tables-1:0] tage_wr;
   logic                                  tage_busy;
+
+  // CORRECTOR NETS
+  bkw_sc_rd_t                            sc_rd;
+  bkw_sc_s1_t                            sc_s1;
+  bkw_sc_opts_t    [                1:0] sc_opts;
+  logic            [    OhPositions-1:0] imli_oh;
+  bkw_ftq_entry_t                        rule_entry;
+  logic                                  sc_train;
+  bkw_sc_wr_t                            sc_wr;
+  bkw_imli_wr_t                          imli_wr;
+  logic                                  sc_busy;
+  logic                                  imli_busy;
 
   // QUEUE AND TRAINING NETS
   bkw_ftq_wr_t                           ftq_wr;
@@ -141,6 +161,10 @@ module bkw_bpu
       .tage_req_o     (tage_req),
       .tage_base_dir_o(tage_base_dir),
       .tage_meta_i    (tage_meta),
+      .sc_rd_o        (sc_rd),
+      .sc_s1_o        (sc_s1),
+      .sc_opts_i      (sc_opts),
+      .imli_oh_i      (imli_oh),
       .s1_redirect_o  (s1_redirect),
       .s2_redirect_o  (s2_redirect),
       .s0_fire_o      (s0_fire),
@@ -211,6 +235,37 @@ module bkw_bpu
       .busy_o    (tage_busy)
   );
 
+  // CORRECTOR AND IMLI OUTCOME HISTORY
+  bkw_sc #(
+      .Cfg(Cfg)
+  ) u_sc (
+      .clk_i  (sc_clk),
+      .rst_ni (rst_n),
+      .rd_i   (sc_rd),
+      .s1_i   (sc_s1),
+      .s1_o   (sc_opts),
+      .train_i(sc_train),
+      .entry_i(rule_entry),
+      .wr_o   (sc_wr),
+      .sweep_i(sweep),
+      .busy_o (sc_busy)
+  );
+
+  bkw_imli #(
+      .Cfg(Cfg)
+  ) u_imli (
+      .clk_i    (sc_clk),
+      .rst_ni   (rst_n),
+      .rd_pc_i  (s0_blk.pc),
+      .rd_imli_i(spec.imli),
+      .oh_o     (imli_oh),
+      .train_i  (sc_train),
+      .entry_i  (rule_entry),
+      .wr_o     (imli_wr),
+      .sweep_i  (sweep),
+      .busy_o   (imli_busy)
+  );
+
   // FETCH TARGET QUEUE
   bkw_ftq #(
       .Cfg(Cfg)
@@ -261,6 +316,8 @@ module bkw_bpu
       .bim_wr_o     (bim_wr),
       .tage_wr_o    (tage_wr),
       .use_alt_o    (tage_use_alt),
+      .rule_entry_o (rule_entry),
+      .sc_train_o   (sc_train),
       .group_busy_o (update_group_busy),
       .busy_o       (update_busy)
   );
@@ -271,6 +328,7 @@ module bkw_bpu
     group_busy[GRP_BTB]  = group_busy[GRP_BTB] || btb_busy;
     group_busy[GRP_BIM]  = group_busy[GRP_BIM] || bim_busy;
     group_busy[GRP_TAGE] = group_busy[GRP_TAGE] || tage_busy;
+    group_busy[GRP_SC]   = group_busy[GRP_SC] || sc_busy || imli_busy;
   end
 
   bkw_pm #(
@@ -290,11 +348,11 @@ module bkw_bpu
       .clk_en_o     (clk_en)
   );
 
-  // Only the BTB, bimodal and TAGE groups have tables so far. The overrides and the summary
-  // busy flag are left for the testbench to observe.
+  // The indirect and return-stack groups have no tables yet. The overrides, the summary busy
+  // flag and the corrector writes are left for the testbench to observe.
   logic unused_nets;
 
-  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy};
+  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

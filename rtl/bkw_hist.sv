@@ -80,10 +80,10 @@ module bkw_hist
     assign imli_cleared = step_upd[u].op.imli_clear ? '0 : base.imli;
 
     always_comb begin
-      next.ptr   = step_push[u] ? base.ptr + ghist_ptr_t'(2) : base.ptr;
-      next.path  = step_push[u] ? path_next(base.path, step_upd[u].op.br_pc) : base.path;
+      next.ptr = step_push[u] ? base.ptr + ghist_ptr_t'(2) : base.ptr;
+      next.path = step_push[u] ? path_next(base.path, step_upd[u].op.br_pc) : base.path;
       next.folds = folds_next;
-      next.ras   = base.ras;
+      next.ras = base.ras;
       next.imli_vec = vec_next;
       if (step_upd[u].op.imli_inc && imli_cleared != ImliMax) begin
         next.imli = imli_cleared + imli_t'(1);

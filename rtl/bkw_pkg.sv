@@ -107,7 +107,9 @@ package bkw_pkg;
   localparam int unsigned ScIdxW = $clog2(BKW_CFG.sc_entries);
   localparam int unsigned ScCtrW = BKW_CFG.sc_ctr_bits;
   localparam int unsigned ScRowW = ScIdxW - 1;  // entries of a lane in a global, SIC or OH table
-  localparam int unsigned ScBiasIdxW = $clog2(BKW_CFG.sc_bias_entries / 2);  // bias entries of a lane
+  localparam int unsigned ScBiasIdxW = $clog2(
+      BKW_CFG.sc_bias_entries / 2
+  );  // bias entries of a lane
   localparam int unsigned NumScTables = BKW_CFG.sc_tables + 3;  // bias, global, IMLI-SIC, IMLI-OH
   localparam int unsigned ScSumW = 10;
   localparam int unsigned ScThrW = 5;
@@ -322,16 +324,16 @@ package bkw_pkg;
 
   // Effect of one block on the speculative state
   typedef struct packed {
-    logic   valid;
-    logic   taken;
-    vaddr_t br_pc;
-    vaddr_t target;
-    logic   call;
-    logic   ret;
-    vaddr_t ret_addr;
-    logic   imli_clear;
-    logic   imli_inc;
-    logic [1:0]                  vec_en;   // j-1 vector writes in slot order, the later wins
+    logic                        valid;
+    logic                        taken;
+    vaddr_t                      br_pc;
+    vaddr_t                      target;
+    logic                        call;
+    logic                        ret;
+    vaddr_t                      ret_addr;
+    logic                        imli_clear;
+    logic                        imli_inc;
+    logic [1:0]                  vec_en;      // j-1 vector writes in slot order, the later wins
     logic [1:0][ImliVecIdxW-1:0] vec_idx;
     logic [1:0]                  vec_bit;
   } bkw_spec_op_t;
@@ -577,8 +579,7 @@ package bkw_pkg;
   localparam logic [BimLaneW-1:0] BimLaneInit = 5'b10000;
 
   // TAGE confidence: a tagged provider whose counter is -4, -3, 2 or 3
-  function automatic logic tage_confident(logic [TageProvW-1:0] provider,
-                                          logic [TageCtrW-1:0] ctr);
+  function automatic logic tage_confident(logic [TageProvW-1:0] provider, logic [TageCtrW-1:0] ctr);
     return (provider != '0) && (ctr[TageCtrW-1] != ctr[TageCtrW-2]);
   endfunction
 
@@ -602,8 +603,7 @@ package bkw_pkg;
   endfunction
 
   // IMLI outcome history index of the instruction pair at off[3:1] of a block at pc
-  function automatic logic [ImliOhIdxW-1:0] imli_oh_index(vaddr_t pc, logic [2:0] pos,
-                                                          imli_t imli);
+  function automatic logic [ImliOhIdxW-1:0] imli_oh_index(vaddr_t pc, logic [2:0] pos, imli_t imli);
     return {pc[9:5], pos} ^ imli;
   endfunction
 

@@ -7,35 +7,39 @@ module bkw_pred_pipe
     parameter type redirect_t = bkw_redirect_t,
     parameter type ftq_wr_t = bkw_ftq_wr_t
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  ctx_t                  ctx_i,
-    input  bkw_sweep_t            sweep_i,
-    output bkw_rd_req_t           s0_blk_o,
-    output bkw_rd_req_t           s1_blk_o,
-    output bkw_rd_req_t           early_rd_o,
-    output bkw_rd_req_t           late_rd_o,
-    output bkw_rd_req_t           ubtb_lookup_o,
-    input  bkw_ubtb_resp_t        ubtb_resp_i,
-    output bkw_ubtb_train_t       ubtb_train_o,
-    input  bkw_btb_resp_t         btb_resp_i,
-    input  bkw_bim_row_t          bim_row_i,
-    input  bkw_spec_t             spec_i,
-    input  bkw_leave_t            leave_i,
-    output bkw_hist_upd_t         hist_upd_o,
-    input  logic                  alloc_ready_i,
-    input  ftq_idx_t              alloc_idx_i,
-    output ftq_wr_t               ftq_wr_o,
-    input  redirect_t             be_redirect_i,
-    input  logic                  stall_early_i,
-    input  logic                  stall_late_i,
-    output bkw_tage_req_t         tage_req_o,
-    output logic            [1:0] tage_base_dir_o,
-    input  bkw_tage_meta_t        tage_meta_i,
-    output logic                  s1_redirect_o,
-    output logic                  s2_redirect_o,
-    output logic                  s0_fire_o,
-    output logic                  s1_fire_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  ctx_t                              ctx_i,
+    input  bkw_sweep_t                        sweep_i,
+    output bkw_rd_req_t                       s0_blk_o,
+    output bkw_rd_req_t                       s1_blk_o,
+    output bkw_rd_req_t                       early_rd_o,
+    output bkw_rd_req_t                       late_rd_o,
+    output bkw_rd_req_t                       ubtb_lookup_o,
+    input  bkw_ubtb_resp_t                    ubtb_resp_i,
+    output bkw_ubtb_train_t                   ubtb_train_o,
+    input  bkw_btb_resp_t                     btb_resp_i,
+    input  bkw_bim_row_t                      bim_row_i,
+    input  bkw_spec_t                         spec_i,
+    input  bkw_leave_t                        leave_i,
+    output bkw_hist_upd_t                     hist_upd_o,
+    input  logic                              alloc_ready_i,
+    input  ftq_idx_t                          alloc_idx_i,
+    output ftq_wr_t                           ftq_wr_o,
+    input  redirect_t                         be_redirect_i,
+    input  logic                              stall_early_i,
+    input  logic                              stall_late_i,
+    output bkw_tage_req_t                     tage_req_o,
+    output logic            [            1:0] tage_base_dir_o,
+    input  bkw_tage_meta_t                    tage_meta_i,
+    output bkw_sc_rd_t                        sc_rd_o,
+    output bkw_sc_s1_t                        sc_s1_o,
+    input  bkw_sc_opts_t    [            1:0] sc_opts_i,
+    input  logic            [OhPositions-1:0] imli_oh_i,
+    output logic                              s1_redirect_o,
+    output logic                              s2_redirect_o,
+    output logic                              s0_fire_o,
+    output logic                              s1_fire_o
 );
 
   // STAGE PAYLOADS
@@ -48,32 +52,52 @@ module bkw_pred_pipe
   } pred_t;
 
   typedef struct packed {
-    vaddr_t     pc;
-    priv_t      priv;
-    asid_hash_t asid_hash;
-    logic       read;       // the early tables were read for this block
-    pred_t      pred;       // micro-BTB view
-    br_type_e   ubtb_type;
-    bkw_spec_t  snap;
-    bkw_leave_t leave;
+    vaddr_t                 pc;
+    priv_t                  priv;
+    asid_hash_t             asid_hash;
+    logic                   read;       // the early tables were read for this block
+    logic                   sc_read;    // the corrector was read too
+    logic [OhPositions-1:0] oh;         // outcome history of the window's instruction pairs
+    pred_t                  pred;       // micro-BTB view
+    br_type_e               ubtb_type;
+    bkw_spec_t              snap;
+    bkw_leave_t             leave;
   } s1_data_t;
 
   typedef struct packed {
-    vaddr_t          pc;
-    priv_t           priv;
-    asid_hash_t      asid_hash;
-    pred_t           pred;       // S1 view
-    bkw_slot_t [1:0] slot;
-    logic            cut;
-    logic [1:0]      bim_dir;
-    bkw_btb_meta_t   btb_meta;
-    bkw_bim_row_t    bim_row;
-    logic            tage_read;  // the tagged tables were read for this block
-    bkw_spec_t       snap;
-    bkw_leave_t      leave;
+    vaddr_t             pc;
+    priv_t              priv;
+    asid_hash_t         asid_hash;
+    pred_t              pred;       // S1 view
+    bkw_slot_t [1:0]    slot;
+    logic               cut;
+    logic [1:0]         bim_dir;
+    bkw_btb_meta_t      btb_meta;
+    bkw_bim_row_t       bim_row;
+    logic               tage_read;  // the tagged tables were read for this block
+    logic               sc_read;
+    logic [1:0]         sc_used;
+    logic [1:0]         oh_j;
+    logic [1:0]         oh_j1;
+    bkw_sc_opts_t [1:0] sc_opts;
+    bkw_spec_t          snap;
+    bkw_leave_t         leave;
   } s2_data_t;
 
   localparam bkw_bim_row_t BimRowInit = {BimLanes{BimLaneInit}};
+
+  // j-1 vector writes of the conditional slots up to the end of a formed block
+  function automatic bkw_spec_op_t vector_op(bkw_spec_op_t op, off_t end_off, vaddr_t pc,
+                                             bkw_slot_t [1:0] slot, logic [1:0] oh_j);
+    bkw_spec_op_t result;
+    result = op;
+    for (int unsigned s = 0; s < 2; s++) begin
+      result.vec_en[s]  = slot[s].valid && (slot[s].br_type == BR_COND) && (slot[s].off <= end_off);
+      result.vec_idx[s] = imli_vec_index(pc, slot[s].off[OffW-1:1]);
+      result.vec_bit[s] = oh_j[s];
+    end
+    return result;
+  endfunction
 
   // Offsets and table rows come from bkw_pkg, so a configuration must keep its geometry.
   if (Cfg.block_bytes != BKW_CFG.block_bytes || Cfg.va_bits != BKW_CFG.va_bits) begin : g_cfg_check
@@ -162,6 +186,16 @@ module bkw_pred_pipe
           pc: s0_pc,
           priv: ctx_priv_q,
           asid_hash: s0_asid_hash
+      };
+
+  logic s0_sc_read;
+
+  assign s0_sc_read = !tables_swept && !sweep_i.active[GRP_SC];
+  assign sc_rd_o = '{
+          valid: s0_fire && s0_sc_read,
+          pc: s0_pc,
+          imli: spec_i.imli,
+          fold: spec_i.folds.sc_idx
       };
 
   // S0 NEXT PC
@@ -270,7 +304,22 @@ module bkw_pred_pipe
     assign s1_option_differs[d] = s1_option[d] != s1_q.pred;
   end
 
+  // The vector writes are known from S1 on and are left out of the compare with S0
+  logic [1:0] s1_oh_j;
+  logic [1:0] s1_oh_j1;
+  bkw_spec_op_t s1_op;
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      logic [2:0] pos;
+      pos = s1_slot[s].off[OffW-1:1];
+      s1_oh_j[s] = s1_slot[s].valid && s1_q.oh[pos];
+      s1_oh_j1[s] = s1_slot[s].valid && s1_q.snap.imli_vec[imli_vec_index(s1_q.pc, pos)];
+    end
+  end
+
   assign s1_pred    = s1_option[s1_dir];
+  assign s1_op      = vector_op(s1_pred.op, s1_pred.end_off, s1_q.pc, s1_slot, s1_oh_j);
   assign s1_differs = s1_option_differs[s1_dir];
 
   // S1 LATE READ
@@ -298,6 +347,17 @@ module bkw_pred_pipe
     late_rd_o.valid = s1_fire && s1_needs_tage;
   end
 
+  // S1 CORRECTOR
+  always_comb begin
+    sc_s1_o = '0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      sc_s1_o.used[s] = s1_q.sc_read && s1_needs_tage && s1_slot[s].valid &&
+                        (s1_slot[s].br_type == BR_COND);
+      sc_s1_o.oh_j[s] = s1_oh_j[s];
+      sc_s1_o.oh_j1[s] = s1_oh_j1[s];
+    end
+  end
+
   assign tage_req_o = '{
           valid: s1_blk_o.valid,
           pc: s1_q.pc,
@@ -308,10 +368,11 @@ module bkw_pred_pipe
   // S2 FINAL PREDICTION
   // The block and its compare with S1 are formed for all four direction pairs from registers,
   // in parallel with the tagged read. The TAGE directions arrive late and only pick one.
-  pred_t [3:0] s2_option;
-  logic  [3:0] s2_option_differs;
-  logic  [1:0] s2_dir;
-  pred_t       s2_pred;
+  pred_t        [3:0] s2_option;
+  logic         [3:0] s2_option_differs;
+  logic         [1:0] s2_dir;
+  pred_t              s2_pred;
+  bkw_spec_op_t       s2_op;
 
   for (genvar d = 0; d < 4; d++) begin : g_s2_option
     bkw_pred_form u_s2_form (
@@ -331,13 +392,56 @@ module bkw_pred_pipe
 
   assign tage_base_dir_o = s2_q.bim_dir;
 
+  // The corrected direction of each bias lane is ready from registers, and the late TAGE
+  // direction and confidence only pick one.
+  logic         [1:0][3:0] s2_final;
+  logic         [1:0]      s2_tage_taken;
+  logic         [1:0]      s2_confident;
+  logic         [1:0][1:0] s2_lane;
+  bkw_sc_meta_t            s2_sc_meta;
+
+  sc_sum_t      [1:0][3:0] s2_sum;
+
   always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      s2_dir[s] = s2_q.tage_read ? tage_meta_i.slot[s].tage_taken : s2_q.bim_dir[s];
+    for (int unsigned s = 0; s < 2; s++) begin
+      s2_sum[s] = s2_q.sc_opts[s].sum;
+      for (int unsigned lane = 0; lane < 4; lane++) begin
+        logic lane_taken;
+        logic sc_taken;
+        lane_taken = lane[1];
+        sc_taken = !s2_sum[s][lane][ScSumW-1];
+        s2_final[s][lane] = (sc_taken != lane_taken && s2_q.sc_opts[s].above[lane]) ?
+                            sc_taken : lane_taken;
+      end
+      s2_tage_taken[s] = tage_meta_i.slot[s].tage_taken;
+      s2_confident[s] =
+          tage_confident(tage_meta_i.slot[s].provider, tage_meta_i.slot[s].provider_ctr);
+      s2_lane[s] = {s2_tage_taken[s], s2_confident[s]};
+      if (s2_q.sc_used[s]) begin
+        s2_dir[s] = s2_final[s][s2_lane[s]];
+      end else begin
+        s2_dir[s] = s2_q.tage_read ? s2_tage_taken[s] : s2_q.bim_dir[s];
+      end
+    end
+  end
+
+  always_comb begin
+    s2_sc_meta = '0;
+    s2_sc_meta.read = s2_q.sc_read;
+    for (int unsigned s = 0; s < 2; s++) begin
+      s2_sc_meta.slot[s].oh_j  = s2_q.oh_j[s];
+      s2_sc_meta.slot[s].oh_j1 = s2_q.oh_j1[s];
+      if (s2_q.sc_used[s]) begin
+        s2_sc_meta.slot[s].used  = 1'b1;
+        s2_sc_meta.slot[s].lane  = s2_lane[s];
+        s2_sc_meta.slot[s].sum   = s2_sum[s][s2_lane[s]];
+        s2_sc_meta.slot[s].above = s2_q.sc_opts[s].above[s2_lane[s]];
+      end
     end
   end
 
   assign s2_pred    = s2_option[s2_dir];
+  assign s2_op      = vector_op(s2_pred.op, s2_pred.end_off, s2_q.pc, s2_q.slot, s2_q.oh_j);
   assign s2_differs = s2_option_differs[s2_dir];
 
   // S2 FTQ WRITE
@@ -363,6 +467,7 @@ module bkw_pred_pipe
     ftq_wr_o.entry.meta.btb         = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
     ftq_wr_o.entry.meta.bim         = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
     ftq_wr_o.entry.meta.tage        = s2_q.tage_read ? tage_meta_i : '0;
+    ftq_wr_o.entry.meta.sc          = s2_sc_meta;
     ftq_wr_o.entry.ckpt             = s2_q.snap;
     ftq_wr_o.entry.leave            = s2_q.leave;
   end
@@ -383,13 +488,26 @@ module bkw_pred_pipe
       };
 
   // SPECULATIVE-STATE UPDATE
-  logic [3:0] hist_source;  // back end, S2, S1, S0
+  // A block that S1 passes on writes its vector bits now, ahead of the block that S0 fires,
+  // because the micro-BTB's view that S0 applied holds none.
+  bkw_spec_t       s0_base;
+  logic            vector_only;
+  logic      [4:0] hist_source;  // back end, S2, S1, S0, vector writes alone
 
+  always_comb begin
+    s0_base = spec_i;
+    if (s1_fire) begin
+      s0_base.imli_vec = imli_vec_apply(spec_i.imli_vec, s1_op);
+    end
+  end
+
+  assign vector_only = s1_fire && !s0_fire && (s1_op.vec_en != '0);
   assign hist_source = {
     be_valid,
     !be_valid && s2_redirect_o,
     !be_valid && !s2_redirect_o && s1_redirect_o,
-    !be_valid && !s2_redirect_o && !s1_redirect_o && s0_fire
+    !be_valid && !s2_redirect_o && !s1_redirect_o && s0_fire,
+    !be_valid && !s2_redirect_o && !s1_redirect_o && vector_only
   };
 
   // A back-end redirect leaves the history alone in its own cycle. The FTQ
@@ -397,12 +515,14 @@ module bkw_pred_pipe
   // the update of that cycle.
   always_comb begin
     unique case (1'b1)
-      hist_source[3]: hist_upd_o = '0;
+      hist_source[4]: hist_upd_o = '0;
+      hist_source[3]:
+      hist_upd_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_op};
       hist_source[2]:
-      hist_upd_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_pred.op};
+      hist_upd_o = '{valid: 1'b1, base: s1_q.snap, leave: s1_q.leave, op: s1_op};
       hist_source[1]:
-      hist_upd_o = '{valid: 1'b1, base: s1_q.snap, leave: s1_q.leave, op: s1_pred.op};
-      hist_source[0]: hist_upd_o = '{valid: 1'b1, base: spec_i, leave: leave_i, op: s0_pred.op};
+      hist_upd_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: s0_pred.op};
+      hist_source[0]: hist_upd_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: '0};
       default: hist_upd_o = '0;
     endcase
   end
@@ -461,9 +581,11 @@ module bkw_pred_pipe
           priv: ctx_priv_q,
           asid_hash: s0_asid_hash,
           read: !tables_swept,
+          sc_read: s0_sc_read,
+          oh: imli_oh_i,
           pred: s0_pred,
           ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
-          snap: spec_i,
+          snap: s0_base,
           leave: leave_i
       };
     end
@@ -479,6 +601,11 @@ module bkw_pred_pipe
           btb_meta: s1_btb_meta,
           bim_row: s1_bim_row,
           tage_read: s1_needs_tage,
+          sc_read: s1_q.sc_read,
+          sc_used: sc_s1_o.used,
+          oh_j: s1_oh_j,
+          oh_j1: s1_oh_j1,
+          sc_opts: sc_opts_i,
           snap: s1_q.snap,
           leave: s1_q.leave
       };

@@ -25,6 +25,8 @@ module bkw_update
     output bim_wr_t                             bim_wr_o,
     output tage_wr_t      [Cfg.tage_tables-1:0] tage_wr_o,
     output tage_use_alt_t                       use_alt_o,
+    output entry_t                              rule_entry_o,
+    output logic                                sc_train_o,
     output logic          [      NumGroups-1:0] group_busy_o,
     output logic                                busy_o
 );
@@ -105,6 +107,7 @@ module bkw_update
   logic                                btb_drop_q;
   logic                                bim_drop_q;
   logic                                tage_drop_q;
+  logic                                sc_drop_q;
 
   btb_wr_t  [ BtbFwd-1:0]              btb_fwd;
   bim_wr_t  [ BimFwd-1:0]              bim_fwd;
@@ -138,12 +141,14 @@ module bkw_update
       btb_drop_q   <= 1'b0;
       bim_drop_q   <= 1'b0;
       tage_drop_q  <= 1'b0;
+      sc_drop_q    <= 1'b0;
       pushed_q     <= 1'b0;
     end else begin
       rule_valid_q <= accept;
       btb_drop_q   <= btb_swept;
       bim_drop_q   <= bim_swept;
       tage_drop_q  <= tage_swept;
+      sc_drop_q    <= sweep_i.active[GRP_SC];
       pushed_q     <= push;
     end
   end
@@ -210,6 +215,12 @@ module bkw_update
   // one cycle. Only an entry that writes a tagged table moves the counter, so this needs
   // no wait for the record decision.
   assign use_alt_o = (rule_valid_q && !tage_drop_q) ? use_alt_next : use_alt_q;
+
+  // CORRECTOR TRAINING
+  // The corrector and the IMLI outcome history are flops, so the rule stage writes them
+  // directly and they need no record.
+  assign rule_entry_o = rule_entry_q;
+  assign sc_train_o = rule_valid_q && !sc_drop_q && !sweep_i.active[GRP_SC];
 
   // RECORD FORMATION
   // A record is formed by the tables that were not swept at acceptance. A sweep in the rule
