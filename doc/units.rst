@@ -21,7 +21,7 @@ Units
      - eight tagged TAGE tables with S1 hashing and S2 provider selection, and their training rule with its state
    * - ``bkw_hist``
      - global ring, path history, folds, IMLI counter, leaving bits and the one update function
-   * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_log``, ``bkw_ftq_patch``
+   * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_record``, ``bkw_ftq_patch``
      - 48 entries, fetch port, resolve and commit ports, back-end redirect, training read-out, and the landed table writes that keep the saved values current
    * - ``bkw_update``, ``bkw_train_fwd``
      - forwarding and rule stages of training, 16-entry training queue, bank steering and forced writes
@@ -143,7 +143,7 @@ Ports of each unit
 
 ``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``s0_fire_i``, ``s1_fire_i``, ``s1_blk_i``, ``s1_slot_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``write_entry_i`` (the S2 block), ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the writes applied that landed while its block was in S1 and S2).
 
-``bkw_ftq_log``: ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of landed writes), ``block_i``, ``tage_meta_i`` (the block whose rows are kept), ``btb_log_i``, ``slot_log_i``, ``bim_log_i``, ``tage_log_i`` (newest write per BTB way, per slot that it still holds, per bimodal lane and per low tagged column), ``btb_log_o``, ``slot_log_o``, ``bim_log_o``, ``tage_log_o``.
+``bkw_ftq_record``: ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of landed writes), ``block_i``, ``tage_meta_i`` (the block whose rows are kept), ``btb_record_i``, ``slot_record_i``, ``bim_record_i``, ``tage_record_i`` (newest write per BTB way, per slot that it still holds, per bimodal lane and per low tagged column), ``btb_record_o``, ``slot_record_o``, ``bim_record_o``, ``tage_record_o``.
 
 ``bkw_ftq_patch #(Cfg, Sources)``: ``entry_i``, ``btb_i``, ``bim_i``, ``tage_i`` (one cycle of writes per source, newest first), ``entry_o``.
 

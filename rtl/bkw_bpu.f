@@ -13,7 +13,7 @@ bkw_bim_train.sv
 bkw_tage.sv
 bkw_tage_train.sv
 bkw_ftq_patch.sv
-bkw_ftq_log.sv
+bkw_ftq_record.sv
 bkw_ftq_snoop.sv
 bkw_ftq.sv
 bkw_train_fwd.sv

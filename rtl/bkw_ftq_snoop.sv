@@ -39,13 +39,13 @@ module bkw_ftq_snoop
     logic [TageIdxW-1:0] row;
     logic [1:0]          lane_en;  // low column of slot 0 and slot 1
     tage_low_t [1:0]     data;
-  } tage_log_t;
+  } tage_low_wr_t;
 
   // Only the low columns of the tagged tables are applied, and the valid bit
   // travels apart.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic tage_log_t tage_compress(bkw_tage_wr_t wr);
-    tage_log_t result;
+  function automatic tage_low_wr_t tage_compress(bkw_tage_wr_t wr);
+    tage_low_wr_t result;
     result.lane_en = {wr.lane_en[2], wr.lane_en[0]};
     result.row     = wr.row;
     for (int unsigned s = 0; s < 2; s++) begin
@@ -56,7 +56,7 @@ module bkw_ftq_snoop
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic bkw_tage_wr_t tage_expand(logic valid, tage_log_t slot);
+  function automatic bkw_tage_wr_t tage_expand(logic valid, tage_low_wr_t slot);
     bkw_tage_wr_t result;
     result = '0;
     result.valid = valid;
@@ -76,7 +76,7 @@ module bkw_ftq_snoop
   logic [NumTables-1:0] tage_valid_q;
   bkw_btb_wr_t btb_q;
   bkw_bim_wr_t bim_q;
-  tage_log_t [NumTables-1:0] tage_q;
+  tage_low_wr_t [NumTables-1:0] tage_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +129,7 @@ module bkw_ftq_snoop
     bkw_btb_wr_t [1:0]              slot;
     bkw_bim_wr_t                    bim;
     logic [NumTables-1:0]           tage_valid;
-    tage_log_t [NumTables-1:0]      tage;
+    tage_low_wr_t [NumTables-1:0]   tage;
   } record_t;
 
   // A sweep drops the writes from before it
@@ -238,22 +238,22 @@ module bkw_ftq_snoop
     end
   end
 
-  bkw_ftq_log #(
+  bkw_ftq_record #(
       .Cfg(Cfg)
-  ) u_s1_log (
-      .btb_i      (btb_late),
-      .bim_i      (bim_late),
-      .tage_i     ('0),
-      .block_i    (s1_block_q),
-      .tage_meta_i('0),
-      .btb_log_i  (s1_base.btb),
-      .slot_log_i (s1_base.slot),
-      .bim_log_i  (s1_base.bim),
-      .tage_log_i ('0),
-      .btb_log_o  (s1_record.btb),
-      .slot_log_o (s1_record.slot),
-      .bim_log_o  (s1_record.bim),
-      .tage_log_o (s1_tage_unused)
+  ) u_s1_record (
+      .btb_i        (btb_late),
+      .bim_i        (bim_late),
+      .tage_i       ('0),
+      .block_i      (s1_block_q),
+      .tage_meta_i  ('0),
+      .btb_record_i (s1_base.btb),
+      .slot_record_i(s1_base.slot),
+      .bim_record_i (s1_base.bim),
+      .tage_record_i('0),
+      .btb_record_o (s1_record.btb),
+      .slot_record_o(s1_record.slot),
+      .bim_record_o (s1_record.bim),
+      .tage_record_o(s1_tage_unused)
   );
 
   always_comb begin
@@ -271,22 +271,22 @@ module bkw_ftq_snoop
     end
   end
 
-  bkw_ftq_log #(
+  bkw_ftq_record #(
       .Cfg(Cfg)
-  ) u_s2_log (
-      .btb_i      (btb_o),
-      .bim_i      (bim_o),
-      .tage_i     (tage_o),
-      .block_i    (write_entry_i.block),
-      .tage_meta_i(write_entry_i.meta.tage),
-      .btb_log_i  (s2_base.btb),
-      .slot_log_i (s2_base.slot),
-      .bim_log_i  (s2_base.bim),
-      .tage_log_i (s2_tage_base),
-      .btb_log_o  (s2_record.btb),
-      .slot_log_o (s2_record.slot),
-      .bim_log_o  (s2_record.bim),
-      .tage_log_o (s2_tage)
+  ) u_s2_record (
+      .btb_i        (btb_o),
+      .bim_i        (bim_o),
+      .tage_i       (tage_o),
+      .block_i      (write_entry_i.block),
+      .tage_meta_i  (write_entry_i.meta.tage),
+      .btb_record_i (s2_base.btb),
+      .slot_record_i(s2_base.slot),
+      .bim_record_i (s2_base.bim),
+      .tage_record_i(s2_tage_base),
+      .btb_record_o (s2_record.btb),
+      .slot_record_o(s2_record.slot),
+      .bim_record_o (s2_record.bim),
+      .tage_record_o(s2_tage)
   );
 
   always_comb begin

@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang bkw_pkg.sv bkw_ftq_patch.sv bkw_ftq_log.sv bkw_ftq_snoop.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
+read_slang bkw_pkg.sv bkw_ftq_patch.sv bkw_ftq_record.sv bkw_ftq_snoop.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
 prep -top bkw_ftq_formal
 splitcells
 opt -fast
@@ -23,7 +23,7 @@ opt_clean
 [files]
 ../../rtl/bkw_pkg.sv
 ../../rtl/bkw_ftq_patch.sv
-../../rtl/bkw_ftq_log.sv
+../../rtl/bkw_ftq_record.sv
 ../../rtl/bkw_ftq_snoop.sv
 ../../rtl/bkw_ftq.sv
 bkw_ftq_formal.sv

@@ -41,7 +41,7 @@ ASSIGN_PREFIX = re.compile(r"\s*(?:(?:end\s+)?else\s+)?(?:if\s*\(.*\)\s*)?(?:beg
 UNIT_TESTS = {
     "bkw_ftq": "unit-ftq",
     "bkw_ftq_snoop": "unit-ftq",
-    "bkw_ftq_log": "unit-ftq",
+    "bkw_ftq_record": "unit-ftq",
     "bkw_ftq_patch": "unit-ftq",
     "bkw_train_fwd": "unit-update",
     "bkw_hist": "unit-hist",

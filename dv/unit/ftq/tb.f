@@ -1,6 +1,6 @@
 ../../../rtl/bkw_pkg.sv
 ../../../rtl/bkw_ftq_patch.sv
-../../../rtl/bkw_ftq_log.sv
+../../../rtl/bkw_ftq_record.sv
 ../../../rtl/bkw_ftq_snoop.sv
 ../../../rtl/bkw_ftq.sv
 tb_ftq.sv

@@ -1,5 +1,5 @@
-// Folds one cycle of landed writes into the newest writes kept for a block on its way to the FTQ.
-module bkw_ftq_log
+// Folds one cycle of landed writes into the record that a block keeps on its way to the FTQ.
+module bkw_ftq_record
   import bkw_pkg::*;
 #(
     parameter bkw_cfg_t Cfg = BKW_CFG
@@ -13,14 +13,14 @@ module bkw_ftq_log
     input  bkw_block_t                           block_i,
     input  bkw_tage_meta_t                       tage_meta_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_log_i,    // newest write per way
-    input  bkw_btb_wr_t    [                1:0] slot_log_i,   // newest that holds each slot
-    input  bkw_bim_wr_t                          bim_log_i,    // lane_en marks the lanes held
-    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_log_i,   // low columns only
-    output bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_log_o,
-    output bkw_btb_wr_t    [                1:0] slot_log_o,
-    output bkw_bim_wr_t                          bim_log_o,
-    output bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_log_o
+    input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_record_i,   // newest write per way
+    input  bkw_btb_wr_t    [                1:0] slot_record_i,  // newest that holds each slot
+    input  bkw_bim_wr_t                          bim_record_i,   // lane_en marks the lanes held
+    input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_record_i,  // low columns only
+    output bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_record_o,
+    output bkw_btb_wr_t    [                1:0] slot_record_o,
+    output bkw_bim_wr_t                          bim_record_o,
+    output bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_record_o
 );
 
   localparam int unsigned NumWays = Cfg.btb_ways;
@@ -39,9 +39,9 @@ module bkw_ftq_log
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
-      btb_log_o[w] = btb_log_i[w];
+      btb_record_o[w] = btb_record_i[w];
       if (set_match && (btb_i.way == way_t'(w))) begin
-        btb_log_o[w] = btb_i;
+        btb_record_o[w] = btb_i;
       end
     end
   end
@@ -51,11 +51,11 @@ module bkw_ftq_log
   // hold the branch.
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
-      slot_log_o[s] = slot_log_i[s];
+      slot_record_o[s] = slot_record_i[s];
       if (set_match && written_hit && block_i.slot[s].valid &&
           (btb_i.way == block_i.slot[s].way) && (btb_i.entry.off == block_i.slot[s].off) &&
           (btb_i.entry.br_type == block_i.slot[s].br_type)) begin
-        slot_log_o[s] = btb_i;
+        slot_record_o[s] = btb_i;
       end
     end
   end
@@ -66,14 +66,14 @@ module bkw_ftq_log
   assign row_match = bim_i.valid && (bim_i.row == bim_row(block_i.start_pc));
 
   always_comb begin
-    bim_log_o = bim_log_i;
+    bim_record_o = bim_record_i;
     if (row_match) begin
-      bim_log_o.valid = 1'b1;
-      bim_log_o.row   = bim_i.row;
+      bim_record_o.valid = 1'b1;
+      bim_record_o.row   = bim_i.row;
       for (int unsigned l = 0; l < BimLanes; l++) begin
         if (bim_i.lane_en[l]) begin
-          bim_log_o.lane_en[l] = 1'b1;
-          bim_log_o.data[l]    = bim_i.data[l];
+          bim_record_o.lane_en[l] = 1'b1;
+          bim_record_o.data[l]    = bim_i.data[l];
         end
       end
     end
@@ -82,15 +82,15 @@ module bkw_ftq_log
   // LOW COLUMNS AT THE TAGGED INDICES
   always_comb begin
     for (int unsigned t = 0; t < NumTables; t++) begin
-      tage_log_o[t] = tage_log_i[t];
+      tage_record_o[t] = tage_record_i[t];
       if (tage_meta_i.read && tage_i[t].valid && (tage_i[t].row == tage_meta_i.index[t])) begin
         for (int unsigned s = 0; s < 2; s++) begin
           if (tage_i[t].lane_en[2*s]) begin
-            tage_log_o[t].valid          = 1'b1;
-            tage_log_o[t].row            = tage_i[t].row;
-            tage_log_o[t].lane_en[2*s]   = 1'b1;
-            tage_log_o[t].data[s].ctr    = tage_i[t].data[s].ctr;
-            tage_log_o[t].data[s].useful = tage_i[t].data[s].useful;
+            tage_record_o[t].valid          = 1'b1;
+            tage_record_o[t].row            = tage_i[t].row;
+            tage_record_o[t].lane_en[2*s]   = 1'b1;
+            tage_record_o[t].data[s].ctr    = tage_i[t].data[s].ctr;
+            tage_record_o[t].data[s].useful = tage_i[t].data[s].useful;
           end
         end
       end
