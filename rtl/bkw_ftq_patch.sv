@@ -39,6 +39,39 @@ module bkw_ftq_patch
     return result;
   endfunction
 
+  // Counter of the table that a provider or alternate field names, taken from
+  // the newest write to that table's low column of the slot
+  function automatic ctr_t named_ctr(ctr_t saved, prov_t named, int unsigned slot,
+                                     sources_t [NumTables-1:0][1:0] low_match,
+                                     bkw_tage_wr_t [Sources-1:0][NumTables-1:0] wr);
+    sources_t match;
+    sources_t pick;
+    ctr_t [Sources-1:0] ctr;
+    ctr_t result;
+    match = '0;
+    ctr   = '0;
+    for (int unsigned t = 0; t < NumTables; t++) begin
+      if (named == prov_t'(t + 1)) begin
+        match = low_match[t][slot];
+        for (int unsigned i = 0; i < Sources; i++) begin
+          ctr[i] = wr[i][t].data[slot].ctr;
+        end
+      end
+    end
+
+    pick   = newest(match);
+    result = saved;
+    if (pick != '0) begin
+      result = '0;
+      for (int unsigned i = 0; i < Sources; i++) begin
+        if (pick[i]) begin
+          result |= ctr[i];
+        end
+      end
+    end
+    return result;
+  endfunction
+
   // BLOCK CONTEXT
   // verilator lint_off UNUSEDSIGNAL
   bkw_block_t block;
@@ -59,12 +92,8 @@ module bkw_ftq_patch
   sources_t [1:0] slot_match;
   sources_t [BimLanes-1:0] lane_match;
   sources_t [NumTables-1:0][1:0] low_match;
-  sources_t [1:0] provider_match;
-  sources_t [1:0] alt_match;
   logic [Sources-1:0] written_valid;
   logic [Sources-1:0] written_hit;
-  ctr_t [Sources-1:0][1:0] provider_ctr;
-  ctr_t [Sources-1:0][1:0] alt_ctr;
 
   always_comb begin
     for (int unsigned i = 0; i < Sources; i++) begin
@@ -93,21 +122,9 @@ module bkw_ftq_patch
 
       // Low columns of the tagged tables
       for (int unsigned s = 0; s < 2; s++) begin
-        provider_match[s][i] = 1'b0;
-        alt_match[s][i] = 1'b0;
-        provider_ctr[i][s] = '0;
-        alt_ctr[i][s] = '0;
         for (int unsigned t = 0; t < NumTables; t++) begin
           low_match[t][s][i] = tage.read && tage_i[i][t].valid &&
               (tage_i[i][t].row == tage.index[t]) && tage_i[i][t].lane_en[2*s];
-          if (tage.slot[s].provider == prov_t'(t + 1)) begin
-            provider_match[s][i] = low_match[t][s][i];
-            provider_ctr[i][s]   = tage_i[i][t].data[s].ctr;
-          end
-          if (tage.slot[s].alt == prov_t'(t + 1)) begin
-            alt_match[s][i] = low_match[t][s][i];
-            alt_ctr[i][s]   = tage_i[i][t].data[s].ctr;
-          end
         end
       end
     end
@@ -185,25 +202,10 @@ module bkw_ftq_patch
         end
       end
 
-      pick = newest(provider_match[s]);
-      if (pick != '0) begin
-        entry_o.meta.tage.slot[s].provider_ctr = '0;
-        for (int unsigned i = 0; i < Sources; i++) begin
-          if (pick[i]) begin
-            entry_o.meta.tage.slot[s].provider_ctr |= provider_ctr[i][s];
-          end
-        end
-      end
-
-      pick = newest(alt_match[s]);
-      if (pick != '0) begin
-        entry_o.meta.tage.slot[s].alt_ctr = '0;
-        for (int unsigned i = 0; i < Sources; i++) begin
-          if (pick[i]) begin
-            entry_o.meta.tage.slot[s].alt_ctr |= alt_ctr[i][s];
-          end
-        end
-      end
+      entry_o.meta.tage.slot[s].provider_ctr =
+          named_ctr(tage.slot[s].provider_ctr, tage.slot[s].provider, s, low_match, tage_i);
+      entry_o.meta.tage.slot[s].alt_ctr =
+          named_ctr(tage.slot[s].alt_ctr, tage.slot[s].alt, s, low_match, tage_i);
     end
   end
 
