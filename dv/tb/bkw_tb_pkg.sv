@@ -1725,20 +1725,9 @@ package bkw_tb_pkg;
   // MICRO-BTB SHADOW
   // Keeps, per start PC and context, the taken block that S2 last wrote. Capacity is not
   // modelled, so an entry that the design has evicted is recognised from S0's next read.
-  typedef struct packed {
-    logic     valid;
-    logic     taken_slot;
-    off_t     end_off;
-    br_type_e br_type;
-    logic     rvc;
-    vaddr_t   target;
-    logic     imli_clear;
-    logic     imli_inc;
-  } bkw_ubtb_view_t;
-
   typedef struct {
     int             cycle;
-    bkw_ubtb_view_t view;
+    bkw_ubtb_resp_t view;
   } bkw_ubtb_version_t;
 
   typedef logic [VaW+PrivW+AsidHashW-1:0] ubtb_key_t;
@@ -1766,7 +1755,7 @@ package bkw_tb_pkg;
         logic [1:0] dir = '0;
         dir[block.taken_slot] = 1'b1;
         pred = form_pred(block.start_pc, block.slot, block.cut, dir);
-        version.view.valid = 1'b1;
+        version.view.hit = 1'b1;
         version.view.taken_slot = block.taken_slot;
         version.view.end_off = block.end_off;
         version.view.br_type = slot.br_type;
@@ -1781,7 +1770,7 @@ package bkw_tb_pkg;
       while (versions[index].size() > 8) void'(versions[index].pop_front());
     endfunction
 
-    function bkw_ubtb_view_t lookup(bkw_rd_req_t rd, int cycle);
+    function bkw_ubtb_resp_t lookup(bkw_rd_req_t rd, int cycle);
       ubtb_key_t index = key(rd.pc, rd.priv, rd.asid_hash);
       if (!versions.exists(index)) return '0;
       for (int k = versions[index].size() - 1; k >= 0; k--)
@@ -1790,9 +1779,9 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
-  function automatic bkw_stage_pred_t ubtb_pred(vaddr_t pc, bkw_ubtb_view_t view);
+  function automatic bkw_stage_pred_t ubtb_pred(vaddr_t pc, bkw_ubtb_resp_t view);
     bkw_stage_pred_t pred = '0;
-    if (!view.valid) begin
+    if (!view.hit) begin
       pred.end_off = '1;
       pred.target  = next_window(pc);
       return pred;
@@ -1928,7 +1917,7 @@ package bkw_tb_pkg;
     endfunction
 
     // Expected S0, S1 and S2 predictions of a written block for one micro-BTB result
-    function void expect_preds(bkw_ftq_entry_t entry, bkw_ubtb_view_t view,
+    function void expect_preds(bkw_ftq_entry_t entry, bkw_ubtb_resp_t view,
                                output bkw_stage_pred_t pred[3], output bit keep);
       bkw_block_t block = entry.block;
       logic [1:0] dir;
@@ -1937,7 +1926,7 @@ package bkw_tb_pkg;
       // S1 keeps the micro-BTB's directions when the BTB confirms its branch and target
       keep = 0;
       for (int i = 0; i < 2; i++)
-      if (view.valid && block.slot[i].valid && block.slot[i].off == view.end_off &&
+      if (view.hit && block.slot[i].valid && block.slot[i].off == view.end_off &&
           block.slot[i].br_type == view.br_type && block.slot[i].target == view.target)
         keep = 1;
       for (int i = 0; i < 2; i++) begin
@@ -1964,7 +1953,7 @@ package bkw_tb_pkg;
       bkw_cycle_view_t now = history[history.size()-1];
       bkw_block_t block = entry.block;
       vaddr_t fall = next_window(block.start_pc);
-      bkw_ubtb_view_t view;
+      bkw_ubtb_resp_t view;
       bkw_stage_pred_t pred[3];
       bkw_stage_pred_t missed[3];
       bit keep;
@@ -1993,17 +1982,17 @@ package bkw_tb_pkg;
 
       // A shadow hit whose target S0 did not follow was evicted from the design's micro-BTB
       view = ubtb.lookup(read.rd, cycle - 2);
-      if (view.valid && next.rd.pc != view.target && next.rd.pc == fall) begin
+      if (view.hit && next.rd.pc != view.target && next.rd.pc == fall) begin
         view = '0;
         ubtb_evicted++;
       end
-      if (next.rd.pc != (view.valid ? view.target : fall)) begin
+      if (next.rd.pc != (view.hit ? view.target : fall)) begin
         ubtb_unexplained++;
         open_unknown = 1;
         open_why = $sformatf(
             "S0 continued at %h, the micro-BTB rules give %h",
             next.rd.pc,
-            view.valid ? view.target : fall
+            view.hit ? view.target : fall
         );
         if (enabled) check(0, $sformatf("block %h: %s", block.start_pc, open_why));
         return;
@@ -2019,7 +2008,7 @@ package bkw_tb_pkg;
 
       // A stored target at the next window looks the same as a miss, so an evicted entry cannot
       // be told from a hit. Such a block is checked only when both give the same costs.
-      if (view.valid && view.target == fall) begin
+      if (view.hit && view.target == fall) begin
         expect_preds(entry, '0, missed, keep_missed);
         if (missed[2] != missed[1] != (pred[2] != pred[1]) ||
             missed[1] != missed[0] != (pred[1] != pred[0])) begin
