@@ -31,7 +31,7 @@ lint: top-filelist
 	$(SLANG_LINT) -F $(TOP_F) -F $(MACROS_F) --top $(TOP)
 
 elab: top-filelist
-	@$(call elab_run,$(TOP_F),$(TOP),bkw_clock_gate,$(MACRO_MODELS),$(BUILD)/infra/elab/elab.log)
+	@$(call elab_run,$(TOP_F),$(TOP),ICGx1_ASAP7_75t_R,$(MACRO_MODELS),$(BUILD)/infra/elab/elab.log)
 
 test: traces
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --jobs $(JOBS) \
