@@ -69,7 +69,7 @@ First review
      - Resolve port to restored history took 4.5 ns through a 48-to-1 checkpoint multiplexer and a 1,024-to-1 ring read
      - high
      - Every FTQ entry keeps the leaving bits of its own insertion, and each resolve port has its own checkpoint multiplexer in parallel with the age compare. Synthesis still showed -812 ps into the history, so the repair is now registered per port and applied in the next cycle, chained with S0's own update
-     - ``top_r11`` (restore in the next cycle), ``unit-ftq`` and ``unit-hist`` (deferred repair), ``make synth``: the history is off the worst paths, and the resolve port still misses by 280 ps into the FTQ pointers, which the README lists
+     - ``top_r11`` (restore in the next cycle), ``unit-ftq`` and ``unit-hist`` (deferred repair), ``make synth``: the design meets 2.5 ns by synthesis's layout estimate with 91 ps to spare, and neither the history nor the resolve port is on the worst paths that the README names
    * - R12
      - Each TAGE entry spanned two macros, and the random trace gave about 2.75 tagged enables per conditional branch
      - high

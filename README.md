@@ -70,7 +70,7 @@ The built tables (BTB, bimodal and tagged TAGE) hold 370,688 of these bits. The 
 
 ```
 make lint      # Verilator -Wall and slang on the shipped file list
-make elab      # elaboration check: no latch, loop, undriven or multiply driven net
+make elab      # elaboration check: no latch outside the clock gates, no loop, undriven or multiply driven net
 make test      # unit and top-level tests, then the summary line
 make traces    # branch traces of dv/tests/cases (gcc-riscv64-unknown-elf, qemu-user)
 make mutants   # deliberate one-line faults in copies of the RTL, each against its test
@@ -122,7 +122,6 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 - The MPKI ratio to the immediate-training model reaches 1.06 on the random tests, up to 1.34 on the directed tests that switch context, trap, reset or reuse wrong-path indices, and 10.3 and 2.2 on top_stale_train (39 MPKI, commits delayed on purpose) and top_s5_ubtb_keep (0.5 MPKI). The baseline does not model those events. The target applies to the trace suite, where it is met.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing.
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
-- The elaboration check warns (20 warnings) about registers feeding the gated table clocks, because the clock gate is a black box there.
 - Timing meets 2.5 ns by synthesis's layout estimate with 91 ps to spare (`make synth`), and small unrelated edits have moved that margin by tens of picoseconds. The worst paths run from the rule stage of training into the BTB replacement counter and from the BTB macro output through slot selection into the TAGE read. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The synthesized netlist is proved equal to the RTL (`make synth-equiv`), but no layout has been run on it.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
