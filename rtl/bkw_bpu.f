@@ -15,7 +15,7 @@ bkw_tage_train.sv
 bkw_sc.sv
 bkw_imli.sv
 bkw_ftq_patch.sv
-bkw_ftq_log.sv
+bkw_ftq_record.sv
 bkw_ftq_snoop.sv
 bkw_ftq.sv
 bkw_train_fwd.sv
