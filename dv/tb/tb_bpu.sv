@@ -125,6 +125,7 @@ module tb_bpu;
   bit      trace_on;
   int      since_release;  // rising edges since rst_ni rose
   int      watchdog_limit;
+  bit      reset_due;  // a mid-test reset is still to come
 
   function automatic bkw_sample_t observe();
     bkw_sample_t seen;
@@ -238,6 +239,7 @@ module tb_bpu;
     env.setup();
     ctx = env.ctx;
     cycles = test.cycles;
+    reset_due = test.reset_at >= 0;
     void'($value$plusargs("cycles=%d", cycles));
     if (cycles + DrainCycles + 1000 > watchdog_limit) watchdog_limit = cycles + DrainCycles + 1000;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
@@ -250,8 +252,14 @@ module tb_bpu;
     #(Period / 8);
     rst_n = 1'b1;
 
+    // A reset that keeps stale indices waits until the back end holds a block, so that there is
+    // stale traffic to send.
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      if (cycle == test.reset_at) apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
+      if (reset_due && cycle >= test.reset_at &&
+          (!test.unit_reset || env.backend.blocks.size() != 0)) begin
+        apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
+        reset_due = 1'b0;
+      end
       run_cycle(1'b0);
       if (env.trace_consumed()) break;
     end
