@@ -759,6 +759,7 @@ package bkw_ref_pkg;
     int unsigned sc_lane_writes;
     int unsigned oh_writes;
     int unsigned sc_thr_moves;
+    int unsigned sc_thr_late;  // flags that the threshold after S1 would have changed
 
     // Pipeline alignment
     read_snap_t inflight[$];
@@ -848,6 +849,7 @@ package bkw_ref_pkg;
       sc_lane_writes = 0;
       oh_writes = 0;
       sc_thr_moves = 0;
+      sc_thr_late = 0;
       tage_parked = 1'b0;
       cycle = 0;
       reset();
@@ -1328,6 +1330,12 @@ package bkw_ref_pkg;
 
       predict(snap, entry, op);
       cond = cond_slots(entry.block);
+      for (int s = 0; s < 2; s++) begin
+        int sum = entry.meta.sc.slot[s].sum;
+        if (entry.meta.sc.slot[s].used && ((sum < 0 ? -sum : sum) >= sc_thr) !=
+            entry.meta.sc.slot[s].above)
+          sc_thr_late++;
+      end
       if (tage_on && cond != 0 && !snap.late && !tage_parked && swept_at[GRP_TAGE] < snap.cycle - 1)
         mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
@@ -2245,6 +2253,7 @@ package bkw_ref_pkg;
                oh_writes);
       $display("ref: threshold %0d after %0d moves, counter %0d", sc_thr, sc_thr_moves,
                sc_thr_ctr);
+      $display("ref: %0d flags would differ with the threshold of the S2 cycle", sc_thr_late);
     endfunction
 
     // UNSEEN CONTENTS
