@@ -105,6 +105,7 @@ package bkw_tb_pkg;
     bit outside_rvc = 1;  // length of an instruction the image does not hold
     vaddr_t loop_tops[$];  // one-block loops that a directed test follows
     vaddr_t pair_top;  // one-block loop of two iterations
+    bit inner_branches[vaddr_t];  // conditional branches of a nested inner loop, one IMLI step apart
 
     function bit has(vaddr_t pc);
       return insn.exists(pc);
@@ -137,7 +138,8 @@ package bkw_tb_pkg;
     SHAPE_TIGHT,
     SHAPE_S5,
     SHAPE_ALIAS,
-    SHAPE_STALE
+    SHAPE_STALE,
+    SHAPE_NEST
   } shape_e;
 
   class bkw_program_generator;
@@ -160,6 +162,13 @@ package bkw_tb_pkg;
     int       main_statements                     = 8;
     int       stale_loops                         = 40;
     int       stale_trip                          = 48;
+    int       nest_pad                            = 0;  // plain windows in the inner body
+    int       nest_inner_low                      = 3;
+    int       nest_inner_high                     = 3;
+    int       nest_outer_low                      = 6;
+    int       nest_outer_high                     = 6;
+    int       nest_relations [                $]  = '{2, 3};
+    int       nest_bias                           = 0;  // taken percent of one more body branch
     int       weight         [NumStatementKinds];
 
     function new(bkw_rng program_rng);
@@ -473,6 +482,10 @@ package bkw_tb_pkg;
           build_stale();
           return;
         end
+        SHAPE_NEST: begin
+          build_nest();
+          return;
+        end
         SHAPE_LOOPS: weight = '{4, 2, 1, 8, 5, 1, 0, 0, 1, 1};
         SHAPE_PAIRS: weight = '{2, 3, 1, 3, 1, 1, 0, 0, 9, 0};
         default: ;
@@ -639,6 +652,73 @@ package bkw_tb_pkg;
       fill_to(15);
       void'(emit(BR_JUMP, 1'b1, first));
     endfunction
+
+    function int nest_loop(int low, int high);
+      bkw_behaviour loop = new();
+      loop.kind = OUTCOME_LOOP;
+      loop.trip_low = low;
+      loop.trip_high = high;
+      loop.trip = high;
+      return add_behaviour(loop);
+    endfunction
+
+    // Nested loops of compressed instructions. The inner body holds branches on the two
+    // iteration numbers, two to a window, then nest_pad windows of plain instructions. The
+    // outer back edge is a conditional branch, so every outer iteration after the first of a
+    // pass starts the inner loop at IMLI count 1. The body's branches use distinct vector bits.
+    function void build_nest();
+      int outer = nest_loop(nest_outer_low, nest_outer_high);
+      int inner = nest_loop(nest_inner_low, nest_inner_high);
+      int body[$];
+      vaddr_t outer_top;
+      vaddr_t inner_top;
+      vaddr_t branch;
+      cursor = {image.base[VaW-1:5], 5'b0};
+      outer_top = cursor;
+      image.boot_addr = outer_top;
+
+      foreach (nest_relations[k]) begin
+        bkw_behaviour correlated = new();
+        correlated.kind = OUTCOME_CORRELATED;
+        correlated.outer = outer;
+        correlated.inner = inner;
+        correlated.relation = nest_relations[k];
+        correlated.pattern = rng.next();
+        correlated.pattern_length = rng.range(3, 8);
+        body.push_back(add_behaviour(correlated));
+      end
+      if (nest_bias > 0) begin
+        bkw_behaviour biased = new();
+        biased.kind = OUTCOME_BIAS;
+        biased.percent = nest_bias;
+        body.push_back(add_behaviour(biased));
+      end
+
+      // Inner body
+      fill_to(1);
+      inner_top = cursor;
+      foreach (body[k]) begin
+        if (k > 0 && k % 2 == 0) begin
+          fill_to(15);
+          fill_to(1);
+        end
+        branch = emit(BR_COND, 1'b1, '0, body[k]);
+        image.inner_branches[branch] = 1'b1;
+        void'(emit(BR_NONE, 1'b1));
+        void'(emit(BR_NONE, 1'b1));
+        patch(branch, cursor);
+      end
+      repeat (nest_pad) fill_to(15);
+      fill_to(7);
+      branch = emit(BR_COND, 1'b1, inner_top, inner);
+      image.inner_branches[branch] = 1'b1;
+
+      // Outer back edge in a window of its own
+      fill_to(15);
+      fill_to(1);
+      void'(emit(BR_COND, 1'b1, outer_top, outer));
+      void'(emit(BR_JUMP, 1'b1, outer_top));
+    endfunction
   endclass
 
   // ARCHITECTURAL PATH
@@ -723,7 +803,13 @@ package bkw_tb_pkg;
             0: return j < i;
             1: return j == i;
             2: return i[0];
-            default: return (i + j) % 3 == 0;
+            3: return (i + j) % 3 == 0;
+            4: return behaviour.pattern[j%behaviour.pattern_length];
+            default: begin
+              // The outcome at (i, j) repeats the one at (i - 1, j - 1)
+              int length = behaviour.pattern_length;
+              return behaviour.pattern[((j-i)%length+length)%length];
+            end
           endcase
         end
         OUTCOME_RECURSION: begin
@@ -1568,6 +1654,8 @@ package bkw_tb_pkg;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
     int             since_release;  // rising edges since rst_ni rose
+    bkw_sc_wr_t     sc_wr;
+    bkw_imli_wr_t   imli_wr;
   } bkw_sample_t;
 
   // TAGE ALLOCATION FAILURES
@@ -1666,9 +1754,178 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // CORRECTOR AND IMLI CASES
+  // Keeps a copy of the IMLI outcome history from the rule stage's writes and counts the cases
+  // that the directed corrector tests must reach. A block written in cycle w without a stall
+  // was read by S0 in cycle w-2, so only such blocks are compared with the history.
+  typedef logic [BKW_CFG.imli_oh_entries-1:0] oh_history_t;
+
+  typedef struct packed {
+    logic        read;       // S0 fired in this cycle
+    vaddr_t      pc;
+    logic        disturbed;
+    oh_history_t history;    // as S0 reads it in this cycle
+  } bkw_oh_view_t;
+
+  class bkw_sc_watch;
+    bkw_image image;
+    oh_history_t history = '0;
+    bkw_oh_view_t views[$];  // newest last
+    bit accepted = 0;  // an entry is in the rule stage
+    bkw_ftq_entry_t rule_entry;
+    logic [1:0] rule_stale;
+
+    longint oh_j_compared = 0;
+    longint stale_oh_j = 0;  // trained slots whose oh_j the history no longer holds
+    longint stale_oh_j_trained = 0;  // of those, slots whose rule stage wrote the IMLI-OH table
+    longint vector_compared = 0;
+    longint vector_differs = 0;  // oh_j1 differs from the history at j-1 at the S0 read
+    longint used_slots = 0;
+    longint overrides = 0;
+    longint loop_redirects = 0;  // back-end redirects on backward conditional branches
+    longint loop_redirects_imli = 0;  // of those, with IMLI count and vector non-zero
+
+    function new(bkw_image program_image);
+      image = program_image;
+    endfunction
+
+    function void reset();
+      history = '0;
+      views.delete();
+      accepted = 0;
+    endfunction
+
+    function void step(bkw_sample_t seen, bit write, bit full);
+      bkw_oh_view_t now;
+      now.read = seen.early_rd.valid;
+      now.pc = seen.early_rd.pc;
+      now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
+          seen.be_redirect.valid;
+      now.history = history;
+      views.push_back(now);
+      if (views.size() > 3) void'(views.pop_front());
+
+      if (accepted) rule_stage(seen.sc_wr);
+      accepted = 0;
+      if (write) predicted(seen.ftq_wr.entry);
+
+      // Writes land at the end of the cycle, slot 1 after slot 0
+      for (int w = 0; w < 2; w++)
+      if (seen.imli_wr.en[w] === 1'b1) history[seen.imli_wr.idx[w]] = seen.imli_wr.taken[w];
+      if (seen.sweep.active[GRP_SC] && seen.sweep.row < SweepRowW'(BKW_CFG.imli_oh_entries))
+        history[seen.sweep.row[ImliOhIdxW-1:0]] = 1'b0;
+
+      if (seen.train_valid && seen.train_ready) accept(seen.train_entry);
+    endfunction
+
+    function bit used(bkw_ftq_entry_t entry, int s);
+      return entry.block.slot[s].valid && entry.block.slot[s].br_type == BR_COND &&
+          entry.meta.sc.slot[s].used;
+    endfunction
+
+    // The history as the rule stage of the entry finds it, before the entry's own writes
+    function void accept(bkw_ftq_entry_t entry);
+      accepted   = 1;
+      rule_entry = entry;
+      rule_stale = '0;
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = entry.block.slot[s];
+        bit trained = entry.outcome.slot[s].valid && bkw_ref_pkg::trained_off(entry, slot.off);
+        logic [ImliOhIdxW-1:0] index;
+        if (!used(entry, s) || !trained) continue;
+        index = imli_oh_index(entry.block.start_pc, slot.off[3:1], entry.ckpt.imli);
+        oh_j_compared++;
+        if (entry.meta.sc.slot[s].oh_j != history[index]) begin
+          stale_oh_j++;
+          rule_stale[s] = 1'b1;
+        end
+      end
+    endfunction
+
+    // The IMLI-OH lane of a stale slot is indexed with the bits the entry kept
+    function void rule_stage(bkw_sc_wr_t wr);
+      bkw_sc_lane_wr_t lane;
+      for (int s = 0; s < 2; s++) begin
+        bkw_sc_slot_meta_t meta = rule_entry.meta.sc.slot[s];
+        logic [ScRowW-1:0] row = sc_oh_row(rule_entry.block.start_pc, meta.oh_j, meta.oh_j1);
+        lane = wr[NumScTables-1][s];
+        if (!rule_stale[s] || lane.en !== 1'b1) continue;
+        stale_oh_j_trained++;
+        check(lane.idx[ScRowW-1:0] == row, $sformatf(
+              "IMLI-OH training of %h slot %0d at row %h, the kept bits give %h",
+              rule_entry.block.start_pc,
+              s,
+              lane.idx[ScRowW-1:0],
+              row
+              ));
+      end
+    endfunction
+
+    function void predicted(bkw_ftq_entry_t entry);
+      bkw_block_t block = entry.block;
+      bkw_oh_view_t read = views[0];
+      bit settled = views.size() == 3 && read.read && read.pc == block.start_pc &&
+          !views[0].disturbed && !views[1].disturbed && !views[2].disturbed;
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = block.slot[s];
+        bkw_sc_slot_meta_t meta = entry.meta.sc.slot[s];
+        vaddr_t pc = slot_pc(block.start_pc, slot.off);
+        logic [ImliOhIdxW-1:0] index = imli_oh_index(
+            block.start_pc, slot.off[3:1], entry.ckpt.imli
+        );
+
+        // S0 reads the bit at j in the cycle it fires
+        if (settled && slot.valid && slot.br_type == BR_COND)
+          check(meta.oh_j == read.history[index], $sformatf(
+                "block %h slot %0d keeps oh_j %0b, the outcome history held %0b at its S0 read",
+                block.start_pc,
+                s,
+                meta.oh_j,
+                !meta.oh_j
+                ));
+        if (!used(entry, s)) continue;
+
+        // Final direction against the TAGE direction, where the block shows it
+        if (!block.taken || s <= int'(block.taken_slot)) begin
+          bit direction = block.taken && s == int'(block.taken_slot);
+          used_slots++;
+          if (direction != entry.meta.tage.slot[s].tage_taken) overrides++;
+        end
+
+        // The j-1 bit of an inner loop comes from the previous iteration, one IMLI step back
+        if (settled && image.inner_branches.exists(pc) && entry.ckpt.imli >= 2) begin
+          index = imli_oh_index(block.start_pc, slot.off[3:1], entry.ckpt.imli - 1'b1);
+          vector_compared++;
+          if (meta.oh_j1 != read.history[index]) vector_differs++;
+        end
+      end
+    endfunction
+
+    function void redirect(bkw_resolve_item winner, bkw_spec_t ckpt);
+      vaddr_t pc = slot_pc(winner.block.fetch.start_pc, winner.resolve.off);
+      if (winner.wrong || winner.resolve.br_type != BR_COND || !image.has(pc)) return;
+      if (image.insn[pc].target >= pc) return;
+      loop_redirects++;
+      if (ckpt.imli != '0 && ckpt.imli_vec != '0) loop_redirects_imli++;
+    endfunction
+
+    function void final_report();
+      $display("METRIC sc_used_slots %0d", used_slots);
+      $display("METRIC sc_overrides %0d", overrides);
+      $display("METRIC imli_oh_j_compared %0d", oh_j_compared);
+      $display("METRIC imli_oh_j_stale_at_train %0d", stale_oh_j);
+      $display("METRIC imli_oh_j_stale_trained %0d", stale_oh_j_trained);
+      $display("METRIC imli_vector_compared %0d", vector_compared);
+      $display("METRIC imli_vector_differs %0d", vector_differs);
+      $display("METRIC loop_branch_redirects %0d", loop_redirects);
+      $display("METRIC loop_branch_redirects_imli %0d", loop_redirects_imli);
+    endfunction
+  endclass
+
   class bkw_alloc_record;
     ftq_idx_t         idx;
     bkw_block_t       block;
+    bkw_spec_t        ckpt;
     int               written;
     bit               issued;
     bit               committed;
@@ -2176,6 +2433,7 @@ package bkw_tb_pkg;
     // causes, and per start PC its writes and those before its first training
     bkw_bubble_check causes;
     bkw_tage_watch   tage;
+    bkw_sc_watch     sc;
     pc_count_t       pc_writes;
     pc_count_t       ahead_of_train;
 
@@ -2183,6 +2441,7 @@ package bkw_tb_pkg;
       backend = source;
       causes = new(test_name);
       tage = new();
+      sc = new(source.image);
     endfunction
 
     function void reset_seen(vaddr_t boot_addr);
@@ -2196,6 +2455,7 @@ package bkw_tb_pkg;
       gap_open = 0;
       causes.reset();
       tage.reset();
+      sc.reset();
       idle_cycles = 0;
       seen_reset = 1;
       first_write_seen = 0;
@@ -2287,6 +2547,7 @@ package bkw_tb_pkg;
       bubble_step(seen, write, full);
       causes.step(seen, write, full, cycle);
       tage.step(seen.tage_wr, cycle);
+      sc.step(seen, write, full);
 
       // Hang watchdog
       if (write || full || !seen.fetch_ready) idle_cycles = 0;
@@ -2345,6 +2606,7 @@ package bkw_tb_pkg;
           while (squashed_idx.size() > 64) void'(squashed_idx.pop_front());
           next_idx_known = 1;
           next_idx = ftq_idx_t'((int'(alloc[position].idx) + 1) % FtqEntries);
+          sc.redirect(winner, alloc[position].ckpt);
         end
       end
       next_start_known = 1;
@@ -2428,6 +2690,7 @@ package bkw_tb_pkg;
           ));
       record.idx = seen.ftq_wr.idx;
       record.block = seen.ftq_wr.entry.block;
+      record.ckpt = seen.ftq_wr.entry.ckpt;
       record.written = cycle;
       alloc.push_back(record);
       if (!pc_writes.exists(record.block.start_pc)) pc_writes[record.block.start_pc] = 0;
@@ -2910,6 +3173,130 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // First review case R5: an entry's IMLI-OH bit at j is overwritten, by the same branch one
+  // outer iteration earlier, between the entry's S0 read and its training. Commits come so late
+  // that prediction runs several outer iterations ahead of training. The outcomes repeat every
+  // two and every three outer iterations, so most distances leave some bit changed.
+  class bkw_test_oh_bits extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_NEST;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      generator.nest_pad = 0;
+      generator.nest_inner_low = 3;
+      generator.nest_inner_high = 3;
+      generator.nest_outer_low = 6;
+      generator.nest_outer_high = 6;
+      generator.nest_relations = '{2, 3};
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 3;
+      backend.commit_delay_min = 30;
+      backend.commit_delay_max = 30;
+      backend.same_cycle_commit_pct = 0;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.sc.stale_oh_j_trained > 0, $sformatf(
+            "no IMLI-OH training with an overwritten oh_j bit (%0d stale of %0d compared)",
+            scoreboard.sc.stale_oh_j,
+            scoreboard.sc.oh_j_compared
+            ));
+    endfunction
+  endclass
+
+  // Second review case S3: iteration j-1 of the inner loop trains before iteration j is
+  // predicted, so the outcome history at j-1 already holds this outer iteration's outcome and
+  // only the j-1 vector keeps the previous one. Plain windows stretch an inner iteration past
+  // the time from prediction to training, and the first branch flips every outer iteration.
+  class bkw_test_vector extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_NEST;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      generator.nest_pad = 14;
+      generator.nest_inner_low = 4;
+      generator.nest_inner_high = 6;
+      generator.nest_outer_low = 5;
+      generator.nest_outer_high = 5;
+      generator.nest_relations = '{2, 5};
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 2;
+      backend.commit_delay_min = 0;
+      backend.commit_delay_max = 1;
+      backend.same_cycle_commit_pct = 50;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.sc.vector_differs > 0, $sformatf(
+            "no prediction with oh_j1 unlike the outcome history at j-1 (%0d compared)",
+            scoreboard.sc.vector_compared
+            ));
+    endfunction
+  endclass
+
+  // Mispredicted loop exits and back edges inside nested loops whose bodies hold conditional
+  // branches, so the redirect restores a non-zero IMLI count and j-1 vector. The model compares
+  // the restored state in the checkpoint of the next FTQ write.
+  class bkw_test_imli_exit extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_NEST;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      generator.nest_pad = generator.rng.range(0, 2);
+      generator.nest_inner_low = 2;
+      generator.nest_inner_high = 7;
+      generator.nest_outer_low = 2;
+      generator.nest_outer_high = 5;
+      generator.nest_relations = '{0, 1};
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.sc.loop_redirects_imli > 0, $sformatf(
+            "no loop branch redirect restored a non-zero IMLI count and vector (%0d loop redirects)",
+            scoreboard.sc.loop_redirects
+            ));
+    endfunction
+  endclass
+
+  // Branches of a two-dimensional loop that TAGE learns late: one follows the inner iteration,
+  // one repeats the outcome of the previous outer iteration at j-1, and one is biased. The
+  // corrector must overturn TAGE on some of them.
+  class bkw_test_sc_override extends bkw_test;
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_NEST;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      generator.nest_pad = 1;
+      generator.nest_inner_low = 4;
+      generator.nest_inner_high = 7;
+      generator.nest_outer_low = 3;
+      generator.nest_outer_high = 6;
+      generator.nest_relations = '{4, 5};
+      generator.nest_bias = 85;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(scoreboard.sc.overrides > 0, $sformatf(
+            "the corrector overturned TAGE in none of %0d used slots", scoreboard.sc.used_slots));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -2932,6 +3319,10 @@ package bkw_tb_pkg;
       "tage_alloc_fail": test = bkw_test_alloc_fail::new(name);
       "stale_train": test = bkw_test_stale::new(name);
       "ftq_log_depth": test = bkw_test_log_depth::new(name);
+      "r5_oh_bits": test = bkw_test_oh_bits::new(name);
+      "s3_vector": test = bkw_test_vector::new(name);
+      "imli_loop_exit": test = bkw_test_imli_exit::new(name);
+      "sc_override": test = bkw_test_sc_override::new(name);
       default: test = null;
     endcase
     return test;
@@ -3063,6 +3454,7 @@ package bkw_tb_pkg;
       $display("METRIC bubbles_per_taken %0.3f", per_taken);
       scoreboard.causes.final_report();
       scoreboard.tage.final_report();
+      scoreboard.sc.final_report();
       $display("METRIC restores %0d", scoreboard.restores);
       $display("METRIC restores_late %0d", scoreboard.restores_late);
       $display("METRIC restores_stalled %0d", scoreboard.restores_stalled);
