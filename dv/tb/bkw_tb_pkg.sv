@@ -1646,6 +1646,8 @@ package bkw_tb_pkg;
     bkw_btb_wr_t    btb_wr;
     bkw_bim_wr_t    bim_wr;
     tage_wr_set_t   tage_wr;
+    bkw_sc_wr_t     sc_wr;
+    bkw_imli_wr_t   imli_wr;
     logic           train_valid;
     logic           train_ready;
     bkw_ftq_entry_t train_entry;
@@ -1654,8 +1656,6 @@ package bkw_tb_pkg;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
     int             since_release;  // rising edges since rst_ni rose
-    bkw_sc_wr_t     sc_wr;
-    bkw_imli_wr_t   imli_wr;
   } bkw_sample_t;
 
   // TAGE ALLOCATION FAILURES

@@ -150,6 +150,8 @@ module tb_bpu;
     seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
     seen.tage_wr = dut.tage_wr;
+    seen.sc_wr = dut.sc_wr;
+    seen.imli_wr = dut.imli_wr;
     seen.since_release = rst_n ? since_release : 0;
     return seen;
   endfunction
