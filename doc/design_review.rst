@@ -39,7 +39,7 @@ First review
      - The IMLI-OH bits were read at the same edge as the counter they select, and training recomputed them after the branch's own commit had changed them
      - high
      - The outcome history is read in S0 from flops, and each slot's two bits are stored in the FTQ entry
-     - specification only, the corrector is not built
+     - ``top_r5_oh_bits`` (trained slots whose kept bit at j was overwritten after their S0 read, with the IMLI-OH row of their training write checked against the kept bits)
    * - R6
      - A taken indirect call that misses the micro-BTB had no target before S2, and a slot-1 indirect behind a taken slot 0 had none at all
      - high
@@ -107,7 +107,7 @@ Second review
      - The outcome bit at (PC, j-1) is overwritten by the current outer iteration before j is predicted, so IMLI-OH reads the wrong iteration depending on commit timing
      - medium
      - A speculative 16-bit vector keeps the bit read at j for the next inner iteration, checkpointed with the IMLI counter
-     - specification only, the corrector is not built
+     - ``top_s3_vector`` (predictions whose j-1 bit differs from the outcome history at j-1 at their S0 read), ``top_imli_loop_exit`` (loop-branch redirects that restore a non-zero IMLI count and vector)
    * - S4
      - A one-block loop misses the BTB twice before the first fill lands. The second training no longer sees the first fill and fills a second way, and counters lose updates the same way
      - high
