@@ -35,7 +35,7 @@ RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
 
 # A statement that starts with an lvalue and then <= is a nonblocking assignment
 ASSIGN_PREFIX = re.compile(r"\s*(?:(?:end\s+)?else\s+)?(?:if\s*\(.*\)\s*)?(?:begin\s+)?"
-                           r"[A-Za-z_{][\w.\[\]:'+\-*{},\s]*")
+                           r"[A-Za-z_{][\w.\[\]:'+\-*{},()\s]*")
 
 # Test of each unit, with None for the top-level test
 UNIT_TESTS = {
@@ -58,6 +58,8 @@ UNIT_TESTS = {
     "bkw_reset_sync": "unit-wrappers",
     "bkw_tage": "unit-tage",
     "bkw_tage_train": "unit-tage",
+    "bkw_sc": "unit-sc",
+    "bkw_imli": None,
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
 }
