@@ -443,7 +443,10 @@ module tb_sc;
     return r;
   endfunction
 
+  // Sums of the tables are odd. A sum of 0 still comes now and then, because the direction
+  // rule (taken at 0 and above) covers it.
   function automatic int random_sum();
+    if ($urandom_range(0, 15) == 0) return 0;
     return 2 * $urandom_range(0, 217) - 217;
   endfunction
 
