@@ -240,9 +240,11 @@ Every trained conditional branch of the entry updates its bimodal entry while th
 Update engine
 -------------
 
-Each table is split into two single-port banks. In each cycle the engine writes, per table, the oldest record that still has a write for that table. The write may use a bank only when the prediction stage that reads the table (S0 for early tables, S1 for late tables) does not hold a block that reads that bank in this cycle. A write that has waited eight cycles takes its bank anyway, and the stage stalls for that cycle.
+Each table is split into two single-port banks. In each cycle the engine writes, per table, the oldest record that still has a write for that table. The write may use a bank only when the prediction stage that reads the table (S0 for early tables, S1 for late tables) does not hold a block that reads that bank in this cycle. A write to a late table that has waited eight cycles takes its bank anyway, and the stage stalls for that cycle. A write to an early table does so after six cycles.
 
 A record counts as formed in the cycle in which training accepts its entry. A record formed in cycle e can be written from cycle e+2. Every write lands in cycle e+8 at the latest. Writes to one table land in record order.
+
+The first block after a back-end redirect must issue in the next cycle, so in that cycle an early write takes S0's bank only once it has waited eight cycles. The two cycles that early writes keep in hand cover redirects in up to two consecutive cycles. After a restart has held a write back, the full margin is certain again only once the table's queue has run empty. Until then, or after redirects in three or more consecutive cycles, a restart can meet a write at eight cycles, and S0 then stalls. S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
 
 Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 

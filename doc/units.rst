@@ -91,7 +91,7 @@ Connections
      - room for one more entry, and its index
    * - ``be_redirect``
      - ``bkw_redirect_t``
-     - ftq, pipe
+     - ftq, pipe, update (valid bit)
      - the winning back-end mispredict of this cycle, with checkpoint, leaving bits and operation
    * - ``train_valid``, ``train_entry``, ``train_ready``
      - ``logic``, ``bkw_ftq_entry_t``, ``logic``
@@ -149,7 +149,7 @@ Ports of each unit
 
 ``bkw_train_fwd``: ``load_i`` (the offered entry moves to the rule stage), ``entry_i`` (offered entry), ``rule_entry_i`` (entry in the rule stage), ``btb_q_i``, ``bim_q_i``, ``tage_q_i`` (the 17 queue slots, newest first), ``shifted_i`` (slot 0 holds a record), ``push_i`` (slot 0 takes a record at this edge), ``btb_fwd_o``, ``bim_fwd_o``, ``tage_fwd_o`` (the rule stage's forwarded records, newest first).
 
-``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
+``bkw_update``: ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``be_redirect_i`` (valid bit of the back-end redirect), ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``group_busy_o``, ``busy_o``.
 
 ``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 

@@ -255,6 +255,7 @@ module bkw_bpu
       .s1_blk_i     (s1_blk),
       .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
+      .be_redirect_i(be_redirect.valid),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -309,6 +310,12 @@ module bkw_bpu
   a_late_read_bank_free :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     late_rd.valid |-> (tage_req.valid && !stall_late));
+
+  // S1 is empty in the cycle after a back-end redirect, so only the early tables need the
+  // update engine's restart rule
+  a_restart_no_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    be_redirect.valid |=> !stall_early && !stall_late);
 
   a_write_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_n) ftq_wr.valid |-> ftq_wr.idx == alloc_idx);

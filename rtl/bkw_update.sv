@@ -19,6 +19,7 @@ module bkw_update
     input  rd_req_t                             s1_blk_i,
     input  bkw_bank_use_t [Cfg.tage_tables-1:0] tage_bank_i,
     input  sweep_t                              sweep_i,
+    input  logic                                be_redirect_i,
     output logic                                stall_early_o,
     output logic                                stall_late_o,
     output btb_wr_t                             btb_wr_o,
@@ -37,6 +38,9 @@ module bkw_update
   localparam int unsigned AgeW = $clog2(ForceWait + 1);
 
   typedef logic [AgeW-1:0] age_t;
+
+  localparam int unsigned RestartMargin = 2;  // spare cycles of an early write for restarts
+  localparam age_t DueAge = age_t'(ForceWait - RestartMargin);  // early writes forced from here
 
   localparam int unsigned BtbFwd = Cfg.btb_ways + 2;
   localparam int unsigned BimFwd = 3;
@@ -284,6 +288,20 @@ module bkw_update
   end
 
   // EARLY BANK STEERING
+  // An early write is forced RestartMargin cycles before its bound. In the cycle after a back-end
+  // redirect it takes S0's bank only at the bound, so the first block of the new path issues after
+  // redirects in up to two consecutive cycles. A write held back leaves less margin for itself and
+  // the writes close behind it until the table's queue runs empty.
+  logic restart_q;  // S0 holds the first block after a back-end redirect
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= be_redirect_i;
+    end
+  end
+
   logic [BtbSetW-1:0] s0_set;
   logic [BimIdxW-1:0] s0_row;
   logic s0_btb_bank;
@@ -303,8 +321,8 @@ module bkw_update
   assign btb_collide = s0_blk_i.valid && (s0_btb_bank == btb_oldest.set[0]);
   assign bim_collide = s0_blk_i.valid && (s0_bim_bank == bim_oldest.row[0]);
 
-  assign btb_forced = (btb_age == age_t'(ForceWait));
-  assign bim_forced = (bim_age == age_t'(ForceWait));
+  assign btb_forced = restart_q ? (btb_age == age_t'(ForceWait)) : (btb_age >= DueAge);
+  assign bim_forced = restart_q ? (bim_age == age_t'(ForceWait)) : (bim_age >= DueAge);
 
   assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
   assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
@@ -601,6 +619,13 @@ module bkw_update
   a_late_stall_forced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stall_late_o |-> (tage_issue & tage_head_forced_q) != '0);
+
+  // Only a write at its bound takes the restarted block's bank
+  a_restart_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_q && stall_early_o |->
+                   (btb_found && btb_age == age_t'(ForceWait)) ||
+                   (bim_found && bim_age == age_t'(ForceWait)));
 
   a_btb_bank_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,6 +4,7 @@ module tb_update;
 
   localparam int unsigned Depth = 16;
   localparam int unsigned Bound = 8;
+  localparam int unsigned DueAge = Bound - 2;  // early writes are forced from here outside a restart
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned PoolSize = 6;
@@ -24,6 +25,7 @@ module tb_update;
   bkw_rd_req_t                    s1_blk;
   tage_bank_t                     tage_bank;
   bkw_sweep_t                     sweep;
+  logic                           be_redirect;
   logic                           stall_early;
   logic                           stall_late;
   bkw_btb_wr_t                    btb_wr;
@@ -43,6 +45,7 @@ module tb_update;
       .s1_blk_i     (s1_blk),
       .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
+      .be_redirect_i(be_redirect),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -88,6 +91,7 @@ module tb_update;
 
   bit [1:0] counter;
   tage_use_alt_t tage_counter;
+  bit restart;  // S0 holds the first block after a back-end redirect
   int cycle;
 
   // Coverage of the cases the run must reach
@@ -98,6 +102,8 @@ module tb_update;
   int late_deferred;
   int tage_writes;
   int forced_free;
+  int restart_held;
+  int restart_stalls;
   int sweep_drops;
   int fwd_hits;
   int prev_hits;
@@ -111,6 +117,7 @@ module tb_update;
     queue.delete();
     counter = '0;
     tage_counter = '0;
+    restart = 0;
   endfunction
 
   // A record can be written once it has reached slot 0
@@ -288,16 +295,18 @@ module tb_update;
     if (btb_index >= 0) begin
       int age = cycle - queue[btb_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
-      btb_forced  = (age == Bound);
+      btb_forced  = restart ? (age == Bound) : (age >= DueAge);
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
       btb_issue   = !btb_swept && (btb_forced || !btb_collide);
+      if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
     end
     if (bim_index >= 0) begin
       int age = cycle - queue[bim_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("bimodal write of age %0d", age));
-      bim_forced  = (age == Bound);
+      bim_forced  = restart ? (age == Bound) : (age >= DueAge);
       bim_collide = s0_blk.valid && bim_row(s0_blk.pc) [0] == queue[bim_index].bim.row[0];
       bim_issue   = !bim_swept && (bim_forced || !bim_collide);
+      if (restart && !bim_swept && bim_collide && age >= DueAge && age < Bound) restart_held++;
     end
 
     check(btb_wr.valid == btb_issue, "BTB write valid");
@@ -339,6 +348,7 @@ module tb_update;
     check(busy == (btb_issue || bim_issue || tage_issue != '0), "busy");
     check(group_busy == NumGroups'({tage_issue != '0, bim_issue, btb_issue}), "group busy");
     if (expect_stall) forced_stalls++;
+    if (expect_stall && restart) restart_stalls++;
     if ((btb_issue && btb_forced && !btb_collide) ||
         (bim_issue && bim_forced && !bim_collide)) begin
       forced_free++;
@@ -404,6 +414,7 @@ module tb_update;
     end else if (push && tage_keep != '0) begin
       tage_counter++;
     end
+    restart = be_redirect;
 
   endfunction
 
@@ -414,11 +425,12 @@ module tb_update;
     S0_HOSTILE
   } s0_mode_e;
 
-  vaddr_t         pool          [PoolSize];
+  vaddr_t         pool             [PoolSize];
 
   s0_mode_e       s0_mode;
   int             train_percent;
   int             write_percent;
+  int             redirect_percent;
   int             sweep_left;
   logic     [2:0] sweep_groups;
 
@@ -496,6 +508,7 @@ module tb_update;
     endcase
     s1_blk.valid = 1'($urandom());
     s1_blk.pc = random_pc();
+    be_redirect = ($urandom_range(0, 99) < redirect_percent);
 
     if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
       sweep_left   = $urandom_range(1, 40);
@@ -516,6 +529,7 @@ module tb_update;
     rst_n = 1'b0;
     train_valid = 1'b0;
     sweep = '0;
+    be_redirect = 1'b0;
     s0_blk = '0;
     tage_bank = '0;
     repeat (cycles) @(negedge clk);
@@ -540,10 +554,24 @@ module tb_update;
     return entry;
   endfunction
 
-  // One record under constant bank pressure lands exactly at formation plus eight.
+  // S0 block that meets the early banks of one entry
+  function automatic bkw_rd_req_t pressing_blk(bkw_ftq_entry_t entry);
+    bkw_rd_req_t blk;
+    blk.valid = 1'b1;
+    blk.pc = random_pc();
+    blk.pc[15] = blk.pc[5] ^ btb_set(entry.block.start_pc) [0];
+    blk.pc[14] = blk.pc[5] ^ bim_row(entry.block.start_pc) [0];
+    blk.priv = '0;
+    blk.asid_hash = '0;
+    return blk;
+  endfunction
+
+  // One record under constant bank pressure. Its early writes land at formation plus six and its
+  // TAGE writes at formation plus eight.
   task automatic directed_bound();
     bkw_ftq_entry_t entry;
-    int landed_at = -1;
+    int early_at = -1;
+    int late_at = -1;
     reset_dut(3);
     s0_mode = S0_HOSTILE;
     train_percent = 0;
@@ -560,22 +588,23 @@ module tb_update;
     model_step();
     cycle++;
 
-    for (int step = 1; step <= 9; step++) begin
+    for (int step = 1; step <= Bound + 1; step++) begin
       @(negedge clk);
       train_valid = 1'b0;
-      s0_blk.valid = 1'b1;
-      s0_blk.pc = random_pc();
-      s0_blk.pc[15] = s0_blk.pc[5] ^ btb_set(entry.block.start_pc) [0];
-      s0_blk.pc[14] = s0_blk.pc[5] ^ bim_row(entry.block.start_pc) [0];
+      s0_blk = pressing_blk(entry);
       for (int t = 0; t < NumTage; t++) begin
         tage_bank[t] = '{valid: 1'b1, bank: entry.meta.tage.index[t][0]};
       end
       #4;
       if (btb_wr.valid) begin
-        landed_at = step;
+        early_at = step;
         check(bim_wr.valid && stall_early, "forced writes raise stall_early");
-        check(tage_wr[0].valid && tage_wr[NumTage-1].valid && stall_late,
-              "forced TAGE writes raise stall_late");
+      end else begin
+        check(!bim_wr.valid && !stall_early, "early writes wait for a free bank");
+      end
+      if (tage_wr[0].valid) begin
+        late_at = step;
+        check(tage_wr[NumTage-1].valid && stall_late, "forced TAGE writes raise stall_late");
       end else begin
         for (int t = 0; t < NumTage; t++) begin
           check(!tage_wr[t].valid && !stall_late, "TAGE writes wait for a free bank");
@@ -583,10 +612,12 @@ module tb_update;
       end
       model_step();
       cycle++;
-      if (landed_at >= 0) break;
+      if (late_at >= 0) break;
     end
-    check(landed_at == 8, $sformatf("forced write landed %0d cycles after the handshake", landed_at
-          ));
+    check(early_at == DueAge, $sformatf(
+          "forced early write landed %0d cycles after the handshake", early_at));
+    check(late_at == Bound, $sformatf(
+          "forced TAGE write landed %0d cycles after the handshake", late_at));
 
     // With the bank free the next record lands two cycles after the handshake
     @(negedge clk);
@@ -611,6 +642,63 @@ module tb_update;
     end
     model_step();
     cycle++;
+  endtask
+
+  // One record under constant early bank pressure, with back-end redirects in the steps after its
+  // handshake that redirect_at gives
+  task automatic pressure_run(logic [Bound:0] redirect_at, output int early_at,
+                              output bit restart_stall);
+    bkw_ftq_entry_t entry;
+    early_at = -1;
+    restart_stall = 0;
+    reset_dut(3);
+
+    @(negedge clk);
+    entry = writing_entry();
+    train_valid = 1'b1;
+    train_entry = entry;
+    be_redirect = redirect_at[0];
+    s0_blk = '0;
+    tage_bank = '0;
+    sweep = '0;
+    #4;
+    model_step();
+    cycle++;
+
+    for (int step = 1; step <= Bound; step++) begin
+      @(negedge clk);
+      train_valid = 1'b0;
+      be_redirect = redirect_at[step];
+      s0_blk = pressing_blk(entry);
+      #4;
+      if (redirect_at[step-1] && stall_early) restart_stall = 1;
+      if (btb_wr.valid && early_at < 0) early_at = step;
+      model_step();
+      cycle++;
+    end
+    be_redirect = 1'b0;
+  endtask
+
+  // A write due in the cycle after a redirect waits, and the restarted block issues. Redirects in
+  // two consecutive cycles still find the write short of the bound, and a third meets it there.
+  task automatic directed_restart();
+    int early_at;
+    bit restart_stall;
+    logic [Bound:0] redirect_at;
+    int expect_at[4] = '{DueAge + 1, Bound, Bound, DueAge};
+    bit expect_stall[4] = '{0, 0, 1, 0};
+
+    for (int n = 0; n < 4; n++) begin
+      redirect_at = '0;
+      if (n < 3) begin
+        for (int k = 0; k <= n; k++) redirect_at[DueAge-1+k] = 1'b1;
+      end else begin
+        redirect_at[DueAge] = 1'b1;
+      end
+      pressure_run(redirect_at, early_at, restart_stall);
+      check(early_at == expect_at[n] && restart_stall == expect_stall[n], $sformatf(
+            "redirects %b: landed at %0d, stalled %0d", redirect_at, early_at, restart_stall));
+    end
   endtask
 
   // FORWARDING CASES
@@ -665,6 +753,7 @@ module tb_update;
     @(negedge clk);
     train_valid = valid;
     train_entry = entry;
+    be_redirect = 1'b0;
     sweep.active = '0;
     sweep.active[GRP_BTB] = swept[0];
     sweep.active[GRP_BIM] = swept[1];
@@ -1023,11 +1112,11 @@ module tb_update;
     check(btb_log.size() == 48 && bim_log.size() == 48 && tage_log.size() == 48,
           "every record at full rate lands");
     for (int age = 0; age < Bound; age++) begin
-      check(latency_hist[age] == landed_before[age], $sformatf(
-            "write landed at age %0d under constant bank pressure", age));
+      check(latency_hist[age] - landed_before[age] == ((age == DueAge) ? 2 * 48 : 0), $sformatf(
+            "writes landed at age %0d under constant bank pressure", age));
     end
-    check(latency_hist[Bound] - landed_before[Bound] == 3 * 48,
-          "every write under pressure lands at the bound");
+    check(latency_hist[Bound] - landed_before[Bound] == 48,
+          "every TAGE write under pressure lands at the bound");
   endtask
 
   // MAIN
@@ -1039,6 +1128,8 @@ module tb_update;
     s1_blk = '0;
     tage_bank = '0;
     sweep = '0;
+    be_redirect = 1'b0;
+    redirect_percent = 0;
     cycle = 0;
     sweep_left = 0;
     sweep_groups = '0;
@@ -1046,6 +1137,7 @@ module tb_update;
     model_reset();
 
     directed_bound();
+    directed_restart();
     directed_back_to_back();
     directed_dropped_between();
     directed_tail();
@@ -1060,6 +1152,7 @@ module tb_update;
         s0_mode = s0_mode_e'($urandom_range(0, 2));
         train_percent = $urandom_range(20, 100);
         write_percent = $urandom_range(10, 100);
+        redirect_percent = $urandom_range(0, 3) * 10;
         if (n % 4000 == 0) begin
           foreach (pool[i]) pool[i] = random_pc();
         end
@@ -1083,6 +1176,7 @@ module tb_update;
     check(evictions > 100, $sformatf("%0d records evicted", evictions));
     check(forced_stalls > 100, $sformatf("%0d forced stalls", forced_stalls));
     check(forced_free > 10, $sformatf("%0d forced writes to a free bank", forced_free));
+    check(restart_held > 100, $sformatf("%0d writes held back at a restart", restart_held));
     check(late_stalls > 100, $sformatf("%0d forced late stalls", late_stalls));
     check(late_deferred > 100, $sformatf("%0d TAGE writes held for S1", late_deferred));
     check(tage_writes > 1000, $sformatf("%0d TAGE writes", tage_writes));
@@ -1098,6 +1192,8 @@ module tb_update;
     $display(
         "records %0d, evictions %0d, forced stalls %0d early %0d late, sweep drops %0d, forwarded %0d",
         pushes, evictions, forced_stalls, late_stalls, sweep_drops, fwd_hits);
+    $display("writes held back for a restarted block %0d, restarts stalled at the bound %0d",
+             restart_held, restart_stalls);
     $display("forwarded from the cycle before %0d, from the oldest record %0d, one too old %0d",
              prev_hits, tail_hits, beyond_hits);
 

@@ -124,6 +124,7 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
 - The elaboration check warns (20 warnings) about registers feeding the gated table clocks, because the clock gate is a black box there.
 - Timing meets 2.5 ns by synthesis's layout estimate with 91 ps to spare (`make synth`), and small unrelated edits have moved that margin by tens of picoseconds. The worst paths run from the rule stage of training into the BTB replacement counter and from the BTB macro output through slot selection into the TAGE read. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The synthesized netlist is proved equal to the RTL (`make synth-equiv`), but no layout has been run on it.
+- A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not (up to 256 pairs and 2 runs of three redirects per test).
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
