@@ -18,6 +18,7 @@ module bkw_update_formal
     input bkw_rd_req_t                                 s1_blk_i,
     input bkw_bank_use_t [  NumTage-1:0]               tage_bank_i,
     input bkw_sweep_t                                  sweep_i,
+    input logic                                        be_redirect_i,
     input logic          [NumTables-1:0]               track_i
 );
 
@@ -36,6 +37,9 @@ module bkw_update_formal
   localparam int unsigned Slots = Depth + 1;  // the queue and the slot behind it
   localparam int unsigned Bound = Cfg.force_wait;
   localparam int unsigned EntryAge = 2;  // first cycle a record can be written, from acceptance
+  localparam int unsigned RestartMargin = 2;  // as in the design
+  localparam int unsigned DueAge = (Bound > RestartMargin) ? Bound - RestartMargin : 0;
+  localparam int unsigned FreshAge = (DueAge > EntryAge) ? DueAge : EntryAge;
   localparam int unsigned SeqW = 6;
   localparam int unsigned AgeW = 4;
 
@@ -146,6 +150,7 @@ module bkw_update_formal
       .s1_blk_i     (s1_blk_i),
       .tage_bank_i  (tage_bank_i),
       .sweep_i      (sweep_i),
+      .be_redirect_i(be_redirect_i),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -191,6 +196,18 @@ module bkw_update_formal
   assign pc_set = btb_set(pc_i);
   assign pc_row = bim_row(pc_i);
 
+  function automatic logic pc_set_of(vaddr_t pc);
+    logic [BtbSetW-1:0] set;
+    set = btb_set(pc);
+    return set[0];
+  endfunction
+
+  function automatic logic pc_row_of(vaddr_t pc);
+    logic [BimIdxW-1:0] row;
+    row = bim_row(pc);
+    return row[0];
+  endfunction
+
   always_comb begin
     swept[0] = sweep_i.active[GRP_BTB];
     swept[1] = sweep_i.active[GRP_BIM];
@@ -208,6 +225,17 @@ module bkw_update_formal
       wr_valid[t+2] = tage_wr[t].valid;
       wr_bank[t+2] = tage_wr[t].row[0];
       wr_seq[t+2] = tage_wr[t].seq;
+    end
+  end
+
+  // S0 holds the first block after a back-end redirect
+  logic restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= be_redirect_i;
     end
   end
 
@@ -402,6 +430,58 @@ module bkw_update_formal
         cover (tracking_q && (tracked_age_q == age_t'(Bound)) && landing);
         cover (tracking_q && swept[t]);
         cover (formed[t] && slot_valid[LastSlot]);
+      end
+    end
+
+    // RESTART
+    // An early write is due RestartMargin cycles before the bound. One due in the cycle after a
+    // redirect is held back when it meets S0's bank. Until the table's queue next runs empty, a
+    // later restart cycle may then meet it or a write queued behind it at the bound. Without such
+    // a held write, no write takes the restarted block's bank, and every pending write of the
+    // table is at most FreshAge old.
+    if (t < 2) begin : gen_restart
+      logic found;
+      logic s0_bank;
+      age_t head_age;
+      logic held;
+      logic spent_q;
+
+      if (t == 0) begin : gen_btb_head
+        assign found = u_update.btb_found;
+        assign head_age = age_t'(u_update.btb_age);
+        assign s0_bank = pc_set_of(s0_blk_i.pc);
+      end else begin : gen_bim_head
+        assign found = u_update.bim_found;
+        assign head_age = age_t'(u_update.bim_age);
+        assign s0_bank = pc_row_of(s0_blk_i.pc);
+      end
+
+      assign held = restart_q && found && !swept[t] && !wr_valid[t] && (head_age >= age_t'(DueAge));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          spent_q <= 1'b0;
+        end else if (swept[t] || (pending == '0)) begin
+          spent_q <= 1'b0;
+        end else if (held) begin
+          spent_q <= 1'b1;
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          assert (!(restart_q && wr_valid[t] && s0_blk_i.valid && (wr_bank[t] == s0_bank)) ||
+                  spent_q);
+          cover (held);
+          cover (restart_q && wr_valid[t] && s0_blk_i.valid && (wr_bank[t] == s0_bank));
+        end
+        if (rst_ni && Invariants && !spent_q) begin
+          for (int i = 0; i < Slots; i++) begin
+            if (pending[i]) begin
+              assert (32'(u_update.age_q[i]) <= FreshAge);
+            end
+          end
+        end
       end
     end
 
