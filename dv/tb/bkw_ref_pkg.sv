@@ -1017,11 +1017,11 @@ package bkw_ref_pkg;
       inflight.push_back(snap);
     endfunction
 
-    // S0 after a back-end redirect must fire in the next cycle unless a forced write stalls it
-    function void early_read_missing(bit table_write);
+    // S0 after a back-end redirect must fire in the next cycle
+    function void early_read_missing();
       bit sweeping = sweep_now[GRP_BTB] || sweep_now[GRP_BIM];
       if (rd_check_pending && sweeping) rd_check_pending = 1'b0;
-      if (rd_check_pending && cycle == rd_check_cycle && !table_write) begin
+      if (rd_check_pending && cycle == rd_check_cycle) begin
         mismatch("early_rd missing after redirect", -1, rd_check_pc, 1, 0);
         rd_check_pending = 1'b0;
       end

@@ -114,7 +114,7 @@ module bkw_tb_monitor
       if (early_rd_i.valid) begin
         model.early_read(early_rd_i);
       end else begin
-        model.early_read_missing(btb_wr_i.valid || bim_wr_i.valid);
+        model.early_read_missing();
       end
 
       // TABLE WRITES

@@ -2143,7 +2143,6 @@ package bkw_tb_pkg;
     bit              restore_pending        = 0;
     vaddr_t          restore_target;
     int              restore_cycle;
-    bit              restore_stalled;
     int              idle_cycles            = 0;
     int              hang_limit             = 2000;
     bit              pwr_ever               = 0;
@@ -2162,7 +2161,6 @@ package bkw_tb_pkg;
     longint          taken_blocks           = 0;
     longint          restores               = 0;
     longint          restores_late          = 0;
-    longint          restores_stalled       = 0;
     longint          writes                 = 0;
     longint          trains                 = 0;
     longint          full_cycles            = 0;
@@ -2255,13 +2253,8 @@ package bkw_tb_pkg;
         if (seen.early_rd.valid) begin
           check(seen.early_rd.pc == restore_target, $sformatf(
                 "first read after the redirect is %h, not %h", seen.early_rd.pc, restore_target));
-          if (cycle != restore_cycle + 1) begin
-            if (restore_stalled) restores_stalled++;
-            else restores_late++;
-          end
+          if (cycle != restore_cycle + 1) restores_late++;
           restore_pending = 0;
-        end else if (cycle == restore_cycle + 1) begin
-          restore_stalled = seen.stall_early;
         end
       end
 
@@ -3065,7 +3058,6 @@ package bkw_tb_pkg;
       scoreboard.tage.final_report();
       $display("METRIC restores %0d", scoreboard.restores);
       $display("METRIC restores_late %0d", scoreboard.restores_late);
-      $display("METRIC restores_stalled %0d", scoreboard.restores_stalled);
       $display("METRIC first_write_edge %0d", scoreboard.first_write_since + 1);
 
       // Targets are reported and never fail the run

@@ -88,12 +88,11 @@ module tb_bpu;
   );
 
   // INVARIANTS AT THE TOP
-  // A forced write may hold S0 in the cycle after a redirect, and the early read is not flagged
-  // during a sweep, so both excuse the restart.
+  // The early read is not flagged during a sweep, so a sweep excuses the restart
   a_restart_next_cycle :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    dut.be_redirect.valid |=> dut.stall_early || (|dut.sweep.active) ||
+    dut.be_redirect.valid |=> (|dut.sweep.active) ||
         (dut.early_rd.valid && dut.early_rd.pc == $past(
       dut.be_redirect.target
   )))
