@@ -2446,8 +2446,11 @@ package bkw_ref_pkg;
     // A block predicted taken at an offset that holds no traced branch restarts
     // at the next halfword, because the trace does not give the length of a
     // non-branch instruction. The tagged tables and the corrector take part whatever
-    // tage_on and sc_on say.
-    function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc);
+    // tage_on and sc_on say. Blocks that start within the first untrained records
+    // are predicted and counted but train nothing, as the unit drops the training
+    // of the blocks it trains during its post-reset sweep.
+    function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc,
+                                      input int unsigned untrained = 0);
       bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0};
       vaddr_t pc = start_pc;
       int unsigned next = 0;
@@ -2476,6 +2479,7 @@ package bkw_ref_pkg;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
         bit any_write;
+        bit trains = next >= untrained;
 
         // Resynchronize when the path has passed the next record
         if (trace[next].pc < pc) begin
@@ -2549,19 +2553,21 @@ package bkw_ref_pkg;
           path_op.imli_inc = 1'b0;
         end
 
-        btb_wr = train_btb(entry, 1'b0);
-        bim_wr = train_bim(entry, 1'b0);
-        train_tage(entry, 1'b0, next_state, tage_wr, aged);
-        any_write = btb_wr.valid || bim_wr.valid;
-        for (int t = 0; t < TageTables; t++) begin
-          any_write |= tage_wr[t].valid;
-          if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
+        if (trains) begin
+          btb_wr = train_btb(entry, 1'b0);
+          bim_wr = train_bim(entry, 1'b0);
+          train_tage(entry, 1'b0, next_state, tage_wr, aged);
+          any_write = btb_wr.valid || bim_wr.valid;
+          for (int t = 0; t < TageTables; t++) begin
+            any_write |= tage_wr[t].valid;
+            if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
+          end
+          if (any_write) tage_state = next_state;
+          if (btb_wr.valid) tables.write_btb(btb_wr);
+          if (bim_wr.valid) tables.write_bim(bim_wr);
+          train_sc(entry, sc_wr, imli_wr);
+          apply_sc(sc_wr, imli_wr, -1);
         end
-        if (any_write) tage_state = next_state;
-        if (btb_wr.valid) tables.write_btb(btb_wr);
-        if (bim_wr.valid) tables.write_bim(bim_wr);
-        train_sc(entry, sc_wr, imli_wr);
-        apply_sc(sc_wr, imli_wr, -1);
         hist.apply(path_op);
         pc = next_block;
       end

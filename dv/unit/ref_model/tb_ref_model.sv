@@ -1326,6 +1326,10 @@ module tb_ref_model;
     expect_eq("cond loop misp", result.misp, 2);
     expect_eq("cond loop insns", result.insns, 14);
     expect_eq("cond loop mpki x10", int'(mpki(result) * 10.0), 1429);
+
+    // The first four records train nothing, so the fifth one is still a cold mispredict
+    result = model.run_trace(trace, 39'h2000, 4);
+    expect_eq("cond loop misp, four untrained records", result.misp, 6);
   endtask
 
   initial begin
