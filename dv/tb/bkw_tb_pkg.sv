@@ -2411,6 +2411,8 @@ package bkw_tb_pkg;
     longint          restores_stalled       = 0;
     longint          writes                 = 0;
     longint          trains                 = 0;
+    longint          swept_records          = 0;  // records left untrained by the reset sweep
+    bit              sweep_train_done       = 0;
     longint          full_cycles            = 0;
     longint          stall_cycles           = 0;
     longint          btb_writes             = 0;
@@ -2515,7 +2517,10 @@ package bkw_tb_pkg;
       end
 
       check_redirect(seen);
-      if (seen.train_valid && seen.train_ready) check_train(seen.train_entry);
+      if (seen.train_valid && seen.train_ready)
+        check_train(seen.train_entry,
+                    seen.sweep.active[GRP_BTB] || seen.sweep.active[GRP_BIM] ||
+                    seen.sweep.active[GRP_TAGE]);
       foreach (backend.committed[k]) check_commit(backend.committed[k]);
       if (seen.btb_wr.valid) check_btb_write(seen.btb_wr);
       if (seen.bim_wr.valid) check_bim_write(seen.bim_wr);
@@ -2621,7 +2626,7 @@ package bkw_tb_pkg;
       alloc[position].be = block;
     endfunction
 
-    function void check_train(bkw_ftq_entry_t entry);
+    function void check_train(bkw_ftq_entry_t entry, bit swept);
       bkw_alloc_record record;
       trains++;
       if (alloc.size() == 0 || !alloc[0].committed) begin
@@ -2629,6 +2634,10 @@ package bkw_tb_pkg;
         return;
       end
       record = alloc.pop_front();
+
+      // Leading entries trained while the tables are swept after reset
+      if (!swept) sweep_train_done = 1;
+      if (!sweep_train_done) swept_records += record.be.records.size();
       check(
           entry.block.start_pc == record.be.fetch.start_pc, $sformatf(
           "trained entry starts at %h, expected %h", entry.block.start_pc, record.be.fetch.start_pc
@@ -3414,9 +3423,12 @@ package bkw_tb_pkg;
       $display("METRIC mpki_rtl %0.3f", mpki);
       begin
         bkw_ref_pkg::bkw_ref_model baseline = new();
-        bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(backend.trace, image.boot_addr);
+        bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(
+            backend.trace, image.boot_addr, scoreboard.swept_records
+        );
         real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
         $display("METRIC mpki_model %0.3f", model_mpki);
+        $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
@@ -3428,7 +3440,7 @@ package bkw_tb_pkg;
         bkw_ref_pkg::bkw_ref_model plain = new();
         bkw_ref_pkg::bkw_accuracy_t accuracy;
         plain.imli_off = 1'b1;
-        accuracy = plain.run_trace(backend.trace, image.boot_addr);
+        accuracy = plain.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records);
         $display("METRIC mpki_model_no_imli %0.3f", bkw_ref_pkg::mpki(accuracy));
       end
       $display("METRIC mispredicts %0d", backend.mispredicts);
