@@ -262,3 +262,10 @@ After reset, and for maintenance, a sweep writes every row of each table concern
 * The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.
 
 The corrector tables and the IMLI outcome history are flops. A sweep of the corrector group clears entry ``row`` of every lane of every corrector table and of the outcome history in each of its first 256 cycles, and holds the threshold and its counter at 12 and 0.
+
+Accuracy baseline
+-----------------
+
+The reference model can also run a trace of committed branches with immediate training, which gives the baseline of the MPKI target. It predicts the committed path block by block with the rules of this note and of the direction note, and applies every training rule of a block, those of the corrector and the outcome history included, before it predicts the next block. There is no wrong path. A mispredicted block ends at the mispredicted instruction, and the next block starts at its outcome.
+
+The unit drops the training of the entries that it trains while the BTB, bimodal or TAGE group is swept after reset (Sweeps). The baseline therefore predicts and counts the trace records of these leading entries but trains nothing for them. Their predictions match the unit's, because neither side has trained anything yet. The testbench counts the records from the training port. Apart from this, the baseline differs from the unit only in when training takes effect. Its tables, outcome history, threshold and training state change before the next block is predicted, and not when the unit's writes land.
