@@ -84,12 +84,12 @@ The corrector adds seven 5-bit counters per conditional slot, each contributing 
      - ``(pc[12:5] ^ fold_sc_g)[7:1]``, 128 entries per lane. History lengths 6, 12, 24, 48
    * - IMLI-SIC
      - 256
-     - ``pc[11:5] ^ imli[6:0]``, 128 entries per lane
+     - ``pc[11:5] ^ {pc[4:1], 3'b0} ^ imli[6:0]``, 128 entries per lane
    * - IMLI-OH
      - 256
-     - ``{pc[9:5], oh_j, oh_j1}``, 128 entries per lane
+     - ``{pc[9:5] ^ {pc[4:1], 1'b0}, oh_j, oh_j1}``, 128 entries per lane
 
-Here ``pc`` is the start PC of the block, ``fold_sc_g`` and ``imli`` are the folds and IMLI counter of the block's snapshot (the state before its own operation), and ``oh_j`` and ``oh_j1`` are the slot's IMLI-OH bits (IMLI state, below). Every counter starts at 0.
+Here ``pc`` is the start PC of the block (its start offset ``pc[4:1]`` keeps apart the blocks that begin at different offsets of one window and so put different branches into one lane), ``fold_sc_g`` and ``imli`` are the folds and IMLI counter of the block's snapshot (the state before its own operation), and ``oh_j`` and ``oh_j1`` are the slot's IMLI-OH bits (IMLI state, below). Every counter starts at 0.
 
 Prediction
 ~~~~~~~~~~
@@ -115,7 +115,7 @@ IMLI state
 
 The IMLI counter is part of the speculative state (prediction note, "IMLI counter"). The corrector indexes with its value at the start of the block.
 
-The outcome history has 256 one-bit entries in flops. The entry of the instruction pair at ``off[3:1]`` of a block is ``{pc[9:5], off[3:1]} ^ imli``, with the IMLI counter at the start of the block. S0 reads all eight pairs of the block's window combinationally, in the cycle in which it fires, so the read sees every write of earlier cycles. Training writes it in the rule stage, with the outcome of every trained conditional slot, at the index formed from the entry's own checkpoint, slot 1 after slot 0. A conditional branch that the BTB did not know does not write it. It is never speculative, starts at 0 and belongs to the corrector group.
+The outcome history has 256 one-bit entries in flops. The entry of the instruction pair at ``off[3:1]`` of a block is ``{pc[9:5], off[3:1]} ^ {imli[4:0], imli[7:5]}``, with the IMLI counter at the start of the block. S0 reads all eight pairs of the block's window combinationally, in the cycle in which it fires, so the read sees every write of earlier cycles. Training writes it in the rule stage, with the outcome of every trained conditional slot, at the index formed from the entry's own checkpoint, slot 1 after slot 0. A conditional branch that the BTB did not know does not write it. It is never speculative, starts at 0 and belongs to the corrector group.
 
 The IMLI-OH index needs the outcome of the branch in the previous outer iteration at the same inner iteration (j) and at the one before (j-1). The bit at j still holds the previous outer iteration's outcome when it is read, because it is only overwritten after this inner iteration commits. The bit at j-1 may already hold the current outer iteration's outcome, so a speculative 16-bit vector keeps the bit read at j for the next inner iteration. For a valid slot at offset ``off``:
 

@@ -594,17 +594,21 @@ package bkw_pkg;
     return index[ScIdxW-1:1];
   endfunction
 
+  // The start offset spreads blocks that begin at different offsets of one window, which put
+  // different branches into the same lane.
   function automatic logic [ScRowW-1:0] sc_sic_row(vaddr_t pc, imli_t imli);
-    return pc[11:5] ^ imli[ScRowW-1:0];
+    return pc[11:5] ^ {pc[4:1], 3'b000} ^ imli[ScRowW-1:0];
   endfunction
 
   function automatic logic [ScRowW-1:0] sc_oh_row(vaddr_t pc, logic oh_j, logic oh_j1);
-    return {pc[9:5], oh_j, oh_j1};
+    return {pc[9:5] ^ {pc[4:1], 1'b0}, oh_j, oh_j1};
   endfunction
 
-  // IMLI outcome history index of the instruction pair at off[3:1] of a block at pc
+  // IMLI outcome history index of the instruction pair at off[3:1] of a block at pc. The count
+  // is rotated so that its low bits, which change with every inner iteration, miss the pair
+  // bits and the pairs of one window keep apart.
   function automatic logic [ImliOhIdxW-1:0] imli_oh_index(vaddr_t pc, logic [2:0] pos, imli_t imli);
-    return {pc[9:5], pos} ^ imli;
+    return {pc[9:5], pos} ^ {imli[4:0], imli[7:5]};
   endfunction
 
   function automatic logic [ImliVecIdxW-1:0] imli_vec_index(vaddr_t pc, logic [2:0] pos);

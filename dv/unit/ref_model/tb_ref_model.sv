@@ -1035,7 +1035,7 @@ module tb_ref_model;
     set[1] = way_entry(ScPc, 4'd9, BR_COND, 0, ScPc + 39'h40, 1);
     model.tables.btb[btb_set(ScPc)] = set;
     model.tables.sc[0][0][8'hf8] = ctr5(15);
-    model.tables.oh[8'hd1] = 1'b1;  // {0x1a, 3'd2} ^ imli 3
+    model.tables.oh[8'hca] = 1'b1;  // {0x1a, 3'd2} ^ imli 3 rotated to 0x18
     model.hist.imli = 8'd3;
     model.hist.imli_vec[2] = 1'b1;  // {pc[5], 3'd2}
     snap = model.tables.snapshot(rd, 0, 0);
@@ -1110,7 +1110,7 @@ module tb_ref_model;
     expect_eq("SIC write", sc[5][0], bkw_sc_lane_wr_t'{en: 1'b1, idx: 8'h19, ctr: ctr5(1)});
     expect_eq("OH write", sc[6][0], bkw_sc_lane_wr_t'{en: 1'b1, idx: 8'h6b, ctr: ctr5(1)});
     expect_eq("other lane", sc[0][1].en, 0);
-    expect_eq("history write", imli, bkw_imli_wr_t'{en: 2'b01, idx: {8'h00, 8'hd1}, taken: 2'b01});
+    expect_eq("history write", imli, bkw_imli_wr_t'{en: 2'b01, idx: {8'h00, 8'hca}, taken: 2'b01});
     expect_eq("right corrector", model.sc_thr_ctr, -1);
     expect_eq("threshold kept", model.sc_thr, 12);
 
@@ -1191,14 +1191,14 @@ module tb_ref_model;
     sc[5][0] = '{en: 1'b1, idx: 8'h19, ctr: ctr5(1)};
     sc[6][0] = '{en: 1'b1, idx: 8'h6b, ctr: ctr5(1)};
     imli.en[0] = 1'b1;
-    imli.idx[0] = 8'hd1;
+    imli.idx[0] = 8'hca;
     imli.taken[0] = 1'b1;
     model.sc_rule_stage(sc, imli);
     expect_eq("rule stage writes", model.mismatches, 0);
     expect_eq("bias landed", model.tables.sc[0][0][8'hf8], ctr5(1));
-    expect_eq("history landed", model.tables.oh[8'hd1], 1);
-    expect_eq("read in the rule stage cycle", model.tables.oh_at(8'hd1, 101), 0);
-    expect_eq("read in the next cycle", model.tables.oh_at(8'hd1, 102), 1);
+    expect_eq("history landed", model.tables.oh[8'hca], 1);
+    expect_eq("read in the rule stage cycle", model.tables.oh_at(8'hca, 101), 0);
+    expect_eq("read in the next cycle", model.tables.oh_at(8'hca, 102), 1);
     expect_eq("threshold counter", model.sc_thr_ctr, -1);
     model.cycle = 102;
     model.sc_rule_stage('0, '0);
@@ -1265,8 +1265,8 @@ module tb_ref_model;
 
   // One inner loop of 16 iterations whose branch repeats the outcome of the previous outer
   // iteration at the iteration before (the IMLI-OH case). The loop branch sits three windows
-  // further on, so that it shares neither an outcome-history entry nor a j-1 vector bit with
-  // the branch at any IMLI value of the loop.
+  // further on at another instruction pair, so that it shares neither an outcome-history entry
+  // nor a j-1 vector bit with the branch at any IMLI value of the loop.
   task automatic test_sc_trace();
     bkw_trace_rec_t trace[$];
     bkw_accuracy_t with_imli;
@@ -1288,10 +1288,10 @@ module tb_ref_model;
         end
         trace.push_back('{pc: 39'h1004, rvc: 0, br_type: BR_COND, taken: row[j],
                         target: 39'h1040, insns: 2});
-        trace.push_back('{pc: 39'h1064, rvc: 0, br_type: BR_COND, taken: j != 15,
-                        target: j != 15 ? 39'h1000 : 39'h1068, insns: 2});
+        trace.push_back('{pc: 39'h106c, rvc: 0, br_type: BR_COND, taken: j != 15,
+                        target: j != 15 ? 39'h1000 : 39'h1070, insns: 2});
       end
-      trace.push_back('{pc: 39'h1068, rvc: 0, br_type: BR_JUMP, taken: 1, target: 39'h1000,
+      trace.push_back('{pc: 39'h1070, rvc: 0, br_type: BR_JUMP, taken: 1, target: 39'h1000,
                       insns: 1});
     end
     with_imli = model.run_trace(trace, 39'h1000);

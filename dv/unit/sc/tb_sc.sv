@@ -97,11 +97,11 @@ module tb_sc;
   endfunction
 
   function automatic int sic_index(vaddr_t pc, int imli);
-    return (pc_bits(pc, 5, 7) ^ imli) & 127;
+    return (pc_bits(pc, 5, 7) ^ (pc_bits(pc, 1, 4) << 3) ^ imli) & 127;
   endfunction
 
   function automatic int oh_index(vaddr_t pc, int oh_j, int oh_j1);
-    return (pc_bits(pc, 5, 5) << 2) | (oh_j << 1) | oh_j1;
+    return ((pc_bits(pc, 5, 5) ^ (pc_bits(pc, 1, 4) << 1)) << 2) | (oh_j << 1) | oh_j1;
   endfunction
 
   function automatic int to_int(logic [4:0] raw);
