@@ -78,8 +78,8 @@ First review
    * - R13
      - A one-block loop mispredicts at cycle r and its next instances read the same entry before the write lands near r+12
      - high
-     - A four-entry early-correction buffer from mispredict resolves, and training from the newest queued value
-     - queued-value forwarding in ``unit-update`` and ``unit-btb``. The early-correction buffer is not built
+     - Training from the newest queued value and from saved values kept current with landed writes. The planned early-correction buffer was built and measured and is left out, because it did not lower the trace MPKI (direction note, Early correction)
+     - queued-value forwarding in ``unit-update`` and ``unit-btb``, ``top_stale_train``, and the trace ratios to the immediate-training model (``make test``)
 
 Second review
 -------------

@@ -127,53 +127,6 @@ The vector is part of the speculative state and of every checkpoint. A block wri
 Early correction
 ----------------
 
-A direction mispredict trains its counter only when the entry commits and its write lands, which can take tens of cycles. A tight loop would repeat the mispredict on every instance predicted meanwhile, so a four-entry buffer keeps the trained counter from the resolve until the write lands.
+The plan adds a four-entry buffer that keeps the counter trained by a direction mispredict from the resolve until the entry's training write lands, so that a tight loop does not repeat the mispredict meanwhile (review finding R13). We built it, with the reference model and a directed test, and ran the whole top-level suite with it (`make test`). It changed the trace MPKI by -2.4% (recursion) to +2.0% (random_branches), and made it worse on three of the five traces. Most mispredicts that repeat before training come from branches that the BTB does not hold yet, which the buffer cannot help. It also made training form writes that change nothing (25 over the suite), because a block that took a buffered counter can train from a value that the table never held when the mispredicted entry's own training writes nothing.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - field
-     - meaning
-   * - ``valid``
-     - the entry holds a counter
-   * - ``ftq_idx``
-     - FTQ entry of the mispredicted branch
-   * - ``table``
-     - 0 for the bimodal table, t for tagged table t
-   * - ``row``
-     - bimodal row ``bim_row(pc)``, or the entry's row index for table t
-   * - ``position``
-     - offset of the branch for the bimodal table, slot lane s for a tagged table
-   * - ``tag``
-     - the entry's tag for table t (unused for the bimodal table)
-   * - ``ctr``
-     - the provider's counter moved toward the resolved outcome: ``{prediction, hysteresis}`` of the bimodal entry, or the 3-bit tagged counter
-   * - ``formed``
-     - the entry's training has written the counter into a record
-
-Filling
-~~~~~~~
-
-When the winning resolve of a back-end mispredict is a ``BR_COND`` branch at a valid conditional slot s of its entry, the buffer takes that slot's provider at the end of the resolve cycle, so the first block after the redirect finds it in S1 and S2. The provider is ``meta.tage.slot[s].provider`` for an entry that read the tagged tables and the bimodal table otherwise. The counter comes from the entry as the FTQ holds it in the resolve cycle (saved values kept current with landed writes), moved toward the resolved outcome with saturation. An entry with the same table, row, position and, for a tagged table, tag is replaced. Otherwise the fill takes the lowest invalid entry or, with none invalid, the entry at a two-bit pointer that then advances.
-
-Use
-~~~
-
-* S1, in the cycle it fires, replaces the bimodal value of every entry for the bimodal table whose row is the row of its block: the prediction bit at ``position`` and the hysteresis bit of its lane take ``ctr``. The replaced row gives the S1 directions and is the row that the FTQ entry saves.
-* S2, in the cycle it writes the FTQ, replaces the counter of lane s of tagged table t by ``ctr`` for every entry whose table is t, whose row and tag are the block's index and tag for table t, and whose position is s, before the provider and alternate are chosen. The replaced counters are those that the FTQ entry saves.
-
-Release
-~~~~~~~
-
-An entry is invalidated at the end of a cycle in which one of these happens:
-
-* its counter is not formed yet and a back-end redirect discards its FTQ entry;
-* the rule stage trains its FTQ entry and the record writes nothing at its table, row and position (the low column of lane s for a tagged table), and otherwise the counter is formed in that cycle;
-* its counter was formed in an earlier cycle and a write of its table that covers its row and position lands;
-* its table's group is swept.
-
-The rule stage knows the FTQ index of its entry because training passes it along with the entry.
-
-A write formed by an older record can land after the rule stage and release the entry before its own write lands. The table then gives the older value for a few cycles. We accept this because it only delays learning and keeps the release free of record tracking.
-
+The buffer is therefore left out. Training already sees every earlier write through the saved values that the FTQ keeps current and through the training queue, and the trace ratios to the immediate-training model stay within 0.92 to 1.07 without it (`make test`).
