@@ -129,4 +129,4 @@ Early correction
 
 The plan adds a four-entry buffer that keeps the counter trained by a direction mispredict from the resolve until the entry's training write lands, so that a tight loop does not repeat the mispredict meanwhile (review finding R13). We built it, with the reference model and a directed test, and ran the whole top-level suite with it (`make test`). It changed the trace MPKI by -2.4% (recursion) to +2.0% (random_branches), and made it worse on three of the five traces. Most mispredicts that repeat before training come from branches that the BTB does not hold yet, which the buffer cannot help. It also made training form writes that change nothing (25 over the suite), because a block that took a buffered counter can train from a value that the table never held when the mispredicted entry's own training writes nothing.
 
-The buffer is therefore left out. Training already sees every earlier write through the saved values that the FTQ keeps current and through the training queue, and the trace ratios to the immediate-training model stay within 0.92 to 1.07 without it (`make test`).
+The buffer is therefore left out. Training already sees every earlier write through the saved values that the FTQ keeps current and through the training queue, and the trace ratios to the immediate-training model stay within 0.95 to 1.06 without it (`make test`).
