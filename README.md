@@ -7,29 +7,31 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
                    |                                  |
           +--------v-------------------------+   +----v----+
           | S0  PC, micro-BTB, next PC       |   | bkw_pm  |  sweeps, clock enables
-          |     early-table addresses        |   +----+----+
+          |     early-table addresses,       |   +----+----+
+          |     IMLI outcome history read    |        |
           +--------+-------------------------+        |
                    | read                             |
           +--------v---------+   +-------------+      |
           | S1  BTB slots,   |<--| BTB 4K      |<-----+
           |     bimodal dirs,|<--| bimodal 8K  |<--------------+
-          |     TAGE hashes  |   +-------------+               |
+          |     corrector    |<--| corrector   |<--------------+
+          |     sums, hashes |   +-------------+               |
           +--------+---------+   +-------------+               |
                    | read        | TAGE 8 x 2K |<--------------+
           +--------v---------+   | two banks   |               |
           | S2  provider,    |<--+-------------+               |
-          |     override,    |                                 |
-          |     final block  |   +-------------+   +-------------+---+
+          |     corrector    |                                 |
+          |     override,    |   +-------------+   +-------------+---+
           |     FTQ write    |-->| FTQ 48      |-->| update engine   |
           +--------+---------+   | fetch port  |   | training rules  |
                    |             | resolve x2  |   | 16-entry queue  |
           +--------v---------+   | commit x2   |   | bank steering   |
           | history manager  |   +------+------+   +-----------------+
           | ring, path, folds|<---------+  back-end redirect, checkpoint
-          | IMLI counter     |
+          | IMLI count and   |
+          | j-1 vector       |
           +------------------+
 ```
-
 The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, reset), `prediction.rst` (pipeline, tables, histories, FTQ and training), `direction.rst` and `targets.rst` (TAGE, corrector, IMLI, indirect predictor and return stack), `units.rst` (unit boundaries) and `design_review.rst` (review findings).
 
 ## Features
@@ -40,14 +42,14 @@ The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, 
 | 48-entry FTQ with two resolve ports, two commit ports, truncation and trap rules, saved table values kept current with landed writes | built |
 | 32-entry micro-BTB, 4,096-entry 4-way BTB with short and long target ways | built |
 | 8K-entry bimodal table with shared hysteresis | built |
-| 1,024-bit global history ring, path history, folded registers for every planned table, IMLI counter | built |
+| 1,024-bit global history ring, path history, folded registers for every planned table, IMLI counter and j-1 vector | built |
 | update engine with two training stages, a 16-entry training queue, bank steering and forced writes | built |
 | post-reset sweep and clock enables of the table groups | built |
 | eight-table TAGE with use-alternate, throttled allocation and paced aging | built |
-| statistical corrector with IMLI-SIC and IMLI-OH | not built |
+| statistical corrector with bias, four global-history tables, IMLI-SIC and IMLI-OH, adaptive threshold and S2 override, IMLI outcome history | built |
 | indirect predictor | not built |
 | repairing return stack | not built |
-| early-correction buffer | not built |
+| early-correction buffer | left out after measurement (direction note, Early correction) |
 | maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low) | not built |
 
 Software does not address the unit. It is controlled through the maintenance port, driven by the back end on fence.i and address-space flushes, so the block has no software-visible register and no register header.
@@ -64,7 +66,7 @@ Software does not address the unit. It is controlled through the maintenance por
 | indirect | base 64, four tagged tables of 64, region table 16 | 11,168 |
 | total | | 392,352 (47.9 KB) |
 
-The built tables (BTB, bimodal and tagged TAGE) hold 370,688 of these bits. The FTQ, with 48 entries in flops, is not part of the table budget.
+The built tables (BTB, bimodal, tagged TAGE, corrector and IMLI outcome history) hold 381,184 of these bits. The corrector and the outcome history are below the macro threshold and are built from flops. The FTQ, with 48 entries of 1,125 bits (54,000 flops), is not part of the table budget. Of each entry, the corrector's metadata takes 33 bits and the j-1 vector 16 bits of the checkpoint.
 
 ## Build and test
 
