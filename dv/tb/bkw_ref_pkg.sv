@@ -722,6 +722,10 @@ package bkw_ref_pkg;
     int unsigned tage_aged;
     int unsigned tage_throttled;
     int unsigned alt_used;
+    longint unsigned tage_columns_alloc;  // columns of the trained records by cause
+    longint unsigned tage_columns_ctr;
+    longint unsigned tage_columns_useful;  // useful bit alone
+    longint unsigned tage_columns_aging;
 
     function new();
       tables = new();
@@ -753,6 +757,10 @@ package bkw_ref_pkg;
       tage_aged = 0;
       tage_throttled = 0;
       alt_used = 0;
+      tage_columns_alloc = 0;
+      tage_columns_ctr = 0;
+      tage_columns_useful = 0;
+      tage_columns_aging = 0;
       tage_parked = 1'b0;
       cycle = 0;
       reset();
@@ -836,6 +844,9 @@ package bkw_ref_pkg;
           tage_writes, tage_columns, cond_trained, tage_write_rate());
       $display("ref: %0d allocations, %0d failures, %0d aged, %0d throttled, %0d alternates used",
                tage_allocations, tage_failures, tage_aged, tage_throttled, alt_used);
+      $display(
+          "ref: tagged columns by cause: %0d allocation, %0d counter, %0d useful bit alone, %0d aging",
+          tage_columns_alloc, tage_columns_ctr, tage_columns_useful, tage_columns_aging);
     endfunction
 
     function real tage_write_rate();
@@ -1812,6 +1823,10 @@ package bkw_ref_pkg;
                                     tage_tag_high(view[t].entry.tag, t + 1));
           end
           if (!low && !high) continue;
+          if (allocated[t]) tage_columns_alloc += int'(low) + int'(high);
+          else if (t != provider - 1) tage_columns_aging++;
+          else if (next[t].ctr != view[t].entry.ctr) tage_columns_ctr++;
+          else tage_columns_useful++;
           wr[t].valid = 1'b1;
           wr[t].row = meta.index[t];
           wr[t].lane_en[2*s] = low;
