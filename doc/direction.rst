@@ -62,7 +62,7 @@ Each trained conditional branch of an entry, in slot order, applies these steps 
 
 Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 changes a useful bit from 0 to 1 and loses one at each allocation, saturating at 0 and 63. A 3-bit count of every allocation attempt runs alongside. While the credit is 0, an attempt allocates only when that count reads 7 before it steps, which is every eighth attempt. A throttled attempt writes nothing.
 
-The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order and only by entries that form a record, also a record with no TAGE write. They are cleared by reset and by a sweep of the TAGE group. In the first cycle of a TAGE sweep S2 still sees the counter from before the sweep, with the entry in the rule stage applied, and the clear shows from the next cycle. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every record formed in earlier cycles (a record counts as formed in the cycle its entry is accepted, see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``, bit 0 first: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
+The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order by every entry that training accepts while the TAGE group is not swept, also by an entry that forms no record. A throttled attempt that writes nothing therefore still steps the attempt count, so a branch whose attempts are all throttled still reaches every eighth one. The state is cleared by reset and by a sweep of the TAGE group. In the first cycle of a TAGE sweep S2 still sees the counter from before the sweep, with the entry in the rule stage applied, and the clear shows from the next cycle. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every entry accepted in earlier cycles (see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``, bit 0 first: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
 
 Statistical corrector
 ---------------------

@@ -153,7 +153,7 @@ Ports of each unit
 
 ``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
-``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i``, ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
+``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i`` (the entry in the rule stage advances the training state, with or without a record), ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
 
 ``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``group_busy_i`` (per group), ``sweep_o``, ``clk_en_o`` (per group).
 

@@ -236,7 +236,7 @@ module bkw_update
   assign bim_keep = bim_formed && !bim_swept;
   assign push = btb_formed || bim_formed || (tage_formed != '0);
   assign btb_taken = push && !btb_drop_q;
-  assign tage_taken = push && !tage_drop_q;
+  assign tage_taken = rule_valid_q && !tage_drop_q;
 
   // The record accepted now enters slot 0 a cycle later and moves on after one more cycle,
   // when it evicts one of the three oldest slots. A sweep clears every pending bit of its

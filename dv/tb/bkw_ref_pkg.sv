@@ -1880,6 +1880,7 @@ package bkw_ref_pkg;
       if (!btb_dropped) record.btb = train_btb(slot.entry, 1'b1);
       if (!bim_dropped) record.bim = train_bim(slot.entry, 1'b1);
       if (!tage_dropped) train_tage(slot.entry, 1'b1, next_state, record.tage, aged);
+      tage_state = next_state;
       for (int t = 0; t < TageTables; t++) any_tage |= record.tage[t].valid;
       if (!record.btb.valid && !record.bim.valid && !any_tage) return;
 
@@ -1887,7 +1888,6 @@ package bkw_ref_pkg;
       for (int t = 0; t < TageTables; t++) tage_blinds[t] = tage_blind(slot.entry, t);
 
       record.valid = 1'b1;
-      tage_state   = next_state;
       queue.push_back(record);
       if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
       if (record.btb.valid)
@@ -2114,7 +2114,6 @@ package bkw_ref_pkg;
         logic [TageTables-1:0][1:0] aged;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
-        bit any_write;
 
         // Resynchronize when the path has passed the next record
         if (trace[next].pc < pc) begin
@@ -2188,12 +2187,9 @@ package bkw_ref_pkg;
         btb_wr = train_btb(entry, 1'b0);
         bim_wr = train_bim(entry, 1'b0);
         train_tage(entry, 1'b0, next_state, tage_wr, aged);
-        any_write = btb_wr.valid || bim_wr.valid;
-        for (int t = 0; t < TageTables; t++) begin
-          any_write |= tage_wr[t].valid;
-          if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
-        end
-        if (any_write) tage_state = next_state;
+        for (int t = 0; t < TageTables; t++)
+        if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
+        tage_state = next_state;
         if (btb_wr.valid) tables.write_btb(btb_wr);
         if (bim_wr.valid) tables.write_bim(bim_wr);
         hist.apply(path_op);
