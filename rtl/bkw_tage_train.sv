@@ -260,7 +260,7 @@ module bkw_tage_train
   logic [NumSlots-1:0] trained_useful;
   logic [NumSlots-1:0] alt_step;  // step 2 moves the use-alternate counter
   logic [NumSlots-1:0] alt_up;
-  logic [NumSlots-1:0] gain;  // step 3 sets a useful bit, which earns a credit
+  logic [NumSlots-1:0] gain;  // step 3 sets the useful bit of a provider that was not weak
   logic [NumSlots-1:0] attempt;
   logic [NumSlots-1:0] seen_first;
   logic [NumSlots-1:0] seen_second;
@@ -277,6 +277,9 @@ module bkw_tage_train
       logic provider_dir;
       logic alt_dir;
       logic differ;
+      logic provider_weak;
+      logic saved_weak;  // provider counter as the entry saved it
+      logic weak_right;  // a weak provider gave the outcome, so the alternate was chosen
       logic [NumTables-1:0] candidate;
 
       provider_table[s] = table_t'(meta.slot[s].provider - 1'b1);
@@ -297,27 +300,33 @@ module bkw_tage_train
         alt_dir = !alt_view.ctr[TageCtrW-1];
       end
       differ = provider_live[s] && (provider_dir != alt_dir);
+      provider_weak = (provider_ctr[s] == '1) || (provider_ctr[s] == '0);
 
-      // Step 1, provider counter
+      // Step 1, provider counter. One that agrees with its alternate moves only while weak.
       trained_ctr[s] = provider_ctr[s];
-      if (taken[s] && provider_ctr[s] != ctr_t'(3)) begin
-        trained_ctr[s] = provider_ctr[s] + 1'b1;
-      end else if (!taken[s] && provider_ctr[s] != ctr_t'(-4)) begin
-        trained_ctr[s] = provider_ctr[s] - 1'b1;
+      if (provider_dir != alt_dir || provider_weak) begin
+        if (taken[s] && provider_ctr[s] != ctr_t'(3)) begin
+          trained_ctr[s] = provider_ctr[s] + 1'b1;
+        end else if (!taken[s] && provider_ctr[s] != ctr_t'(-4)) begin
+          trained_ctr[s] = provider_ctr[s] - 1'b1;
+        end
       end
 
       // Step 2, use-alternate counter
-      alt_step[s] = differ && !provider_useful[s] &&
-                    ((provider_ctr[s] == '1) || (provider_ctr[s] == '0));
+      alt_step[s] = differ && !provider_useful[s] && provider_weak;
       alt_up[s] = alt_dir == taken[s];
 
       // Step 3, provider useful bit
       trained_useful[s] = differ ? (provider_dir == taken[s]) : provider_useful[s];
-      gain[s] = differ && trained_useful[s] && !provider_useful[s];
+      gain[s] = differ && trained_useful[s] && !provider_useful[s] && !provider_weak;
 
-      // Step 4, allocation candidates
+      // Step 4, allocation candidates. The weak provider is judged on its saved counter, to keep
+      // the attempt flags off the forwarding logic.
+      saved_weak = (meta.slot[s].provider_ctr == '1) || (meta.slot[s].provider_ctr == '0);
+      weak_right = (meta.slot[s].provider != '0) && saved_weak &&
+                   (!meta.slot[s].provider_ctr[TageCtrW-1] == taken[s]);
       attempt[s] = trained[s] && (meta.slot[s].tage_taken != taken[s]) &&
-                   (meta.slot[s].provider != prov_t'(NumTables));
+                   (meta.slot[s].provider != prov_t'(NumTables)) && !weak_right;
       for (int unsigned t = 0; t < NumTables; t++) begin
         candidate[t] = (t >= 32'(meta.slot[s].provider)) && !cur_useful[t][s];
       end

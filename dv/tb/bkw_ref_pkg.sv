@@ -1732,6 +1732,7 @@ package bkw_ref_pkg;
         bit outcome;
         bit provider_dir;
         bit alt_dir;
+        bit weak_right;
         int provider = slot.provider;
         int alt = slot.alt;
 
@@ -1753,7 +1754,8 @@ package bkw_ref_pkg;
         if (provider != 0 && !view[provider-1].gone) begin
           bkw_tage_entry_t old = view[provider-1].entry;
           provider_dir = tage_taken(old.ctr);
-          next[provider-1].ctr = tage_ctr_step(old.ctr, outcome);
+          if (provider_dir != alt_dir || tage_weak(old.ctr))
+            next[provider-1].ctr = tage_ctr_step(old.ctr, outcome);
           touched[provider-1] = 1'b1;
           if (tage_weak(old.ctr) && !old.useful && provider_dir != alt_dir) begin
             if (alt_dir == outcome && state.use_alt != tage_use_alt_t'(7)) state.use_alt++;
@@ -1761,12 +1763,15 @@ package bkw_ref_pkg;
           end
           if (provider_dir != alt_dir) begin
             next[provider-1].useful = provider_dir == outcome;
-            if (next[provider-1].useful && !old.useful && state.credit != '1) state.credit++;
+            if (next[provider-1].useful && !old.useful && !tage_weak(old.ctr) && state.credit != '1)
+              state.credit++;
           end
         end
 
-        // Allocation
-        if (slot.tage_taken != outcome && provider != TageTables) begin
+        // Allocation, except where a weak provider gave the outcome and the alternate was chosen
+        weak_right = provider != 0 && tage_weak(slot.provider_ctr) &&
+            tage_taken(slot.provider_ctr) == outcome;
+        if (slot.tage_taken != outcome && provider != TageTables && !weak_right) begin
           bit pick_second;
           bit allowed = 1'b1;
           int first = -1;

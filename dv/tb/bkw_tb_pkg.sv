@@ -1611,6 +1611,9 @@ package bkw_tb_pkg;
           continue;
         if (meta.tage_taken == entry.outcome.slot[s].taken || provider == BKW_CFG.tage_tables)
           continue;
+        if (provider != 0 && meta.provider_ctr inside {3'b111, 3'b000} &&
+            !meta.provider_ctr[2] == entry.outcome.slot[s].taken)
+          continue;
         attempts++;
         for (int t = provider + 1; t <= BKW_CFG.tage_tables; t++) if (!meta.useful[t-1]) free = 1;
         if (free) continue;

@@ -686,6 +686,40 @@ module tb_ref_model;
     state = TageStateInit;
     model.train_tage(entry, 1, state, wr, aged);
     expect_eq("unknown high column written", wr[0].lane_en, 4'b0011);
+
+    // Provider 2 against the not-taken base from here on
+    model.queue.delete();
+    entry.meta.tage.slot[0].provider = 2;
+    entry.meta.tage.slot[0].hit = 8'b0000_0010;
+    entry.meta.tage.slot[0].useful = 8'b0000_0100;
+
+    // A provider that agrees with the base and is not weak keeps its counter
+    entry.meta.tage.slot[0].provider_ctr = 3'b101;
+    entry.meta.tage.slot[0].tage_taken = 1'b0;
+    entry.outcome.slot[0].taken = 1'b1;
+    state = TageStateInit;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("agreeing provider kept", wr[1].valid, 0);
+    expect_eq("agreeing provider still allocates", wr[3].valid, 1);
+
+    // A weak provider that gave the outcome is trained but makes no allocation attempt, and
+    // its new useful bit earns no credit
+    entry.meta.tage.slot[0].provider_ctr = 3'b000;
+    state = TageStateInit;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("weak right provider ctr", wr[1].data[0].ctr, 3'b001);
+    expect_eq("weak right provider useful", wr[1].data[0].useful, 1);
+    expect_eq("no allocation", wr[2].valid || wr[3].valid || wr[4].valid, 0);
+    expect_eq("no attempt", state.lfsr, 16'h0001);
+    expect_eq("no credit from a weak provider", state.credit, 32);
+
+    // A provider that was not weak earns a credit when its useful bit is set
+    entry.meta.tage.slot[0].provider_ctr = 3'b001;
+    entry.meta.tage.slot[0].tage_taken = 1'b1;
+    state = TageStateInit;
+    model.train_tage(entry, 0, state, wr, aged);
+    expect_eq("strong right provider useful", wr[1].data[0].useful, 1);
+    expect_eq("credit earned", state.credit, 33);
   endtask
 
   // WRITES THAT CHANGE NOTHING

@@ -657,6 +657,7 @@ module tb_tage;
       bit alt_dir;
       int new_ctr;
       bit new_useful;
+      int saved_ctr;
 
       if (!slot_trained(e, s)) continue;
 
@@ -696,15 +697,18 @@ module tb_tage;
       if (provider_ok) begin
         int old_ctr = ctr[provider-1];
         bit old_useful = useful[provider-1];
+        bit provider_weak = old_ctr == 0 || old_ctr == -1;
         new_ctr = outcome ? (old_ctr == 3 ? 3 : old_ctr + 1) : (old_ctr == -4 ? -4 : old_ctr - 1);
+        if (provider_dir == alt_dir && !provider_weak) new_ctr = old_ctr;
         new_useful = old_useful;
         if (provider_dir != alt_dir) begin
-          if ((old_ctr == 0 || old_ctr == -1) && !old_useful) begin
+          if (provider_weak && !old_useful) begin
             if (alt_dir == outcome) st.use_alt = st.use_alt == 7 ? 7 : st.use_alt + 1;
             else st.use_alt = st.use_alt == -8 ? -8 : st.use_alt - 1;
           end
           new_useful = provider_dir == outcome;
-          if (new_useful && !old_useful) st.credit = st.credit == 63 ? 63 : st.credit + 1;
+          if (new_useful && !old_useful && !provider_weak)
+            st.credit = st.credit == 63 ? 63 : st.credit + 1;
         end
         if (new_ctr != old_ctr || new_useful != old_useful) begin
           out[provider-1][s] = '{
@@ -716,6 +720,10 @@ module tb_tage;
           };
         end
       end
+
+      // A weak provider that gave the outcome lost to the alternate and makes no attempt
+      saved_ctr = signed_ctr(m.slot[s].provider_ctr);
+      if (provider > 0 && saved_ctr inside {-1, 0} && (saved_ctr >= 0) == outcome) continue;
 
       if (m.slot[s].tage_taken != outcome && provider < NumTables) begin
         int lfsr_bit = ((st.lfsr >> 15) ^ (st.lfsr >> 13) ^ (st.lfsr >> 12) ^ (st.lfsr >> 10)) & 1;
@@ -904,6 +912,35 @@ module tb_tage;
     train_step(e, '0, 1'b0, 1'b0, got_wr);
     check(only_writes(got_wr, 8'h00), "no allocation while credit is 0 and the attempt count is 0");
 
+    // A weak provider that was right makes no attempt, and its useful bit earns no credit
+    begin
+      bkw_ftq_entry_t weak_right;
+      bkw_ftq_entry_t strong_right;
+      weak_right = hand_entry(3, 3'd0, 8'h00, 1'b0, 1'b1);
+      train_step(weak_right, '0, 1'b1, 1'b0, got_wr);
+      check(only_writes(got_wr, 8'b0000_0100
+            ) && got_wr[2].data[0].ctr == 3'd1 && got_wr[2].data[0].useful,
+            "weak right provider is trained and allocates nothing");
+      train_step(e, '0, 1'b1, 1'b0, got_wr);
+      check(only_writes(got_wr, 8'h00), "useful bit of a weak provider earns no credit");
+      strong_right = hand_entry(3, 3'd1, 8'h00, 1'b1, 1'b1);
+      train_step(strong_right, '0, 1'b1, 1'b0, got_wr);
+      train_step(e, '0, 1'b1, 1'b0, got_wr);
+      check(!only_writes(got_wr, 8'h00),
+            "useful bit of a provider that was not weak earns a credit");
+    end
+
+    // A provider that agrees with its alternate keeps a counter that is not weak
+    clear_training();
+    e = hand_entry(3, 3'b101, 8'h00, 1'b0, 1'b1);
+    train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(only_writes(got_wr, 8'b0000_1000),
+          "agreeing provider keeps its counter, table 4 allocated");
+    e = hand_entry(3, 3'b111, 8'h00, 1'b0, 1'b1);
+    train_step(e, '0, 1'b1, 1'b0, got_wr);
+    check(got_wr[2].valid && got_wr[2].lane_en == 4'b0001 && got_wr[2].data[0].ctr == 3'd0,
+          "agreeing weak provider still moves");
+
     // Queued records on the provider lane
     clear_training();
     e = hand_entry(3, 3'd1, 8'h00, 1'b1, 1'b1);
@@ -932,10 +969,10 @@ module tb_tage;
 
     fwd[8][2] = fwd[3][2];
     fwd[8][2].data[0].tag = e.meta.tage.tag[2] ^ 10'h3;
-    fwd[3][2].data[0] = '{ctr: 3'b110, useful: 1'b0, tag: e.meta.tage.tag[2]};
+    fwd[3][2].data[0] = '{ctr: 3'b111, useful: 1'b0, tag: e.meta.tage.tag[2]};
     train_step(e, fwd, 1'b0, 1'b0, got_wr);
     check(only_writes(got_wr, 8'b0000_0100
-          ) && got_wr[2].data[0].ctr == 3'b111 && !got_wr[2].data[0].useful,
+          ) && got_wr[2].data[0].ctr == 3'b000 && !got_wr[2].data[0].useful,
           "newest queued record wins");
 
     // Use-alternate counter follows the alternate when a weak provider disagrees
