@@ -90,12 +90,12 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | target (requirement) | measured | make target |
 |---|---|---|
 | predictions and table writes agree with the reference model | 0 mismatches in all 26 top-level tests | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | 0.55 over the trace suite (per trace 0.30 to 0.89) | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | 0.54 over the trace suite (per trace 0.30 to 0.85) | `make test` |
 | micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 26 top-level tests, no block over its bound | `make test` |
-| conditional MPKI within 4% of the immediate-training model on every trace | ratio 0.82 to 1.02 on the five traces | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch: ratio 0.92 to 1.02 on four traces, 1.09 on dispatch | `make test` |
 | first prediction after a mispredict in the next cycle | no late restart in any test | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
-| tagged writes at most 0.3 per committed conditional branch (macro column enables) | missed: 0.54 over the trace suite, 0.06 to 0.70 per trace | `make test` |
+| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.28 over the trace suite, 0.03 to 0.37 per trace | `make test` |
 | mutants killed or proved equivalent | 26 killed, 3 proved equivalent, 1 waived of 30 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
 | line and branch coverage at least 90% | 98.8% of lines and 99.6% of branches from the top-level tests, 99.2% and 100% with the unit tests merged, every cover point reached | `make coverage` |
@@ -104,26 +104,28 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | bubbles per taken branch | tagged columns per branch |
 |---|---|---|---|---|---|---|
-| nested_loops | 59,995 | 53.4 | 54.6 | 0.98 | 0.68 | 0.66 |
-| outer_history | 36,817 | 70.8 | 69.4 | 1.02 | 0.89 | 0.62 |
-| recursion | 50,796 | 10.3 | 11.2 | 0.92 | 0.69 | 0.27 |
-| dispatch | 59,996 | 3.3 | 4.0 | 0.82 | 0.30 | 0.06 |
-| random_branches | 59,996 | 78.0 | 82.3 | 0.95 | 0.64 | 0.70 |
+| nested_loops | 59,995 | 56.2 | 55.1 | 1.02 | 0.68 | 0.33 |
+| outer_history | 36,817 | 71.3 | 71.0 | 1.00 | 0.85 | 0.32 |
+| recursion | 50,796 | 10.1 | 11.0 | 0.92 | 0.66 | 0.15 |
+| dispatch | 59,996 | 3.5 | 3.2 | 1.09 | 0.30 | 0.03 |
+| random_branches | 59,996 | 78.3 | 84.2 | 0.93 | 0.62 | 0.37 |
 
-The bubble figures count the bubbles after every block against the taken blocks. On the trace suite, 77% of the bubbles follow an S2 override, and most of these follow blocks that the override made not taken.
+The bubble figures count the bubbles after every block against the taken blocks. On the trace suite, 76% of the bubbles follow an S2 override, and most of these follow blocks that the override made not taken.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
 
 - Not built: statistical corrector with IMLI-SIC and IMLI-OH, indirect predictor, return stack, early-correction buffer, maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low). Returns and indirect branches are predicted from the BTB's last target. The power-manager unit test holds two cases for the missing behaviour, which fail and run only with `+probe_pm_maint` and `+probe_pm_pwr_at_reset`.
-- Tagged writes per committed conditional branch miss the 0.3 target over the trace suite and on nested_loops, outer_history and random_branches, and on several random tests (up to 1.18 on the allocation-failure test). Allocation on every TAGE mispredict dominates.
+- Tagged writes per committed conditional branch meet the 0.3 target over the trace suite, but not on random_branches (0.37), nested_loops (0.33) and outer_history (0.32) alone, nor on several random tests (up to 0.52 on the allocation-failure test). Counter updates make 64% of the suite's tagged column enables and allocations the rest.
+- The three write-rate rules of TAGE training (Direction prediction, TAGE, Training) cost accuracy. Measured against the same design without them, which writes 0.54 tagged columns per branch, conditional MPKI is 1.9% higher over the trace suite, 5.2% higher on nested_loops and 6.6% higher on dispatch, and on the other top-level tests it moves between 9% lower (top_reset_mid) and 16% higher (top_random_2).
+- The MPKI ratio on dispatch misses the 4% target (1.09). The trace starts at reset, and during the 512-cycle post-reset sweep the BTB gives no prediction, so the closing branch of the loop that fills the program array is mispredicted about 30 more times than in the immediate-training model, which has no sweep. On a trace of 3.5 MPKI this alone is about 15%, so the target holds on dispatch only when the design's TAGE happens to beat the model's by as much.
 - Per-trace bubbles exceed 0.6 on outer_history, nested_loops, recursion and random_branches, although the suite average meets the target. The S2 override of a bimodal direction by TAGE costs two bubbles.
-- The MPKI ratio to the immediate-training model reaches 1.06 on the random tests, up to 1.34 on the directed tests that switch context, trap, reset or reuse wrong-path indices, and 10.3 and 2.2 on top_stale_train (39 MPKI, commits delayed on purpose) and top_s5_ubtb_keep (0.5 MPKI). The baseline does not model those events. The target applies to the trace suite, where it is met.
+- The MPKI ratio to the immediate-training model reaches 1.04 on the random tests, up to 1.31 on the directed tests that switch context, trap, reset or reuse wrong-path indices, and 10.3 and 2.8 on top_stale_train (39 MPKI, commits delayed on purpose) and top_s5_ubtb_keep (0.5 MPKI). The baseline does not model those events. The target applies to the trace suite.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing.
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
 - The elaboration check warns (20 warnings) about registers feeding the gated table clocks, because the clock gate is a black box there.
-- Timing meets 2.5 ns by synthesis's layout estimate with 91 ps to spare (`make synth`), and small unrelated edits have moved that margin by tens of picoseconds. The worst paths run from the rule stage of training into the BTB replacement counter and from the BTB macro output through slot selection into the TAGE read. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The synthesized netlist is proved equal to the RTL (`make synth-equiv`), but no layout has been run on it.
+- Timing meets 2.5 ns by synthesis's layout estimate with 91 ps to spare (`make synth`), and small unrelated edits have moved that margin by tens of picoseconds. The worst paths run from the rule stage of training into the BTB replacement counter and from the BTB macro output through slot selection into the TAGE read. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The synthesized netlist is proved equal to the RTL (`make synth-equiv`), but no layout has been run on it. The synthesis, equivalence and coverage figures predate the present TAGE training rules and have not been repeated for them.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
