@@ -812,6 +812,10 @@ package bkw_ref_pkg;
     int unsigned tage_aged;
     int unsigned tage_throttled;
     int unsigned alt_used;
+    longint unsigned tage_columns_alloc;  // columns of the trained records by cause
+    longint unsigned tage_columns_ctr;
+    longint unsigned tage_columns_useful;  // useful bit alone
+    longint unsigned tage_columns_aging;
 
     function new();
       tables = new();
@@ -850,6 +854,10 @@ package bkw_ref_pkg;
       oh_writes = 0;
       sc_thr_moves = 0;
       sc_thr_late = 0;
+      tage_columns_alloc = 0;
+      tage_columns_ctr = 0;
+      tage_columns_useful = 0;
+      tage_columns_aging = 0;
       tage_parked = 1'b0;
       cycle = 0;
       reset();
@@ -937,6 +945,9 @@ package bkw_ref_pkg;
           tage_writes, tage_columns, cond_trained, tage_write_rate());
       $display("ref: %0d allocations, %0d failures, %0d aged, %0d throttled, %0d alternates used",
                tage_allocations, tage_failures, tage_aged, tage_throttled, alt_used);
+      $display(
+          "ref: tagged columns by cause: %0d allocation, %0d counter, %0d useful bit alone, %0d aging",
+          tage_columns_alloc, tage_columns_ctr, tage_columns_useful, tage_columns_aging);
     endfunction
 
     function real tage_write_rate();
@@ -1944,6 +1955,7 @@ package bkw_ref_pkg;
         bit outcome;
         bit provider_dir;
         bit alt_dir;
+        bit weak_right;
         int provider = slot.provider;
         int alt = slot.alt;
 
@@ -1965,7 +1977,8 @@ package bkw_ref_pkg;
         if (provider != 0 && !view[provider-1].gone) begin
           bkw_tage_entry_t old = view[provider-1].entry;
           provider_dir = tage_taken(old.ctr);
-          next[provider-1].ctr = tage_ctr_step(old.ctr, outcome);
+          if (provider_dir != alt_dir || tage_weak(old.ctr))
+            next[provider-1].ctr = tage_ctr_step(old.ctr, outcome);
           touched[provider-1] = 1'b1;
           if (tage_weak(old.ctr) && !old.useful && provider_dir != alt_dir) begin
             if (alt_dir == outcome && state.use_alt != tage_use_alt_t'(7)) state.use_alt++;
@@ -1973,12 +1986,15 @@ package bkw_ref_pkg;
           end
           if (provider_dir != alt_dir) begin
             next[provider-1].useful = provider_dir == outcome;
-            if (next[provider-1].useful && !old.useful && state.credit != '1) state.credit++;
+            if (next[provider-1].useful && !old.useful && !tage_weak(old.ctr) && state.credit != '1)
+              state.credit++;
           end
         end
 
-        // Allocation
-        if (slot.tage_taken != outcome && provider != TageTables) begin
+        // Allocation, except where a weak provider gave the outcome and the alternate was chosen
+        weak_right = provider != 0 && tage_weak(slot.provider_ctr) &&
+            tage_taken(slot.provider_ctr) == outcome;
+        if (slot.tage_taken != outcome && provider != TageTables && !weak_right) begin
           bit pick_second;
           bit allowed = 1'b1;
           int first = -1;
@@ -2035,6 +2051,10 @@ package bkw_ref_pkg;
                                     tage_tag_high(view[t].entry.tag, t + 1));
           end
           if (!low && !high) continue;
+          if (allocated[t]) tage_columns_alloc += int'(low) + int'(high);
+          else if (t != provider - 1) tage_columns_aging++;
+          else if (next[t].ctr != view[t].entry.ctr) tage_columns_ctr++;
+          else tage_columns_useful++;
           wr[t].valid = 1'b1;
           wr[t].row = meta.index[t];
           wr[t].lane_en[2*s] = low;
@@ -2090,6 +2110,7 @@ package bkw_ref_pkg;
       if (!btb_dropped) record.btb = train_btb(slot.entry, 1'b1);
       if (!bim_dropped) record.bim = train_bim(slot.entry, 1'b1);
       if (!tage_dropped) train_tage(slot.entry, 1'b1, next_state, record.tage, aged);
+      tage_state = next_state;
       for (int t = 0; t < TageTables; t++) any_tage |= record.tage[t].valid;
       if (!record.btb.valid && !record.bim.valid && !any_tage) return;
 
@@ -2097,7 +2118,6 @@ package bkw_ref_pkg;
       for (int t = 0; t < TageTables; t++) tage_blinds[t] = tage_blind(slot.entry, t);
 
       record.valid = 1'b1;
-      tage_state   = next_state;
       queue.push_back(record);
       if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
       if (record.btb.valid)
@@ -2478,7 +2498,6 @@ package bkw_ref_pkg;
         logic [TageTables-1:0][1:0] aged;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
-        bit any_write;
         bit trains = next >= untrained;
 
         // Resynchronize when the path has passed the next record
@@ -2557,12 +2576,10 @@ package bkw_ref_pkg;
           btb_wr = train_btb(entry, 1'b0);
           bim_wr = train_bim(entry, 1'b0);
           train_tage(entry, 1'b0, next_state, tage_wr, aged);
-          any_write = btb_wr.valid || bim_wr.valid;
           for (int t = 0; t < TageTables; t++) begin
-            any_write |= tage_wr[t].valid;
             if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
           end
-          if (any_write) tage_state = next_state;
+          tage_state = next_state;
           if (btb_wr.valid) tables.write_btb(btb_wr);
           if (bim_wr.valid) tables.write_bim(bim_wr);
           train_sc(entry, sc_wr, imli_wr);
