@@ -91,44 +91,49 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in all 26 top-level tests | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | 0.54 over the trace suite (per trace 0.30 to 0.85) | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 26 top-level tests, no block over its bound | `make test` |
-| conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch: ratio 0.92 to 1.02 on four traces, 1.09 on dispatch | `make test` |
-| first prediction after a mispredict in the next cycle | no late restart in any test | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in all 30 top-level tests | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | 0.57 over the trace suite (per trace 0.31 to 0.94) | `make test` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 30 top-level tests, no block over its bound | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace | missed on recursion (1.07), met on the other four traces (0.94 to 1.02) | `make test` |
+| first prediction after a mispredict in the next cycle | no late restart in any test, without exception | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
-| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.28 over the trace suite, 0.03 to 0.37 per trace | `make test` |
-| mutants killed or proved equivalent | 26 killed, 3 proved equivalent, 1 waived of 30 | `make mutants` |
+| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.27 over the trace suite (per trace 0.03 to 0.34) | `make test` |
+| mutants killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
-| line and branch coverage at least 90% | 98.8% of lines and 99.6% of branches from the top-level tests, 99.2% and 100% with the unit tests merged, every cover point reached | `make coverage` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 91 ps to spare, 402,000 cells, 76,700 um2. No layout was run on this netlist | `make synth` |
-| synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
+| line and branch coverage at least 90% | COVERAGE_FIGURE | `make coverage` |
+| 400 MHz at the ASAP7 slow corner | SYNTH_FIGURE | `make synth` |
+| synthesized netlist equal to the RTL | EQUIV_FIGURE | `make synth-equiv` |
 
-| trace | instructions | MPKI | MPKI, immediate training | ratio | bubbles per taken branch | tagged columns per branch |
-|---|---|---|---|---|---|---|
-| nested_loops | 59,995 | 56.2 | 55.1 | 1.02 | 0.68 | 0.33 |
-| outer_history | 36,817 | 71.3 | 71.0 | 1.00 | 0.85 | 0.32 |
-| recursion | 50,796 | 10.1 | 11.0 | 0.92 | 0.66 | 0.15 |
-| dispatch | 59,996 | 3.5 | 3.2 | 1.09 | 0.30 | 0.03 |
-| random_branches | 59,996 | 78.3 | 84.2 | 0.93 | 0.62 | 0.37 |
+| trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | bubbles per taken branch | tagged columns per branch |
+|---|---|---|---|---|---|---|---|
+| nested_loops | 59,995 | 40.8 | 40.4 | 1.01 | 54.8 | 0.74 | 0.33 |
+| outer_history | 36,817 | 70.7 | 72.0 | 0.98 | 74.7 | 0.94 | 0.34 |
+| recursion | 50,796 | 10.6 | 9.9 | 1.07 | 10.0 | 0.71 | 0.16 |
+| dispatch | 59,996 | 2.3 | 2.3 | 1.02 | 3.6 | 0.31 | 0.03 |
+| random_branches | 59,996 | 73.0 | 77.8 | 0.94 | 85.1 | 0.65 | 0.31 |
 
-The bubble figures count the bubbles after every block against the taken blocks. On the trace suite, 76% of the bubbles follow an S2 override, and most of these follow blocks that the override made not taken.
+The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 37.8 conditional MPKI, against 41.9 with TAGE alone and the earlier TAGE training rules. The bubble figures count the bubbles after every block against the taken blocks.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
 
-- Not built: statistical corrector with IMLI-SIC and IMLI-OH, indirect predictor, return stack, early-correction buffer, maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low). Returns and indirect branches are predicted from the BTB's last target. The power-manager unit test holds two cases for the missing behaviour, which fail and run only with `+probe_pm_maint` and `+probe_pm_pwr_at_reset`.
-- Tagged writes per committed conditional branch meet the 0.3 target over the trace suite, but not on random_branches (0.37), nested_loops (0.33) and outer_history (0.32) alone, nor on several random tests (up to 0.52 on the allocation-failure test). Counter updates make 64% of the suite's tagged column enables and allocations the rest.
-- The three write-rate rules of TAGE training (Direction prediction, TAGE, Training) cost accuracy. Measured against the same design without them, which writes 0.54 tagged columns per branch, conditional MPKI is 1.9% higher over the trace suite, 5.2% higher on nested_loops and 6.6% higher on dispatch, and on the other top-level tests it moves between 9% lower (top_reset_mid) and 16% higher (top_random_2).
-- The MPKI ratio on dispatch misses the 4% target (1.09). The trace starts at reset, and during the 512-cycle post-reset sweep the BTB gives no prediction, so the closing branch of the loop that fills the program array is mispredicted about 30 more times than in the immediate-training model, which has no sweep. On a trace of 3.5 MPKI this alone is about 15%, so the target holds on dispatch only when the design's TAGE happens to beat the model's by as much.
-- Per-trace bubbles exceed 0.6 on outer_history, nested_loops, recursion and random_branches, although the suite average meets the target. The S2 override of a bimodal direction by TAGE costs two bubbles.
-- The MPKI ratio to the immediate-training model reaches 1.04 on the random tests, up to 1.31 on the directed tests that switch context, trap, reset or reuse wrong-path indices, and 10.3 and 2.8 on top_stale_train (39 MPKI, commits delayed on purpose) and top_s5_ubtb_keep (0.5 MPKI). The baseline does not model those events. The target applies to the trace suite.
-- Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing.
+- Not built: indirect predictor, return stack, maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low). Returns and indirect branches are predicted from the BTB's last target. The power-manager unit test holds two cases for the missing behaviour, which fail and run only with `+probe_pm_maint` and `+probe_pm_pwr_at_reset`.
+- The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
+- The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
+- The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
+- Tagged writes meet the 0.3 target over the trace suite, but not on nested_loops (0.33), outer_history (0.34) and random_branches (0.31) alone, nor on the allocation-failure and tight-loop tests (0.46). The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
+- Per-trace bubbles exceed 0.6 on outer_history (0.94), nested_loops (0.74), recursion (0.71) and random_branches (0.65), although the suite average meets the target. An S2 override, by TAGE or by the corrector, costs two bubbles.
+- The IMLI components gain little on outer_history (72.0 MPKI against 74.7 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
+- The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
+- The corrector's threshold is read in the cycle S1 fires. Taking it one cycle later would change at most two threshold flags per top-level test, so the tests barely check that timing.
+- The reference model clears the corrector tables in the first cycle of a sweep, while the design clears them row by row. The two differ only for a read during a sweep of the corrector group alone, which needs reduced mode.
+- Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing. The corrector reads its tables at training and has no such exception.
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
-- Timing meets 2.5 ns by synthesis's layout estimate with 91 ps to spare (`make synth`), and small unrelated edits have moved that margin by tens of picoseconds. The worst paths run from the rule stage of training into the BTB replacement counter and from the BTB macro output through slot selection into the TAGE read. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The synthesized netlist is proved equal to the RTL (`make synth-equiv`), but no layout has been run on it.
+- TIMING_ITEM
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not (up to 256 pairs and 2 runs of three redirects per test).
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
 - Flush by ASID has no ASID operand in the sweep, so the BTB group would be cleared entirely. This matters once maintenance is built.
+- Mutant M55 of the corrector is waived: its equivalence proof runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand once (`dv/mutants/README.rst`).
