@@ -73,8 +73,8 @@ First review
    * - R12
      - Each TAGE entry spanned two macros, and the random trace gave about 2.75 tagged enables per conditional branch
      - high
-     - Counter, useful bit and low tag bits share one column. Allocation is throttled and aging paced. The forced-write path is in the update engine now
-     - ``unit-update``, ``unit-tage``, ``top_r12`` (forced writes). The write rate is measured by every top-level test and misses the 0.3 target on three of five traces, which the README lists
+     - Counter, useful bit and low tag bits share one column. Allocation is throttled and aging paced, a provider that agrees with its alternate keeps its counter, and a weak provider that was right makes no allocation attempt. The forced-write path is in the update engine now
+     - ``unit-update``, ``unit-tage``, ``top_r12`` (forced writes). The write rate is measured by every top-level test. With the write-rate rules of TAGE training it meets the 0.3 target over the trace suite and misses it on three traces alone, which the README lists
    * - R13
      - A one-block loop mispredicts at cycle r and its next instances read the same entry before the write lands near r+12
      - high
