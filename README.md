@@ -98,10 +98,10 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | first prediction after a mispredict in the next cycle | no late restart in any test, without exception | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.27 over the trace suite (per trace 0.03 to 0.34) | `make test` |
-| mutants killed or proved equivalent | MUTANT_FIGURE | `make mutants` |
+| mutants killed or proved equivalent | 29 killed, 3 proved equivalent, 2 waived of 34 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
-| line and branch coverage at least 90% | COVERAGE_FIGURE | `make coverage` |
-| 400 MHz at the ASAP7 slow corner | SYNTH_FIGURE | `make synth` |
+| line and branch coverage at least 90% | 99.0% of lines and 99.2% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point reached. Measured on the RTL before the present index hashes and TAGE training rules, and without the five trace runs, which could not find their traces from a build folder outside the repository, so the step reported a failure | `make coverage` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 98 ps to spare, 476,800 cells, 87,100 um2. No layout was run on this netlist | `make synth` |
 | synthesized netlist equal to the RTL | EQUIV_FIGURE | `make synth-equiv` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | bubbles per taken branch | tagged columns per branch |
@@ -130,7 +130,7 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 - The reference model clears the corrector tables in the first cycle of a sweep, while the design clears them row by row. The two differ only for a read during a sweep of the corrector group alone, which needs reduced mode.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing. The corrector reads its tables at training and has no such exception.
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
-- TIMING_ITEM
+- Timing meets 2.5 ns by synthesis's layout estimate with 98 ps to spare (`make synth`), and edits have moved that margin by up to 70 ps between runs. The worst paths run from the resolve port into the registered back-end repair (98 ps, which the j-1 vector writes of the repair joined), from the BTB macro output through slot selection and the S1 prediction into the history registers (98 ps) and into the tagged read address (107 ps), from the resolve port into the history registers (114 ps), and from the FTQ entries to the fetch port (122 ps). A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not (up to 256 pairs and 2 runs of three redirects per test).
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
