@@ -34,7 +34,7 @@ elab: top-filelist
 	@$(call elab_run,$(TOP_F),$(TOP),ICGx1_ASAP7_75t_R,$(MACRO_MODELS),$(BUILD)/infra/elab/elab.log)
 
 test: traces
-	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --jobs $(JOBS) \
+	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --root $(BUILD) --jobs $(JOBS) \
 	  --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
 
 unit: $(addprefix unit-,$(UNITS))

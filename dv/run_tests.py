@@ -44,7 +44,7 @@ def read_list(path):
     return tests
 
 
-def run_test(test, command, random_command, build, timeout):
+def run_test(test, command, random_command, build, root, timeout):
     workdir = build / test["name"]
     workdir.mkdir(parents=True, exist_ok=True)
     log = workdir / "sim.log"
@@ -64,7 +64,7 @@ def run_test(test, command, random_command, build, timeout):
         filelist=shlex.quote(str(filelist)),
         top=shlex.quote(test["top"]),
         seed=shlex.quote(test["seed"]),
-        args=" ".join(shlex.quote(word) for word in test["plusargs"]),
+        args=" ".join(shlex.quote(word.replace("{build}", str(root))) for word in test["plusargs"]),
         module=shlex.quote(module),
     )
     start = time.monotonic()
@@ -103,6 +103,8 @@ def main():
     parser = argparse.ArgumentParser(description="Run the listed tests.")
     parser.add_argument("--list", required=True, action="append", help="test list, may be repeated")
     parser.add_argument("--build", required=True, help="folder for logs")
+    parser.add_argument("--root", default="build",
+                        help="build folder that {build} in a plusarg stands for, such as the traces'")
     parser.add_argument("--command", required=True,
                         help="simulator command with {filelist}, {top}, {seed} and {args}")
     parser.add_argument("--random-command", default="",
@@ -125,11 +127,12 @@ def main():
     if not tests:
         sys.exit("no tests listed")
     build = Path(options.build).resolve()
+    root = Path(options.root).resolve()
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         jobs = [(test, pool.submit(run_test, test, options.command, options.random_command, build,
-                                 options.timeout))
+                                 root, options.timeout))
                 for test in tests]
         for test, job in jobs:
             status, detail, elapsed = job.result()

@@ -67,7 +67,7 @@ $(COV_TOP_RUNS): $(COV_DIR)/runs/%.dat: $(COV_DIR)/obj/Vtb_bpu | traces
 	  case $$word in \
 	    random_start=*) args="$$args +verilator+rand+reset+2" ;; \
 	    known) ;; \
-	    *) args="$$args $$word" ;; \
+	    *) args="$$args $$(echo "$$word" | sed 's#{build}#$(abspath $(BUILD))#')" ;; \
 	  esac; \
 	done; \
 	echo "coverage: $* seed $$seed$$args"; \
