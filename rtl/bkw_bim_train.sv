@@ -52,7 +52,6 @@ module bkw_bim_train
 
   // TRAINED BRANCHES
   logic [NumBranches-1:0] trained;
-  logic [NumBranches-1:0] in_block;
   logic [NumBranches-1:0] taken;
   off_t [NumBranches-1:0] offset;
   logic [NumBranches-1:0][RankW-1:0] rank;
@@ -70,10 +69,8 @@ module bkw_bim_train
     taken[2]   = outcome.extra.taken;
     trained[2] = outcome.extra.valid && (outcome.extra.br_type == BR_COND);
 
-    // A trapped entry ends before the trap offset
     for (int i = 0; i < NumBranches; i++) begin
-      in_block[i] = outcome.trap ? (offset[i] < block.end_off) : (offset[i] <= block.end_off);
-      trained[i]  = trained[i] && in_block[i];
+      trained[i] = trained[i] && trained_off(offset[i], block.end_off, outcome.trap);
     end
 
     for (int i = 0; i < NumBranches; i++) begin

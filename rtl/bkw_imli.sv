@@ -46,13 +46,10 @@ module bkw_imli
     wr_o = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       off_t off;
-      logic in_block;
       off = entry_i.block.slot[s].off;
-      in_block = entry_i.outcome.trap ? (off < entry_i.block.end_off) :
-                                        (off <= entry_i.block.end_off);
       wr_o.en[s] = train_i && !swept && entry_i.block.slot[s].valid &&
                    (entry_i.block.slot[s].br_type == BR_COND) && entry_i.outcome.slot[s].valid &&
-                   in_block;
+                   trained_off(off, entry_i.block.end_off, entry_i.outcome.trap);
       wr_o.idx[s] = imli_oh_index(entry_i.block.start_pc, off[OffW-1:1], entry_i.ckpt.imli);
       wr_o.taken[s] = entry_i.outcome.slot[s].taken;
     end

@@ -578,6 +578,12 @@ package bkw_pkg;
 
   localparam logic [BimLaneW-1:0] BimLaneInit = 5'b10000;
 
+  // A branch of an entry trains when it lies at or before the end offset, or before the
+  // trap offset of an entry truncated by a trap
+  function automatic logic trained_off(off_t off, off_t end_off, logic trap);
+    return trap ? (off < end_off) : (off <= end_off);
+  endfunction
+
   // TAGE confidence: a tagged provider whose counter is -4, -3, 2 or 3
   function automatic logic tage_confident(logic [TageProvW-1:0] provider, logic [TageCtrW-1:0] ctr);
     return (provider != '0) && (ctr[TageCtrW-1] != ctr[TageCtrW-2]);

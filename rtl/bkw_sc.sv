@@ -137,13 +137,9 @@ module bkw_sc
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      off_t off;
-      logic in_block;
       meta[s] = entry_i.meta.sc.slot[s];
-      off = entry_i.block.slot[s].off;
-      in_block = entry_i.outcome.trap ? (off < entry_i.block.end_off) :
-                                        (off <= entry_i.block.end_off);
-      trained[s] = meta[s].used && entry_i.outcome.slot[s].valid && in_block;
+      trained[s] = meta[s].used && entry_i.outcome.slot[s].valid &&
+          trained_off(entry_i.block.slot[s].off, entry_i.block.end_off, entry_i.outcome.trap);
       taken[s] = entry_i.outcome.slot[s].taken;
       sc_taken[s] = meta[s].sum >= 0;
       disagree[s] = sc_taken[s] != meta[s].lane[1];

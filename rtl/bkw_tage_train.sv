@@ -91,11 +91,9 @@ module bkw_tage_train
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       off_t off;
-      logic in_block;
       off = block.slot[s].off;
-      in_block = outcome.trap ? (off < block.end_off) : (off <= block.end_off);
       trained[s] = meta.read && block.slot[s].valid && (block.slot[s].br_type == BR_COND) &&
-                   outcome.slot[s].valid && in_block;
+                   outcome.slot[s].valid && trained_off(off, block.end_off, outcome.trap);
       taken[s] = outcome.slot[s].taken;
       base_dir[s] = entry_i.meta.bim[off[OffW-1:EntryBits]][{1'b0, off[EntryBits-1:0]}];
     end
