@@ -195,7 +195,9 @@ The back end commits every entry it received from the fetch port and did not see
 Maintenance
 ~~~~~~~~~~~
 
-Operations run one at a time with a valid/ready handshake. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o``. It never waits for uncommitted entries. Entries allocated before the sweep ends write nothing to the swept tables, and the swept tables give no prediction to blocks that read them during the sweep (the prediction note, Sweeps, gives the reads that straddle its start).
+Operations run one at a time with a valid/ready handshake. ``maint_ready_o`` is high while the unit is idle: no sweep runs, no operation is pending and reduced mode is neither being entered nor left. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o`` in the cycle after the sweep ends. It never waits for uncommitted entries.
+
+Entries allocated before the sweep ends write nothing to the swept tables. Those trained during the sweep are dropped by the sweep itself, and for the others the unit records the allocate position at the end of the sweep and drops the swept groups' writes of every entry before it. The swept tables give no prediction to blocks that read them during the sweep (the prediction note, Sweeps, gives the reads that straddle its start).
 
 .. list-table::
    :header-rows: 1
@@ -206,18 +208,20 @@ Operations run one at a time with a valid/ready handshake. An accepted operation
    * - flush all
      - reinitializes every prediction table, the IMLI outcome history included
    * - flush by ASID
-     - invalidates micro-BTB and BTB entries whose ASID hash matches the operand's, and clears the indirect tables
+     - invalidates micro-BTB and BTB entries whose ASID hash matches the operand's, at every privilege level, and clears the indirect tables
    * - fence.i
      - invalidates the micro-BTB and the BTB, and clears the indirect tables
 
-The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
+The operand carries no privilege level, so flush by ASID drops the matching entries of every level. The BTB keeps the entries of other ASID hashes. Its sweep reads each row of both banks, invalidates the matching ways and writes the row back, which takes two cycles per row, and the micro-BTB drops its matching entries in the first cycle of the sweep. The other sweeps write one row per bank per cycle. The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
 
 Reduced mode
 ~~~~~~~~~~~~
 
-1. The power controller raises ``pwr_req_i``. At the next block boundary the unit stops reading and writing the tagged TAGE, corrector and indirect tables, drops their queued writes, parks their macros and gates their clocks, then raises ``pwr_ack_o``. The controller may then remove their power.
+1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector and indirect groups. From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it powers the macros down, gates the three groups' clocks and raises ``pwr_ack_o``. The controller may then remove their power.
 2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the three groups.
-3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction, then returns to full prediction and lowers ``pwr_ack_o``.
+3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the three groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
+
+A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops and keep their contents in simulation, which the wake sweep overwrites.
 
 Meeting requests
 ----------------
@@ -254,8 +258,12 @@ Meeting requests
      - training drains up to the recorded commit position first. Later entries write nothing to the swept tables
    * - a power request during a sweep or a maintenance operation
      - the operation finishes first, then the request is served
+   * - a power request and a maintenance request in the same cycle while idle
+     - the maintenance operation is accepted and runs first
    * - a maintenance request while reduced mode is active
      - served. The parked groups are not swept and are swept at wake
+   * - a maintenance request while reduced mode is entered or during the wake sweep
+     - ``maint_ready_o`` stays low until the acknowledge has risen, or until the wake sweep has ended
    * - the first transfer in the cycle after reset ends
      - resolves and commits are ignored because no entry is live. ``maint_ready_o`` and ``pwr_ack_o`` are low until the post-reset sweep ends
 
@@ -264,7 +272,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------
@@ -287,9 +295,11 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - net
      - meaning
    * - ``early_rd``
-     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base) for ``pc`` in this cycle
+     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base) for ``pc`` in this cycle. The corrector and the indirect base are read only while their groups are open
    * - ``late_rd``
-     - ``bkw_rd_req_t``: S1 fires a block and reads the late tables (tagged TAGE, tagged indirect) in this cycle
+     - ``bkw_rd_req_t``: S1 fires a block and reads the tagged TAGE tables in this cycle
+   * - ``ind_rd``
+     - ``bkw_ind_req_t``: S1 fires a block and reads the tagged indirect tables in this cycle
    * - ``s1_redirect``
      - S1 fires with a prediction that differs from S0's. The block that S0 fired in the same cycle is squashed
    * - ``s2_redirect``
@@ -304,7 +314,9 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - the update engine takes the entry at the train pointer when both are high. ``train_entry`` shows the saved table values with the writes that landed after the entry's reads (prediction note, Training), up to two cycles before the first cycle in which ``train_valid`` is high for that entry. Later writes reach training through the training queue
    * - ``sc_wr``, ``imli_wr``
      - ``bkw_sc_wr_t`` and ``bkw_imli_wr_t``: corrector and IMLI outcome history writes of the rule stage of training, which land at the end of the cycle. ``sc_wr`` is indexed by table (0 bias, 1 to 4 global, 5 IMLI-SIC, 6 IMLI-OH) and slot lane
+   * - ``ind_wr``, ``ras_train``
+     - ``bkw_ind_wr_t`` and ``bkw_ras_train_t``: indirect table writes and return-stack training of the rule stage, which land at the end of the cycle
    * - ``sweep``
-     - ``bkw_sweep_t``: groups being swept. An entry taken by training while its table's group is swept writes nothing to that table
+     - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
 
 A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.

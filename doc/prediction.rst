@@ -25,7 +25,7 @@ Prediction runs in three stages. A stage that disagrees with the one before it s
      - tagged TAGE compare, provider and alternate, corrector final sum and override, tagged indirect target, FTQ write
      - 2 bubbles
 
-Early tables (BTB, bimodal, corrector, indirect base) are read for every block when S0 fires. Late tables are read when S1 fires, and only when S1's BTB result asks for them: the tagged TAGE tables when a conditional branch lies at or after the start offset, the tagged indirect tables when an indirect jump or call does.
+Early tables (BTB, bimodal, corrector, indirect base) are read for every block when S0 fires. Late tables are read when S1 fires, and only when S1's BTB result asks for them: the tagged TAGE tables when a conditional branch lies at or after the start offset, the tagged indirect tables when an indirect jump or call does. A group that is swept or parked (``group_closed``) is read by no stage.
 
 A stage fires when the next stage can take its block. S2 fires when the FTQ has room. S0 does not fire in a cycle in which a forced write takes one of its early banks, and S1 does not fire in a cycle in which a forced write takes a late bank that its block needs. A stalled stage keeps the data it read.
 
@@ -118,16 +118,16 @@ Training moves the counter of an entry up on taken and down on not taken, satura
 Micro-BTB
 ---------
 
-The micro-BTB holds 32 taken blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, and the ``imli_clear`` and ``imli_inc`` bits of the block's operation. S0 hits when an entry matches the PC and the current privilege and ASID hash. A hit predicts a taken block as stored, except that a return takes the return-stack top once the return stack exists. A miss predicts a block that ends at offset 15 and falls through, with no operation.
+The micro-BTB holds 32 taken blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, and the ``imli_clear`` and ``imli_inc`` bits of the block's operation. S0 hits when an entry matches the PC and the current privilege and ASID hash. A hit predicts a taken block as stored, except that a return takes the return address of the return stack. A miss predicts a block that ends at offset 15 and falls through, with no operation.
 
 The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2, so a lookup always sees the entries as they are. When the block is taken, a matching entry is overwritten if it differs, and otherwise a new entry goes to the lowest invalid index or, with none invalid, to a victim pointer that advances after each such use. When the block is not taken, a matching entry is invalidated. The training request is registered, so a write reaches S0 two cycles after its block left S2. The micro-BTB only affects bubbles and never the block written to the FTQ.
 
 S1 and S2 predictions
 ---------------------
 
-S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return-stack top and for indirect branches from the indirect base table when it hits.
+S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return stack and for an indirect slot from the indirect base table when it hits (target note).
 
-S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. An indirect slot takes the tagged indirect target when a tagged table provides. The indirect predictor is not built yet, so S2's targets are S1's.
+S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. An indirect slot takes the tagged indirect target when a tagged table provides, and every other slot keeps its S1 target.
 
 The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read, and S1 sees no BTB way as valid and every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
 
@@ -262,6 +262,8 @@ After reset, and for maintenance, a sweep writes every row of each table concern
 * A block held in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way, even when the sweep has ended by the time it moves on.
 * A block whose tagged read came before the first cycle of a sweep of the TAGE group keeps what it read.
 * The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.
+
+Maintenance sweeps and the wake sweep of reduced mode act the same way, with two additions (interface note, Maintenance). Entries allocated before such a sweep ends drop their writes to the swept groups when they train later. The BTB sweep of a flush by ASID spends two cycles on each row and invalidates only the matching ways.
 
 The corrector tables and the IMLI outcome history are flops. A sweep of the corrector group clears entry ``row`` of every lane of every corrector table and of the outcome history in each of its first 256 cycles, and holds the threshold and its counter at 12 and 0.
 

@@ -23,6 +23,10 @@ Units
      - corrector tables in flops, S0 read, S1 sums and threshold compares, training rule with the threshold state
    * - ``bkw_imli``
      - IMLI outcome history in flops, read in S0 and written by training
+   * - ``bkw_ind``
+     - indirect base, tagged and region tables in flops, S0 base read, S1 tagged read, S2 provider, training rule in the rule stage
+   * - ``bkw_ras``
+     - return-stack pointers, speculative and committed arrays, the return addresses of S0 and S1, training in the rule stage
    * - ``bkw_hist``
      - global ring, path history, folds, IMLI counter, leaving bits and the one update function
    * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_record``, ``bkw_ftq_patch``
@@ -145,6 +149,34 @@ Connections
      - ``bkw_sc_wr_t``, ``bkw_imli_wr_t``
      - sc, imli
      - writes of the rule stage, also seen by the testbench
+   * - ``rule_valid``, ``ind_train``
+     - ``logic``
+     - update, ras, ind
+     - the rule stage holds an entry, and it trains the indirect group in this cycle
+   * - ``ind_base``
+     - ``bkw_ind_resp_t``
+     - ind, pipe
+     - base target of the last early read, combinational from the held read data
+   * - ``ind_rd``, ``ind_s2``
+     - ``bkw_ind_req_t``, ``bkw_ind_resp_t``
+     - pipe, ind
+     - S1's tagged read, and the tagged provider of the last one for S2
+   * - ``ind_wr``, ``ras_train``
+     - ``bkw_ind_wr_t``, ``bkw_ras_train_t``
+     - ind, ras
+     - training of the rule stage, also seen by the testbench
+   * - ``ras_spec``
+     - ``bkw_ras_ckpt_t``
+     - ras, pipe, hist
+     - return-stack fields of the speculative state with a pending repair applied, merged into ``spec``
+   * - ``ras_s0_addr``, ``ras_s1_addr``
+     - ``vaddr_t``
+     - ras, pipe
+     - return address of S0's base state and of S1's snapshot
+   * - ``ftq_ptrs``
+     - ``ftq_ptr_t`` commit, train and allocate pointers
+     - ftq, pm
+     - positions that maintenance and the wake sweep record
 
 Ports of each unit
 ------------------
@@ -160,6 +192,10 @@ Ports of each unit
 ``bkw_bimodal``: ``rd_i``, ``row_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
 ``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [Cfg.updq_entries-1:0]``, newest first), ``wr_o``. The update engine gives it three forwarded records.
+
+``bkw_ind``: ``early_rd_i`` (valid when the base is read), ``base_o``, ``rd_i``, ``s2_o``, ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
+
+``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 

@@ -108,6 +108,11 @@ module bkw_bimodal
   assign row_o  = row_valid_q ? bank_rdata[bank_q] : RowInit;
   assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
 
+  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  logic unused_sweep;
+
+  assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin

@@ -107,6 +107,8 @@ module bkw_bpu
   logic            [    OhPositions-1:0] imli_oh;
   bkw_ftq_entry_t                        rule_entry;
   logic                                  sc_train;
+  logic                                  rule_valid;
+  logic                                  ind_train;
   bkw_sc_wr_t                            sc_wr;
   bkw_imli_wr_t                          imli_wr;
   logic                                  sc_busy;
@@ -318,7 +320,9 @@ module bkw_bpu
       .tage_wr_o    (tage_wr),
       .use_alt_o    (tage_use_alt),
       .rule_entry_o (rule_entry),
+      .rule_valid_o (rule_valid),
       .sc_train_o   (sc_train),
+      .ind_train_o  (ind_train),
       .group_busy_o (update_group_busy),
       .busy_o       (update_busy)
   );
@@ -353,7 +357,8 @@ module bkw_bpu
   // flag and the corrector writes are left for the testbench to observe.
   logic unused_nets;
 
-  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr};
+  assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
+                        rule_valid, ind_train};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

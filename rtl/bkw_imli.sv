@@ -73,6 +73,11 @@ module bkw_imli
 
   assign busy_o = wr_o.en != '0;
 
+  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  logic unused_sweep;
+
+  assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   if (Entries != (1 << ImliOhIdxW)) begin : gen_size_check

@@ -123,6 +123,9 @@ package bkw_pkg;
   localparam int unsigned IndTagW = BKW_CFG.ind_tag_bits;
   localparam int unsigned IndRegionW = $clog2(BKW_CFG.ind_region_entries);
   localparam int unsigned IndProvW = $clog2(BKW_CFG.ind_tables + 1);
+  localparam int unsigned IndTgtW = BKW_CFG.btb_long_bits;  // target bits 20:1
+  localparam int unsigned IndRegionValW = VaW - IndTgtW - 1;  // target bits 38:21
+  localparam int unsigned IndCtrW = 2;
   localparam int unsigned GhistPtrW = $clog2(BKW_CFG.ghist_bits);
   localparam int unsigned PathW = BKW_CFG.path_bits;
   localparam int unsigned RasIdxW = $clog2(BKW_CFG.ras_entries);
@@ -279,11 +282,12 @@ package bkw_pkg;
     bkw_sc_slot_meta_t [1:0] slot;
   } bkw_sc_meta_t;
 
+  // Indirect prediction of a block, kept for the testbench. Training looks the tables up again.
   typedef struct packed {
-    logic [IndProvW-1:0] provider;  // 0 is the base table
-    logic [BKW_CFG.ind_tables-1:0] useful;
-    logic [BKW_CFG.ind_tables-1:0] hit;
-    logic [1:0] provider_ctr;
+    logic                base_read;    // the base table was read for this block
+    logic                base_hit;     // valid with the block's privilege
+    logic                tagged_read;  // the tagged tables were read for this block
+    logic [IndProvW-1:0] provider;     // longest tagged hit, 0 for none
   } bkw_ind_meta_t;
 
   typedef struct packed {
@@ -426,6 +430,62 @@ package bkw_pkg;
     logic [1:0]                 taken;
   } bkw_imli_wr_t;
 
+  // Indirect base and tagged entries
+  typedef struct packed {
+    logic                  valid;
+    priv_t                 priv;
+    logic [IndTgtW-1:0]    target;
+    logic [IndRegionW-1:0] region;
+  } bkw_ind_base_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [IndTagW-1:0]    tag;
+    logic [IndTgtW-1:0]    target;
+    logic [IndRegionW-1:0] region;
+    logic [IndCtrW-1:0]    ctr;
+    logic                  useful;
+  } bkw_ind_entry_t;
+
+  // Rule-stage writes of the indirect tables, index 0 of tagged for table 1
+  typedef struct packed {
+    logic                                          base_en;
+    logic [IndIdxW-1:0]                            base_idx;
+    bkw_ind_base_t                                 base;
+    logic [BKW_CFG.ind_tables-1:0]                 tagged_en;
+    logic [BKW_CFG.ind_tables-1:0][IndIdxW-1:0]    tagged_idx;
+    bkw_ind_entry_t [BKW_CFG.ind_tables-1:0]       tagged_entry;
+    logic                                          region_en;
+    logic [IndRegionW-1:0]                         region_idx;
+    logic [IndRegionValW-1:0]                      region;
+  } bkw_ind_wr_t;
+
+  // Late read of the tagged indirect tables by the block in S1
+  typedef struct packed {
+    logic       valid;  // S1 fires a block that reads the tagged indirect tables
+    vaddr_t     pc;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+    bkw_folds_t folds;
+    path_t      path;
+  } bkw_ind_req_t;
+
+  // Target of an indirect lookup
+  typedef struct packed {
+    logic                hit;
+    logic [IndProvW-1:0] provider;  // 0 for the base table
+    vaddr_t              target;
+  } bkw_ind_resp_t;
+
+  // Return-stack training of the entry in the rule stage
+  typedef struct packed {
+    logic                   valid;   // an entry passes the rule stage
+    logic [RasSpecIdxW-1:0] oldest;  // first live speculative entry from the next cycle
+    logic                   write;   // the entry ends in a taken call
+    logic [RasIdxW-1:0]     idx;
+    vaddr_t                 addr;
+  } bkw_ras_train_t;
+
   // Which bank of a table a pipeline stage reads this cycle
   typedef struct packed {
     logic valid;
@@ -526,11 +586,20 @@ package bkw_pkg;
   } bkw_hist_upd_t;
 
   typedef struct packed {
-    logic [NumGroups-1:0] active;
+    logic [NumGroups-1:0] active;     // rows are written to their initial state
+    logic [NumGroups-1:0] off;        // parked for reduced mode, neither read nor written
+    logic [NumGroups-1:0] drop;       // the entry offered for training writes nothing here
+    logic                 asid_only;  // the BTB group keeps entries of other ASID hashes
+    asid_hash_t           asid_hash;
     logic [SweepRowW-1:0] row;
   } bkw_sweep_t;
 
   // HELPERS
+  // A group that is swept or parked gives no prediction and takes no write
+  function automatic logic group_closed(bkw_sweep_t sweep, table_grp_e grp);
+    return sweep.active[grp] || sweep.off[grp];
+  endfunction
+
   function automatic asid_hash_t asid_hash(asid_t asid);
     return asid[3:0] ^ asid[7:4] ^ asid[11:8] ^ asid[15:12];
   endfunction
@@ -631,6 +700,30 @@ package bkw_pkg;
       end
     end
     return result;
+  endfunction
+
+  // INDIRECT AND RETURN-STACK HASHES
+  function automatic logic [IndIdxW-1:0] ind_base_index(vaddr_t pc, priv_t priv,
+                                                        asid_hash_t ctx_hash);
+    return pc[10:5] ^ pc[16:11] ^ {ctx_hash, priv};
+  endfunction
+
+  // Table t counts from 0 for the table with the shortest history
+  function automatic logic [IndIdxW-1:0] ind_tagged_index(vaddr_t pc, int unsigned t,
+                                                          bkw_folds_t folds, path_t path,
+                                                          priv_t priv, asid_hash_t ctx_hash);
+    return pc[10:5] ^ folds.ind_idx[t] ^ path[6*t+:6] ^ {ctx_hash, priv};
+  endfunction
+
+  function automatic logic [IndTagW-1:0] ind_tagged_tag(vaddr_t pc, int unsigned t,
+                                                        bkw_folds_t folds, priv_t priv,
+                                                        asid_hash_t ctx_hash);
+    return pc[19:11] ^ folds.ind_tag0[t] ^ {folds.ind_tag1[t][IndTagW-2:0], 1'b0} ^
+        {ctx_hash, priv, 3'b000};
+  endfunction
+
+  function automatic logic is_indirect(br_type_e br_type);
+    return (br_type == BR_IND) || (br_type == BR_INDCALL);
   endfunction
 
 endpackage

@@ -176,7 +176,7 @@ module bkw_pred_pipe
 
   assign s0_pc = boot_q ? boot_addr_q : pc_q;
   assign s0_asid_hash = ctx_asid_hash_q;
-  assign tables_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
+  assign tables_swept = group_closed(sweep_i, GRP_BTB) || group_closed(sweep_i, GRP_BIM);
   assign ubtb_hit = ubtb_resp_i.hit && !boot_q;
 
   assign ubtb_lookup_o = '{valid: !boot_q, pc: pc_q, priv: ctx_priv_q, asid_hash: s0_asid_hash};
@@ -190,7 +190,7 @@ module bkw_pred_pipe
 
   logic s0_sc_read;
 
-  assign s0_sc_read = !tables_swept && !sweep_i.active[GRP_SC];
+  assign s0_sc_read = !tables_swept && !group_closed(sweep_i, GRP_SC);
   assign sc_rd_o = '{
           valid: s0_fire && s0_sc_read,
           pc: s0_pc,
@@ -332,7 +332,7 @@ module bkw_pred_pipe
         s1_needs_tage = 1'b1;
       end
     end
-    s1_needs_tage = s1_needs_tage && !sweep_i.active[GRP_TAGE];
+    s1_needs_tage = s1_needs_tage && !group_closed(sweep_i, GRP_TAGE);
   end
 
   assign s1_blk_o = '{

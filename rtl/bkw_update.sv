@@ -27,7 +27,9 @@ module bkw_update
     output tage_wr_t      [Cfg.tage_tables-1:0] tage_wr_o,
     output tage_use_alt_t                       use_alt_o,
     output entry_t                              rule_entry_o,
+    output logic                                rule_valid_o,
     output logic                                sc_train_o,
+    output logic                                ind_train_o,
     output logic          [      NumGroups-1:0] group_busy_o,
     output logic                                busy_o
 );
@@ -96,9 +98,9 @@ module bkw_update
   logic                                bim_swept;
   logic                                tage_swept;
 
-  assign btb_swept  = sweep_i.active[GRP_BTB];
-  assign bim_swept  = sweep_i.active[GRP_BIM];
-  assign tage_swept = sweep_i.active[GRP_TAGE];
+  assign btb_swept  = group_closed(sweep_i, GRP_BTB);
+  assign bim_swept  = group_closed(sweep_i, GRP_BIM);
+  assign tage_swept = group_closed(sweep_i, GRP_TAGE);
 
   // FORWARDING STAGE
   // An accepted entry spends its first cycle here and its second in the rule stage, which
@@ -112,6 +114,7 @@ module bkw_update
   logic                                bim_drop_q;
   logic                                tage_drop_q;
   logic                                sc_drop_q;
+  logic                                ind_drop_q;
 
   btb_wr_t  [ BtbFwd-1:0]              btb_fwd;
   bim_wr_t  [ BimFwd-1:0]              bim_fwd;
@@ -146,13 +149,15 @@ module bkw_update
       bim_drop_q   <= 1'b0;
       tage_drop_q  <= 1'b0;
       sc_drop_q    <= 1'b0;
+      ind_drop_q   <= 1'b0;
       pushed_q     <= 1'b0;
     end else begin
       rule_valid_q <= accept;
-      btb_drop_q   <= btb_swept;
-      bim_drop_q   <= bim_swept;
-      tage_drop_q  <= tage_swept;
-      sc_drop_q    <= sweep_i.active[GRP_SC];
+      btb_drop_q   <= btb_swept || sweep_i.drop[GRP_BTB];
+      bim_drop_q   <= bim_swept || sweep_i.drop[GRP_BIM];
+      tage_drop_q  <= tage_swept || sweep_i.drop[GRP_TAGE];
+      sc_drop_q    <= group_closed(sweep_i, GRP_SC) || sweep_i.drop[GRP_SC];
+      ind_drop_q   <= group_closed(sweep_i, GRP_IND) || sweep_i.drop[GRP_IND];
       pushed_q     <= push;
     end
   end
@@ -224,7 +229,9 @@ module bkw_update
   // The corrector and the IMLI outcome history are flops, so the rule stage writes them
   // directly and they need no record.
   assign rule_entry_o = rule_entry_q;
-  assign sc_train_o = rule_valid_q && !sc_drop_q && !sweep_i.active[GRP_SC];
+  assign rule_valid_o = rule_valid_q;
+  assign sc_train_o = rule_valid_q && !sc_drop_q && !group_closed(sweep_i, GRP_SC);
+  assign ind_train_o = rule_valid_q && !ind_drop_q && !group_closed(sweep_i, GRP_IND);
 
   // RECORD FORMATION
   // A record is formed by the tables that were not swept at acceptance. A sweep in the rule
