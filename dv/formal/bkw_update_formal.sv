@@ -187,6 +187,7 @@ module bkw_update_formal
   logic [  BtbSetW-1:0] pc_set;
   logic [  BimIdxW-1:0] pc_row;
   logic [NumTables-1:0] swept;
+  logic [NumTables-1:0] dropped;  // the offered entry writes nothing to the table
   logic [NumTables-1:0] formed;
   logic [NumTables-1:0] bank;
   logic [NumTables-1:0] wr_valid;
@@ -209,8 +210,10 @@ module bkw_update_formal
   endfunction
 
   always_comb begin
-    swept[0] = sweep_i.active[GRP_BTB];
-    swept[1] = sweep_i.active[GRP_BIM];
+    swept[0] = group_closed(sweep_i, GRP_BTB);
+    swept[1] = group_closed(sweep_i, GRP_BIM);
+    dropped[0] = sweep_i.drop[GRP_BTB];
+    dropped[1] = sweep_i.drop[GRP_BIM];
     bank[0] = pc_set[0];
     bank[1] = pc_row[0];
     wr_valid[0] = btb_wr.valid;
@@ -220,7 +223,8 @@ module bkw_update_formal
     wr_seq[0] = btb_wr.seq;
     wr_seq[1] = bim_wr.seq;
     for (int t = 0; t < NumTage; t++) begin
-      swept[t+2] = sweep_i.active[GRP_TAGE];
+      swept[t+2] = group_closed(sweep_i, GRP_TAGE);
+      dropped[t+2] = sweep_i.drop[GRP_TAGE];
       bank[t+2] = tage_index_i[t][0];
       wr_valid[t+2] = tage_wr[t].valid;
       wr_bank[t+2] = tage_wr[t].row[0];
@@ -271,7 +275,7 @@ module bkw_update_formal
     seq_t             outstanding;
 
     assign accept = train_valid_i && train_ready;
-    assign formed[t] = accept && write_valid_i[t] && !swept[t];
+    assign formed[t] = accept && write_valid_i[t] && !swept[t] && !dropped[t];
     assign landing = wr_valid[t] && (wr_seq[t] == tracked_seq_q);
     assign outstanding = formed_q[t] - landed_q[t];
 

@@ -213,13 +213,13 @@ module tb_bimodal;
     check(row == {5'h1F, 5'h03, 5'h0C, 5'h11}, "read beside a write to the other bank");
 
     // a sweep voids the held row and only rows below 256 exist
-    next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'(row_of(PcA) >> 1)};
+    next_sweep = '{active: 6'(1 << GRP_BIM), default: '0, row: 9'(row_of(PcA) >> 1)};
     step();
     check(row == InitRow, "sweep shows the initial row");
     next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
     step();
     check(row == InitRow, "swept row reads initial");
-    next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'(256 + (row_of(PcA) >> 1))};
+    next_sweep = '{active: 6'(1 << GRP_BIM), default: '0, row: 9'(256 + (row_of(PcA) >> 1))};
     next_wr = '{valid: 1'b1, row: 9'(row_of(PcA)), lane_en: 4'b1111, data: '0};
     step();
     next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
@@ -257,11 +257,11 @@ module tb_bimodal;
 
     // The write offered during reset is not modelled, and the sweep clears its row either way.
     next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
-    next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'd0};
+    next_sweep = '{active: 6'(1 << GRP_BIM), default: '0, row: 9'd0};
     step();
     check(row == InitRow, "read in the first sweep cycle gives the initial row");
     for (int r = 1; r < SweepRows; r++) begin
-      next_sweep = '{active: 6'(1 << GRP_BIM), row: 9'(r)};
+      next_sweep = '{active: 6'(1 << GRP_BIM), default: '0, row: 9'(r)};
       step();
     end
     next_rd = '{valid: 1'b1, pc: PcA, priv: '0, asid_hash: '0};
