@@ -43,6 +43,8 @@ The indirect slot of a block is its first valid slot of type ``BR_IND`` or ``BR_
 * The tagged tables are read as late tables. When S1 fires a block that holds an indirect slot while the indirect group is open, the four entries at the block's tagged indices and the region entries they point to are read in that cycle. Table t hits when its entry is valid and its tag equals the block's tag for table t.
 * In S2, the hitting table with the longest history is the provider, and the indirect slot takes the provider's stored target. Without a hit the slot keeps its S1 target.
 
+A replaced target forms the block, its target and its operation. The slots that the FTQ entry keeps hold the BTB's rebuilt targets, because BTB training compares the way's contents with them.
+
 The block's ``meta.ind`` keeps whether the base and the tagged tables were read, whether the base hit and the provider (0 without one). Training does not use it.
 
 Training
@@ -85,7 +87,7 @@ A speculative entry is live from its push until the block that pushed it is trai
 
 The return stack takes the same operations as the histories, from S0, from the S1 and S2 repairs and from the back-end repair, with the same bases. In the cycle after a back-end redirect the repair is applied first and S0's operation on top of it, and S0 sees the pushed entry of the repair. The reset state is zero for the three fields, ``oldest`` and the committed array.
 
-S0 predicts a micro-BTB hit of type ``BR_RET`` with the return address of its base state, read in the cycle it fires. S1 gives a ``BR_RET`` slot the return address of its snapshot, read in the cycle it fires, before the block is formed. S2 keeps S1's targets for returns.
+S0 predicts a micro-BTB hit of type ``BR_RET`` with the return address of its base state, read in the cycle it fires. S1 gives a ``BR_RET`` slot the return address of its snapshot, read in the cycle it fires, before the block is formed. S2 keeps S1's targets for returns. As for indirect slots, the slots kept in the FTQ entry hold the BTB's targets.
 
 Training
 ~~~~~~~~
