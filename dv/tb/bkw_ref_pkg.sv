@@ -23,14 +23,21 @@ package bkw_ref_pkg;
   } bkw_trace_rec_t;
 
   typedef struct {
-    longint unsigned misp;    // conditional-branch mispredictions
+    longint unsigned misp;      // conditional-branch mispredictions
     longint unsigned insns;
     longint unsigned blocks;
+    longint unsigned ret_misp;  // returns
+    longint unsigned ind_misp;  // indirect jumps and calls
   } bkw_accuracy_t;
 
   function automatic real mpki(bkw_accuracy_t result);
     if (result.insns == 0) return 0.0;
     return 1000.0 * real'(result.misp) / real'(result.insns);
+  endfunction
+
+  function automatic real per_kilo(longint unsigned count, longint unsigned insns);
+    if (insns == 0) return 0.0;
+    return 1000.0 * real'(count) / real'(insns);
   endfunction
 
   typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] btb_set_t;
@@ -53,6 +60,16 @@ package bkw_ref_pkg;
     bit           late_swept;
     bit           sc_read;     // the corrector was read, not swept
     int           sc_thr;      // threshold in the cycle S1 fired
+    // Target predictors
+    longint       s1_cycle;    // S1 fired the block, -1 before
+    longint       op_cycle;    // the stage that settled the block's operation applied it
+    bit           ind_open_s1;
+    bit           ind_base_read;
+    bit           ind_late;    // ind_rd seen for the block
+    longint       ind_cycle;
+    bkw_ind_req_t ind_req;
+    bit           s0_ras_known;
+    vaddr_t       s0_ras_addr;  // return address S0 showed in the cycle it fired
   } read_snap_t;
 
   typedef struct {
@@ -408,6 +425,182 @@ package bkw_ref_pkg;
 
   localparam int unsigned MaxHist = 640;  // longest folded history
 
+  // TARGET PREDICTOR STORAGE
+  localparam int unsigned IndTables = BKW_CFG.ind_tables;
+  localparam int unsigned IndEntries = BKW_CFG.ind_entries;
+  localparam int unsigned IndRegions = BKW_CFG.ind_region_entries;
+  localparam int unsigned RasSpecEntries = BKW_CFG.ras_spec_entries;
+  localparam int unsigned RasEntries = BKW_CFG.ras_entries;
+
+  typedef logic [IndRegionValW-1:0] ind_region_t;
+  typedef logic [RasSpecIdxW-1:0] ras_spec_idx_t;
+
+  typedef struct packed {
+    vaddr_t        addr;
+    ras_spec_idx_t link;
+    ras_spec_idx_t depth;  // depth after the push
+  } ras_spec_entry_t;
+
+  typedef enum int {
+    KIND_BASE,
+    KIND_TAGGED,
+    KIND_REGION,
+    KIND_POINTER,
+    KIND_COMMITTED,
+    KIND_OLDEST
+  } tgt_kind_e;
+
+  // Value before a write, so that a read of an earlier cycle can be replayed
+  typedef struct {
+    longint      cycle;
+    tgt_kind_e   kind;
+    int          table_idx;
+    int          idx;
+    logic [63:0] old;
+  } tgt_undo_t;
+
+  // Indirect tables, committed return stack and oldest pointer are kept as the design holds
+  // them. The speculative return-stack area is written along the predicted path only, because
+  // an entry that a squashed push wrote is never live for a state that survives.
+  class bkw_ref_targets;
+    bkw_ind_base_t         base      [IndEntries];
+    bkw_ind_entry_t        tagged_table [IndTables] [IndEntries];
+    ind_region_t           region    [IndRegions];
+    logic [IndRegionW-1:0] pointer;
+    ras_spec_entry_t       spec      [RasSpecEntries];
+    vaddr_t                committed [RasEntries];
+    ras_spec_idx_t         oldest;
+    tgt_undo_t             undo      [$];  // oldest first
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      clear_ind(-1);
+      foreach (spec[i]) spec[i] = '0;
+      foreach (committed[i]) committed[i] = '0;
+      oldest = '0;
+      undo.delete();
+    endfunction
+
+    // A negative cycle keeps no undo record
+    function void note(longint cycle, tgt_kind_e kind, int table_idx, int idx, logic [63:0] old,
+                       logic [63:0] value);
+      if (cycle >= 0 && old != value)
+        undo.push_back('{cycle: cycle, kind: kind, table_idx: table_idx, idx: idx, old: old});
+    endfunction
+
+    // Value as a read at the start of cycle since saw it
+    function logic [63:0] value_at(tgt_kind_e kind, int table_idx, int idx, logic [63:0] now,
+                                   longint since);
+      if (since >= 0)
+        foreach (undo[i])
+        if (undo[i].cycle >= since && undo[i].kind == kind && undo[i].table_idx == table_idx &&
+            undo[i].idx == idx)
+          return undo[i].old;
+      return now;
+    endfunction
+
+    function void prune(longint oldest_cycle);
+      while (undo.size() > 0 && undo[0].cycle < oldest_cycle) void'(undo.pop_front());
+    endfunction
+
+    // INDIRECT TABLES
+    function void write_base(int idx, bkw_ind_base_t value, longint cycle);
+      note(cycle, KIND_BASE, 0, idx, base[idx], value);
+      base[idx] = value;
+    endfunction
+
+    function void write_tagged(int table_idx, int idx, bkw_ind_entry_t value, longint cycle);
+      note(cycle, KIND_TAGGED, table_idx, idx, tagged_table[table_idx][idx], value);
+      tagged_table[table_idx][idx] = value;
+    endfunction
+
+    function void write_region(int idx, ind_region_t value, longint cycle);
+      note(cycle, KIND_REGION, 0, idx, region[idx], value);
+      region[idx] = value;
+    endfunction
+
+    function void write_pointer(logic [IndRegionW-1:0] value, longint cycle);
+      note(cycle, KIND_POINTER, 0, 0, pointer, value);
+      pointer = value;
+    endfunction
+
+    function void clear_ind(longint cycle);
+      foreach (base[i]) write_base(i, '0, cycle);
+      foreach (tagged_table[t, i]) write_tagged(t, i, '0, cycle);
+      foreach (region[r]) write_region(r, '0, cycle);
+      write_pointer('0, cycle);
+    endfunction
+
+    function bkw_ind_base_t base_at(int idx, longint since);
+      return bkw_ind_base_t'(value_at(KIND_BASE, 0, idx, base[idx], since));
+    endfunction
+
+    function bkw_ind_entry_t tagged_at(int table_idx, int idx, longint since);
+      return bkw_ind_entry_t'(value_at(KIND_TAGGED, table_idx, idx, tagged_table[table_idx][idx], since));
+    endfunction
+
+    function ind_region_t region_at(int idx, longint since);
+      return ind_region_t'(value_at(KIND_REGION, 0, idx, region[idx], since));
+    endfunction
+
+    function vaddr_t stored_target(logic [IndTgtW-1:0] target, logic [IndRegionW-1:0] ptr,
+                                   longint since);
+      return {region_at(ptr, since), target, 1'b0};
+    endfunction
+
+    // RETURN STACK
+    function ras_spec_idx_t oldest_at(longint since);
+      return ras_spec_idx_t'(value_at(KIND_OLDEST, 0, 0, oldest, since));
+    endfunction
+
+    function vaddr_t committed_at(int idx, longint since);
+      return vaddr_t'(value_at(KIND_COMMITTED, 0, idx, committed[idx], since));
+    endfunction
+
+    function bit ras_live(ras_spec_idx_t idx, bkw_ras_ckpt_t state, longint since);
+      ras_spec_idx_t first = oldest_at(since);
+      return ras_spec_idx_t'(idx - first) < ras_spec_idx_t'(state.wr - first);
+    endfunction
+
+    function bit ras_usable(bkw_ras_ckpt_t state, longint since);
+      return ras_live(state.top, state, since) && spec[state.top].depth == state.depth;
+    endfunction
+
+    function vaddr_t ras_addr(bkw_ras_ckpt_t state, longint since);
+      if (ras_usable(state, since)) return spec[state.top].addr;
+      return committed_at(int'(state.depth[RasIdxW-1:0]), since);
+    endfunction
+
+    // Call pushes, return pops the top when usable. A return checks the stack as it was in
+    // cycle since.
+    function bkw_ras_ckpt_t ras_apply(bkw_ras_ckpt_t state, bkw_spec_op_t op, longint since);
+      bkw_ras_ckpt_t next = state;
+      if (op.taken && op.call) begin
+        spec[state.wr] = '{addr: op.ret_addr, link: state.top, depth: state.depth + 1'b1};
+        next.top = state.wr;
+        next.wr = state.wr + 1'b1;
+        next.depth = state.depth + 1'b1;
+      end else if (op.taken && op.ret) begin
+        if (ras_usable(state, since)) next.top = spec[state.top].link;
+        next.depth = state.depth - 1'b1;
+      end
+      return next;
+    endfunction
+
+    function void ras_train(bkw_ras_train_t wr, longint cycle);
+      if (!wr.valid) return;
+      note(cycle, KIND_OLDEST, 0, 0, oldest, wr.oldest);
+      oldest = wr.oldest;
+      if (wr.write) begin
+        note(cycle, KIND_COMMITTED, 0, wr.idx, committed[wr.idx], wr.addr);
+        committed[wr.idx] = wr.addr;
+      end
+    endfunction
+  endclass
+
   // SPECULATIVE STATE
   class bkw_ref_hist;
     bit         ring [BKW_CFG.ghist_bits];
@@ -415,6 +608,8 @@ package bkw_ref_pkg;
     path_t      path;
     imli_t      imli;
     imli_vec_t  imli_vec;
+    bkw_ras_ckpt_t ras;
+    bkw_ref_targets targets;  // return-stack storage, none for the histories alone
 
     function new();
       reset();
@@ -426,13 +621,16 @@ package bkw_ref_pkg;
       path = '0;
       imli = '0;
       imli_vec = '0;
+      ras  = '0;
     endfunction
 
     function bit bit_at(int signed pos);
       return ring[(pos%BKW_CFG.ghist_bits+BKW_CFG.ghist_bits)%BKW_CFG.ghist_bits];
     endfunction
 
-    function void apply(bkw_spec_op_t op);
+    // A return reads the stack as it was in cycle at, -1 for now
+    function void apply(bkw_spec_op_t op, longint at = -1);
+      if (targets != null) ras = targets.ras_apply(ras, op, at);
       if (op.taken) begin
         logic [1:0] bits = ghist_bits(op.br_pc, op.target);
         ring[ptr] = bits[0];
@@ -453,6 +651,7 @@ package bkw_ref_pkg;
       path = ckpt.path;
       imli = ckpt.imli;
       imli_vec = ckpt.imli_vec;
+      ras  = ckpt.ras;
     endfunction
 
     // The closed form XOR of bit(a) << (a mod W) over ages a < L equals the XOR of
@@ -518,6 +717,7 @@ package bkw_ref_pkg;
       state.path = path;
       state.imli = imli;
       state.imli_vec = imli_vec;
+      state.ras  = ras;
       if (with_folds) state.folds = folds();
       return state;
     endfunction
@@ -705,6 +905,15 @@ package bkw_ref_pkg;
       snap.late_swept = 1'b0;
       snap.sc_read = 1'b0;
       snap.sc_thr = ScThrInit;
+      snap.s1_cycle = -1;
+      snap.op_cycle = -1;
+      snap.ind_open_s1 = 1'b0;
+      snap.ind_base_read = 1'b0;
+      snap.ind_late = 1'b0;
+      snap.ind_cycle = -1;
+      snap.ind_req = '0;
+      snap.s0_ras_known = 1'b0;
+      snap.s0_ras_addr = '0;
       return snap;
     endfunction
   endclass
@@ -717,6 +926,16 @@ package bkw_ref_pkg;
     bit known;
     bkw_btb_entry_t entry;
   } way_view_t;
+
+  // Tagged indirect lookup of one block
+  typedef struct {
+    int             index    [IndTables];
+    logic [IndTagW-1:0] tag  [IndTables];
+    bkw_ind_entry_t entry    [IndTables];
+    bit             hit      [IndTables];
+    vaddr_t         target   [IndTables];
+    int             provider;  // longest hit, 0 for none
+  } ind_lookup_t;
 
   // REFERENCE MODEL
   class bkw_ref_model;
@@ -817,13 +1036,56 @@ package bkw_ref_pkg;
     longint unsigned tage_columns_useful;  // useful bit alone
     longint unsigned tage_columns_aging;
 
+    // Target predictors
+    bkw_ref_targets targets;
+    bit tgt_on = 1'b0;  // the design has both target predictors and shows ras_train
+    bit immediate = 1'b0;  // every read sees the tables as they are now
+    bit ind_sweeping;
+    bit ind_closed;  // GRP_IND swept or parked in this cycle
+    bit s2_redirect_now;  // S2 writes with a prediction that differs from S1's
+    bit tgt_rule_valid;
+    longint tgt_rule_cycle;
+    bit tgt_rule_ind;  // the entry in the rule stage trains the indirect group
+    bkw_ftq_entry_t tgt_rule_entry;
+    int tgt_rule_idx;
+    bit ras_check_pending;
+    longint ras_check_cycle;
+    bkw_ras_ckpt_t ras_check_state;
+    vaddr_t ras_check_pc;
+    int unsigned ret_slots;
+    int unsigned ret_slots_spec;
+    int unsigned ras_trains;
+    int unsigned ras_writes;
+    int unsigned ras_redirects_checked;
+    int unsigned ras_s0_checked;
+    int unsigned ind_base_reads;
+    int unsigned ind_tagged_reads;
+    int unsigned ind_trained;
+    int unsigned ind_entry_writes;
+    int unsigned region_writes;
+    int unsigned ind_allocations;
+
     function new();
       tables = new();
+      targets = new();
       no_btb_duplicates = $test$plusargs("no_btb_duplicates");
       allow_unchanged_writes = $test$plusargs("allow_unchanged_writes");
       unchanged_writes = 0;
       unseen_writes = 0;
       hist = new();
+      hist.targets = targets;
+      ret_slots = 0;
+      ret_slots_spec = 0;
+      ras_trains = 0;
+      ras_writes = 0;
+      ras_redirects_checked = 0;
+      ras_s0_checked = 0;
+      ind_base_reads = 0;
+      ind_tagged_reads = 0;
+      ind_trained = 0;
+      ind_entry_writes = 0;
+      region_writes = 0;
+      ind_allocations = 0;
       predictions = 0;
       writes = 0;
       trains = 0;
@@ -895,6 +1157,12 @@ package bkw_ref_pkg;
       end
       last_write_cycle = cycle;
       maint_pending = 1'b0;
+      targets.reset();
+      ind_sweeping = 1'b0;
+      ind_closed = 1'b0;
+      s2_redirect_now = 1'b0;
+      tgt_rule_valid = 1'b0;
+      ras_check_pending = 1'b0;
     endfunction
 
     // REPORTING
@@ -1056,7 +1324,7 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // The return-stack checkpoint is not compared until the return stack exists
+    // The return-stack checkpoint is compared once the return stack exists
     function void compare_ckpt(string where, int idx, vaddr_t pc, bkw_spec_t expected,
                                bkw_spec_t seen, bkw_leave_t expected_leave, bkw_leave_t seen_leave);
       check({where, ".ckpt.ptr"}, idx, pc, expected.ptr, seen.ptr);
@@ -1064,6 +1332,7 @@ package bkw_ref_pkg;
       check({where, ".ckpt.folds"}, idx, pc, expected.folds, seen.folds);
       check({where, ".ckpt.imli"}, idx, pc, expected.imli, seen.imli);
       check({where, ".ckpt.imli_vec"}, idx, pc, expected.imli_vec, seen.imli_vec);
+      if (tgt_on) check({where, ".ckpt.ras"}, idx, pc, expected.ras, seen.ras);
       check({where, ".leave"}, idx, pc, expected_leave, seen_leave);
     endfunction
 
@@ -1093,10 +1362,14 @@ package bkw_ref_pkg;
       bkw_btb_resp_t resp;
       bit cond_dir[2];
       bit tage_read;
+      bit ind_read;
+      int ind_slot;
       entry = '0;
       resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
       tage_read = tage_on && snap.late && !snap.late_swept && has_cond(resp);
-      entry.ckpt = hist.ckpt(full || tage_read);
+      ind_read = tgt_on && (immediate ? ind_slot_of(resp, ind_slot) : snap.ind_late);
+      entry.ckpt = hist.ckpt(full || tage_read || ind_read);
+      tgt_predict(snap, entry, resp);
       if (full) entry.leave = hist.leave();
       entry.meta.btb = resp.meta;
       entry.meta.bim = snap.bim;
@@ -1223,6 +1496,7 @@ package bkw_ref_pkg;
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
       snap.sc_read = sc_on && !sweep_now[GRP_SC];
+      snap.op_cycle = cycle;
       inflight.push_back(snap);
     endfunction
 
@@ -1353,6 +1627,7 @@ package bkw_ref_pkg;
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
       compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
+      tgt_check_write(snap, entry, wr, idx);
 
       if (entry.block.cut) cut_blocks++;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
@@ -1362,7 +1637,7 @@ package bkw_ref_pkg;
       ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
       ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
       alloc_n++;
-      hist.apply(op);
+      hist.apply(op, s2_redirect_now ? cycle : snap.op_cycle >= 0 ? snap.op_cycle : snap.cycle);
       next_pc = entry.block.target;
     endfunction
 
@@ -1495,7 +1770,11 @@ package bkw_ref_pkg;
         last_redirect = expected;
         redirects++;
         hist.restore(expected.ckpt);
-        hist.apply(op);
+        hist.apply(op, cycle + 1);
+        ras_check_pending = 1'b1;
+        ras_check_cycle = cycle + 1;
+        ras_check_state = hist.ras;
+        ras_check_pc = win.target;
         next_pc = win.target;
         rd_check_pending = 1'b1;
         rd_check_pc = win.target;
@@ -1551,7 +1830,7 @@ package bkw_ref_pkg;
     function bit maint_covers(table_grp_e group);
       if (!maint_pending) return 1'b0;
       if (maint_req.op == MAINT_FLUSH_ALL) return 1'b1;
-      return group == GRP_BTB;
+      return group == GRP_BTB || group == GRP_IND;
     endfunction
 
     function void sweep(bkw_sweep_t state);
@@ -2098,6 +2377,7 @@ package bkw_ref_pkg;
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
       sc_accept(slot.entry, idx);
+      tgt_accept(slot.entry, idx, slot);
 
       cond_trained += trained_conds(slot.entry);
       record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
@@ -2276,6 +2556,454 @@ package bkw_ref_pkg;
       $display("ref: %0d flags would differ with the threshold of the S2 cycle", sc_thr_late);
     endfunction
 
+    // TARGET PREDICTORS
+    // Reads replay the tables as they were in the cycle of the stage that read them. Rule-stage
+    // writes are stamped with their cycle, so the monitor must call tgt_rule_stage before
+    // resolve and ftq_write of the same cycle.
+    function bit ind_slot_of(bkw_btb_resp_t resp, output int slot_idx);
+      slot_idx = -1;
+      for (int i = 1; i >= 0; i--)
+      if (resp.slot[i].valid && bkw_pkg::is_indirect(resp.slot[i].br_type)) slot_idx = i;
+      return slot_idx >= 0;
+    endfunction
+
+    function ind_lookup_t ind_lookup(vaddr_t pc, priv_t priv, asid_hash_t hash, bkw_spec_t ckpt,
+                                     longint since);
+      ind_lookup_t result;
+      result.provider = 0;
+      for (int t = 0; t < IndTables; t++) begin
+        bkw_ind_entry_t entry;
+        result.index[t] = ind_tagged_index(pc, t, ckpt.folds, ckpt.path, priv, hash);
+        result.tag[t] = ind_tagged_tag(pc, t, ckpt.folds, priv, hash);
+        entry = targets.tagged_at(t, result.index[t], since);
+        result.entry[t] = entry;
+        result.hit[t] = entry.valid && entry.tag == result.tag[t];
+        result.target[t] = targets.stored_target(entry.target, entry.region, since);
+        if (result.hit[t]) result.provider = t + 1;
+      end
+      return result;
+    endfunction
+
+    // Return slots take the stack in the cycle S1 fired, the indirect slot the base target of
+    // the S0 read and then the tagged provider of the S1 read.
+    function void tgt_predict(read_snap_t snap, ref bkw_ftq_entry_t entry,
+                              ref bkw_btb_resp_t resp);
+      int ind_slot;
+      bit has_ind = ind_slot_of(resp, ind_slot);
+      longint s1_since = immediate ? -1 : snap.s1_cycle;
+      if (!tgt_on) return;
+
+      for (int i = 0; i < 2; i++)
+      if (resp.slot[i].valid && resp.slot[i].br_type == BR_RET) begin
+        resp.slot[i].target = targets.ras_addr(entry.ckpt.ras, s1_since);
+        ret_slots++;
+        if (targets.ras_usable(entry.ckpt.ras, s1_since)) ret_slots_spec++;
+      end
+
+      entry.meta.ind.base_read = immediate || snap.ind_base_read;
+      if (entry.meta.ind.base_read) begin
+        longint since = immediate ? -1 : snap.cycle;
+        int idx = ind_base_index(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash);
+        bkw_ind_base_t base = targets.base_at(idx, since);
+        entry.meta.ind.base_hit = base.valid && base.priv == snap.rd.priv;
+        if (entry.meta.ind.base_hit && has_ind)
+          resp.slot[ind_slot].target = targets.stored_target(base.target, base.region, since);
+      end
+
+      entry.meta.ind.tagged_read = immediate ? has_ind : snap.ind_late;
+      if (entry.meta.ind.tagged_read) begin
+        ind_lookup_t lookup = ind_lookup(
+            snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, entry.ckpt, immediate ? -1 : snap.ind_cycle
+        );
+        entry.meta.ind.provider = IndProvW'(lookup.provider);
+        if (lookup.provider != 0 && has_ind)
+          resp.slot[ind_slot].target = lookup.target[lookup.provider-1];
+      end
+    endfunction
+
+    // CYCLE EVENTS OF THE TARGET PREDICTORS
+    function void tgt_sweep(bkw_sweep_t state);
+      bit active = state.active[GRP_IND];
+      if (active && !ind_sweeping) targets.clear_ind(cycle);
+      ind_sweeping = active;
+      ind_closed = active || state.off[GRP_IND];
+    endfunction
+
+    // The block in S1 is the newest in flight until S0's block of this cycle is recorded
+    function int s1_block();
+      int last = inflight.size() - 1;
+      if (last < 0 || inflight[last].cycle >= cycle) return -1;
+      return last;
+    endfunction
+
+    function void tgt_s1_fire();
+      int k = s1_block();
+      if (k < 0 || inflight[k].s1_cycle >= 0) return;
+      inflight[k].s1_cycle = cycle;
+      inflight[k].ind_open_s1 = !ind_closed;
+    endfunction
+
+    function void tgt_s1_redirect();
+      int k = s1_block();
+      if (k >= 0) inflight[k].op_cycle = cycle;
+    endfunction
+
+    function void tgt_ind_read(bkw_ind_req_t rd);
+      int k = s1_block();
+      if (!tgt_on) return;
+      if (k < 0 || inflight[k].ind_late) begin
+        mismatch("ind_rd without a block in S1", -1, rd.pc, 1, 0);
+        return;
+      end
+      check("ind_rd.pc", -1, inflight[k].rd.pc, inflight[k].rd.pc, rd.pc);
+      if (ind_closed) mismatch("ind_rd while the indirect group is closed", -1, rd.pc, 0, 1);
+      inflight[k].ind_late = 1'b1;
+      inflight[k].ind_cycle = cycle;
+      inflight[k].ind_req = rd;
+      ind_tagged_reads++;
+    endfunction
+
+    // Call right after early_read
+    function void tgt_early_read(vaddr_t ras_s0_addr, bit known);
+      int last = inflight.size() - 1;
+      if (last < 0 || inflight[last].cycle != cycle) return;
+      inflight[last].ind_base_read = tgt_on && !ind_closed;
+      inflight[last].s0_ras_known = known;
+      inflight[last].s0_ras_addr = ras_s0_addr;
+      if (inflight[last].ind_base_read) ind_base_reads++;
+    endfunction
+
+    // Checks of a written block that only the target predictors add
+    function void tgt_check_write(read_snap_t snap, bkw_ftq_entry_t entry, bkw_ftq_wr_t wr,
+                                  int idx);
+      bkw_btb_resp_t resp;
+      vaddr_t pc = entry.block.start_pc;
+      int ind_slot;
+      bit has_ind;
+      if (!tgt_on) return;
+      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
+      has_ind = ind_slot_of(resp, ind_slot);
+      check("ftq_wr.meta.ind.base_read", idx, pc, entry.meta.ind.base_read,
+            wr.entry.meta.ind.base_read);
+      check("ftq_wr.meta.ind.base_hit", idx, pc, entry.meta.ind.base_hit,
+            wr.entry.meta.ind.base_hit);
+      check("ftq_wr.meta.ind.tagged_read", idx, pc, entry.meta.ind.tagged_read,
+            wr.entry.meta.ind.tagged_read);
+      check("ftq_wr.meta.ind.provider", idx, pc, entry.meta.ind.provider,
+            wr.entry.meta.ind.provider);
+      if (has_ind && snap.s1_cycle >= 0 && snap.ind_open_s1 && !snap.ind_late)
+        mismatch("ind_rd missing for a block with an indirect slot", idx, pc, 1, 0);
+      if (!has_ind && snap.ind_late)
+        mismatch("ind_rd for a block without an indirect slot", idx, pc, 0, 1);
+      if (snap.ind_late) begin
+        check("ind_rd.priv", idx, pc, entry.block.priv, snap.ind_req.priv);
+        check("ind_rd.asid_hash", idx, pc, entry.block.asid_hash, snap.ind_req.asid_hash);
+        check("ind_rd.path", idx, pc, entry.ckpt.path, snap.ind_req.path);
+        check("ind_rd.folds.ind_idx", idx, pc, entry.ckpt.folds.ind_idx,
+              snap.ind_req.folds.ind_idx);
+        check("ind_rd.folds.ind_tag0", idx, pc, entry.ckpt.folds.ind_tag0,
+              snap.ind_req.folds.ind_tag0);
+        check("ind_rd.folds.ind_tag1", idx, pc, entry.ckpt.folds.ind_tag1,
+              snap.ind_req.folds.ind_tag1);
+      end
+      if (snap.s0_ras_known) begin
+        check("ras_s0_addr of the written block", idx, pc,
+              targets.ras_addr(entry.ckpt.ras, snap.cycle), snap.s0_ras_addr);
+        ras_s0_checked++;
+      end
+    endfunction
+
+    // The repaired stack is shown in the cycle after a back-end redirect, and S0 reads it then
+    function void tgt_redirect_check(bkw_ras_ckpt_t seen, bit s0_fired, vaddr_t ras_s0_addr,
+                                     bit addr_known);
+      if (!tgt_on || !ras_check_pending || cycle != ras_check_cycle) return;
+      ras_check_pending = 1'b0;
+      check("spec.ras after a back-end redirect", -1, ras_check_pc, ras_check_state, seen);
+      if (s0_fired && addr_known)
+        check("ras_s0_addr after a back-end redirect", -1, ras_check_pc,
+              targets.ras_addr(ras_check_state, cycle), ras_s0_addr);
+      ras_redirects_checked++;
+    endfunction
+
+    // TARGET TRAINING
+    // Final taken branch of an entry with its type, address and recorded target
+    function bit final_branch(bkw_ftq_entry_t entry, output br_type_e br_type, output vaddr_t br_pc,
+                              output bit rvc, output bit recorded, output vaddr_t target);
+      bkw_block_t block = entry.block;
+      bkw_extra_outcome_t extra = entry.outcome.extra;
+      br_type = BR_NONE;
+      br_pc = '0;
+      rvc = 1'b0;
+      recorded = 1'b0;
+      target = '0;
+      if (entry.outcome.trap || !block.taken) return 1'b0;
+      if (entry.outcome.truncated) begin
+        for (int i = 0; i < 2; i++)
+        if (block.slot[i].valid && block.slot[i].off == block.end_off &&
+            entry.outcome.slot[i].valid && entry.outcome.slot[i].taken) begin
+          br_type = block.slot[i].br_type;
+          br_pc = slot_pc(block.start_pc, block.slot[i].off);
+          rvc = block.slot[i].rvc;
+          recorded = 1'b1;
+          target = entry.outcome.slot[i].target;
+          return 1'b1;
+        end
+        if (extra.valid && extra.taken && extra.off == block.end_off) begin
+          br_type = extra.br_type;
+          br_pc = slot_pc(block.start_pc, extra.off);
+          rvc = extra.rvc;
+          recorded = 1'b1;
+          target = extra.target;
+          return 1'b1;
+        end
+        return 1'b0;
+      end
+      br_type = block.slot[block.taken_slot].br_type;
+      br_pc = slot_pc(block.start_pc, block.slot[block.taken_slot].off);
+      rvc = block.slot[block.taken_slot].rvc;
+      recorded = entry.outcome.slot[block.taken_slot].valid;
+      target = entry.outcome.slot[block.taken_slot].target;
+      return 1'b1;
+    endfunction
+
+    function bkw_ras_train_t train_ras(bkw_ftq_entry_t entry);
+      bkw_ras_train_t wr = '0;
+      br_type_e br_type;
+      vaddr_t br_pc;
+      bit rvc;
+      bit recorded;
+      vaddr_t target;
+      bit call = final_branch(entry, br_type, br_pc, rvc, recorded, target) && is_call(br_type);
+      wr.valid  = 1'b1;
+      wr.oldest = entry.ckpt.ras.wr + ras_spec_idx_t'(call);
+      wr.write  = call;
+      if (call) begin
+        wr.idx  = RasIdxW'(entry.ckpt.ras.depth + 1'b1);
+        wr.addr = after_insn(br_pc, rvc);
+      end
+      return wr;
+    endfunction
+
+    // Region entry that holds the high bits of a target. A miss takes the round-robin entry.
+    function logic [IndRegionW-1:0] region_for(vaddr_t target, ref bkw_ind_wr_t wr);
+      ind_region_t high = target[VaW-1:IndTgtW+1];
+      if (wr.region_en) return wr.region_idx;
+      for (int r = 0; r < IndRegions; r++) if (targets.region[r] == high) return IndRegionW'(r);
+      wr.region_en = 1'b1;
+      wr.region_idx = targets.pointer;
+      wr.region = high;
+      return targets.pointer;
+    endfunction
+
+    function void train_ind(bkw_ftq_entry_t entry, output bkw_ind_wr_t wr);
+      bkw_block_t block = entry.block;
+      br_type_e br_type;
+      vaddr_t br_pc;
+      bit rvc;
+      bit recorded;
+      vaddr_t goal;
+      ind_lookup_t lookup;
+      int base_idx;
+      bkw_ind_base_t base;
+      bit base_hit;
+      bit base_right;
+      bit provider_right;
+      bit alt_right;
+      bit final_right;
+      int provider;
+      int alt;
+      int chosen;
+      wr = '0;
+      if (!final_branch(entry, br_type, br_pc, rvc, recorded, goal)) return;
+      if (!bkw_pkg::is_indirect(br_type) || !recorded) return;
+      ind_trained++;
+
+      lookup = ind_lookup(block.start_pc, block.priv, block.asid_hash, entry.ckpt, -1);
+      base_idx = ind_base_index(block.start_pc, block.priv, block.asid_hash);
+      base = targets.base[base_idx];
+      base_hit = base.valid && base.priv == block.priv;
+      base_right = base_hit && targets.stored_target(base.target, base.region, -1) == goal;
+      provider = lookup.provider;
+      provider_right = provider != 0 && lookup.target[provider-1] == goal;
+      alt = 0;
+      for (int t = provider - 1; t >= 1; t--) if (alt == 0 && lookup.hit[t-1]) alt = t;
+      alt_right = alt != 0 ? lookup.target[alt-1] == goal : base_right;
+      final_right = provider != 0 ? provider_right : base_right;
+
+      // Provider counter, useful bit or replacement
+      if (provider != 0) begin
+        bkw_ind_entry_t old = lookup.entry[provider-1];
+        bkw_ind_entry_t next = old;
+        if (provider_right) begin
+          if (next.ctr != '1) next.ctr++;
+          if (!alt_right) next.useful = 1'b1;
+        end else if (next.ctr != '0) begin
+          next.ctr--;
+        end else begin
+          next.target = goal[IndTgtW:1];
+          next.region = region_for(goal, wr);
+        end
+        if (next != old) begin
+          wr.tagged_en[provider-1] = 1'b1;
+          wr.tagged_idx[provider-1] = IndIdxW'(lookup.index[provider-1]);
+          wr.tagged_entry[provider-1] = next;
+        end
+      end
+
+      // Allocation above the provider, or useful bits cleared
+      if (!final_right) begin
+        chosen = -1;
+        for (int t = provider; t < IndTables; t++)
+        if (chosen < 0 && !lookup.entry[t].useful) chosen = t;
+        if (chosen >= 0) begin
+          bkw_ind_entry_t next = '0;
+          next.valid = 1'b1;
+          next.tag = lookup.tag[chosen];
+          next.target = goal[IndTgtW:1];
+          next.region = region_for(goal, wr);
+          next.ctr = IndCtrW'(1);
+          if (next != lookup.entry[chosen]) begin
+            wr.tagged_en[chosen] = 1'b1;
+            wr.tagged_idx[chosen] = IndIdxW'(lookup.index[chosen]);
+            wr.tagged_entry[chosen] = next;
+          end
+          ind_allocations++;
+        end else begin
+          for (int t = provider; t < IndTables; t++)
+          if (lookup.entry[t].useful) begin
+            bkw_ind_entry_t next = lookup.entry[t];
+            next.useful = 1'b0;
+            wr.tagged_en[t] = 1'b1;
+            wr.tagged_idx[t] = IndIdxW'(lookup.index[t]);
+            wr.tagged_entry[t] = next;
+          end
+        end
+      end
+
+      // Base
+      if (!base_right) begin
+        bkw_ind_base_t next = '0;
+        next.valid = 1'b1;
+        next.priv = block.priv;
+        next.target = goal[IndTgtW:1];
+        next.region = region_for(goal, wr);
+        if (next != base) begin
+          wr.base_en = 1'b1;
+          wr.base_idx = IndIdxW'(base_idx);
+          wr.base = next;
+        end
+      end
+    endfunction
+
+    function void apply_ind(bkw_ind_wr_t wr, longint at);
+      if (wr.region_en) begin
+        targets.write_region(wr.region_idx, wr.region, at);
+        targets.write_pointer(wr.region_idx + 1'b1, at);
+      end
+      if (wr.base_en) targets.write_base(wr.base_idx, wr.base, at);
+      for (int t = 0; t < IndTables; t++)
+      if (wr.tagged_en[t]) targets.write_tagged(t, wr.tagged_idx[t], wr.tagged_entry[t], at);
+    endfunction
+
+    function void tgt_accept(bkw_ftq_entry_t entry, int idx, ftq_slot_t slot);
+      tgt_rule_valid = 1'b1;
+      tgt_rule_cycle = cycle + 1;
+      tgt_rule_entry = entry;
+      tgt_rule_idx = idx;
+      tgt_rule_ind = tgt_on && !ind_closed && !group_dropped(GRP_IND, slot);
+    endfunction
+
+    // Rule stage of the entry accepted in the cycle before. Its writes land at the end of this
+    // cycle.
+    function void tgt_rule_stage(logic seen_valid, bkw_ind_wr_t seen_ind, bkw_ras_train_t seen_ras);
+      bit active = tgt_rule_valid && tgt_rule_cycle == cycle;
+      bkw_ind_wr_t want_ind = '0;
+      bkw_ras_train_t want_ras = '0;
+      int ftq_idx = active ? tgt_rule_idx : -1;
+      vaddr_t pc = tgt_rule_entry.block.start_pc;
+      if (!tgt_on) return;
+      if (tgt_rule_valid && tgt_rule_cycle <= cycle) tgt_rule_valid = 1'b0;
+      check("rule_valid", ftq_idx, pc, active, seen_valid);
+      if (active) begin
+        want_ras = train_ras(tgt_rule_entry);
+        if (tgt_rule_ind) train_ind(tgt_rule_entry, want_ind);
+      end
+
+      // Return stack
+      check("ras_train.valid", ftq_idx, pc, want_ras.valid, seen_ras.valid);
+      if (want_ras.valid && seen_ras.valid === 1'b1) begin
+        ras_trains++;
+        check("ras_train.oldest", ftq_idx, pc, want_ras.oldest, seen_ras.oldest);
+        check("ras_train.write", ftq_idx, pc, want_ras.write, seen_ras.write);
+        if (want_ras.write && seen_ras.write) begin
+          ras_writes++;
+          check("ras_train.idx", ftq_idx, pc, want_ras.idx, seen_ras.idx);
+          check("ras_train.addr", ftq_idx, pc, want_ras.addr, seen_ras.addr);
+        end
+      end
+
+      // Indirect tables, every write compared and required to change its entry
+      check("ind_wr.base_en", ftq_idx, pc, want_ind.base_en, seen_ind.base_en);
+      if (seen_ind.base_en === 1'b1) begin
+        ind_entry_writes++;
+        if (want_ind.base_en) begin
+          check("ind_wr.base_idx", ftq_idx, pc, want_ind.base_idx, seen_ind.base_idx);
+          check("ind_wr.base", ftq_idx, pc, want_ind.base, seen_ind.base);
+        end
+        if (targets.base[seen_ind.base_idx] == seen_ind.base)
+          mismatch("ind_wr.base changes nothing", ftq_idx, pc, 1, seen_ind.base);
+      end
+      check("ind_wr.tagged_en", ftq_idx, pc, want_ind.tagged_en, seen_ind.tagged_en);
+      for (int t = 0; t < IndTables; t++)
+      if (seen_ind.tagged_en[t] === 1'b1) begin
+        string name = $sformatf("ind_wr.tagged_table[%0d]", t);
+        ind_entry_writes++;
+        if (want_ind.tagged_en[t]) begin
+          check({name, ".idx"}, ftq_idx, pc, want_ind.tagged_idx[t], seen_ind.tagged_idx[t]);
+          check({name, ".entry"}, ftq_idx, pc, want_ind.tagged_entry[t],
+                seen_ind.tagged_entry[t]);
+        end
+        if (targets.tagged_table[t][seen_ind.tagged_idx[t]] == seen_ind.tagged_entry[t])
+          mismatch({name, " changes nothing"}, ftq_idx, pc, 1, seen_ind.tagged_entry[t]);
+      end
+      check("ind_wr.region_en", ftq_idx, pc, want_ind.region_en, seen_ind.region_en);
+      if (seen_ind.region_en === 1'b1) begin
+        region_writes++;
+        if (want_ind.region_en) begin
+          check("ind_wr.region_idx", ftq_idx, pc, want_ind.region_idx, seen_ind.region_idx);
+          check("ind_wr.region", ftq_idx, pc, want_ind.region, seen_ind.region);
+        end
+        if (targets.region[seen_ind.region_idx] == seen_ind.region)
+          mismatch("ind_wr.region changes nothing", ftq_idx, pc, 1, seen_ind.region);
+      end
+
+      if (seen_ras.valid === 1'b1) targets.ras_train(seen_ras, cycle);
+      if (!$isunknown(seen_ind)) apply_ind(seen_ind, cycle);
+    endfunction
+
+    // Early reads are in order, and a block written without one reads two cycles back
+    function void prune_tgt_undo();
+      longint oldest = cycle - 4;
+      if (inflight.size() > 0 && inflight[0].cycle < oldest) oldest = inflight[0].cycle;
+      targets.prune(oldest);
+    endfunction
+
+    function void report_targets();
+      if (!tgt_on) begin
+        $display("ref: target predictors not compared, ras_train is not observed");
+        return;
+      end
+      $display("ref: %0d return slots, %0d of them from the speculative stack", ret_slots,
+               ret_slots_spec);
+      $display("ref: %0d return-stack trainings, %0d committed writes, %0d redirects checked",
+               ras_trains, ras_writes, ras_redirects_checked);
+      $display("ref: %0d S0 return addresses compared", ras_s0_checked);
+      $display("ref: %0d indirect base reads, %0d tagged reads, %0d trained", ind_base_reads,
+               ind_tagged_reads, ind_trained);
+      $display("ref: %0d indirect entry writes, %0d region writes, %0d allocations",
+               ind_entry_writes, region_writes, ind_allocations);
+    endfunction
+
     // UNSEEN CONTENTS
     // Training writes these even when the row holds the same value. Call before the
     // entry's own record enters the queue.
@@ -2427,6 +3155,7 @@ package bkw_ref_pkg;
         oldest_read = inflight[i].late_cycle;
       tables.prune_tage(oldest_read);
       prune_sc_undo();
+      prune_tgt_undo();
       prune_landed();
       for (int t = 0; t < TageTables; t++)
       while (tage_expected[t].size() > 0 &&
@@ -2471,15 +3200,18 @@ package bkw_ref_pkg;
     // of the blocks it trains during its post-reset sweep.
     function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc,
                                       input int unsigned untrained = 0);
-      bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0};
+      bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0, ret_misp: 0, ind_misp: 0};
       vaddr_t pc = start_pc;
       int unsigned next = 0;
       bit tage_was_on = tage_on;
       bit sc_was_on = sc_on;
+      bit tgt_was_on = tgt_on;
 
       reset();
       tage_on = 1'b1;
       sc_on = 1'b1;
+      tgt_on = 1'b1;
+      immediate = 1'b1;
       foreach (trace[i]) result.insns += trace[i].insns;
 
       while (next < trace.size()) begin
@@ -2498,6 +3230,7 @@ package bkw_ref_pkg;
         logic [TageTables-1:0][1:0] aged;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
+        bkw_ind_wr_t ind_wr;
         bit trains = next >= untrained;
 
         // Resynchronize when the path has passed the next record
@@ -2528,6 +3261,8 @@ package bkw_ref_pkg;
           predicted_taken = block.taken && off == block.end_off && slot_idx >= 0;
           wrong = predicted_taken != rec.taken || (rec.taken && block.target != rec.target);
           if (rec.br_type == BR_COND && predicted_taken != rec.taken) result.misp++;
+          if (rec.br_type == BR_RET && wrong) result.ret_misp++;
+          if (bkw_pkg::is_indirect(rec.br_type) && wrong) result.ind_misp++;
           next++;
 
           if (slot_idx >= 0) begin
@@ -2570,6 +3305,16 @@ package bkw_ref_pkg;
           next_block = slot_pc(pc, block.end_off) + VaW'(2);
           path_op.taken = 1'b0;
           path_op.imli_inc = 1'b0;
+          path_op.call = 1'b0;
+          path_op.ret = 1'b0;
+        end
+
+        // The return stack trains with every block, the indirect group only once the unit
+        // would train it
+        targets.ras_train(train_ras(entry), -1);
+        if (trains) begin
+          train_ind(entry, ind_wr);
+          apply_ind(ind_wr, -1);
         end
 
         if (trains) begin
@@ -2590,6 +3335,8 @@ package bkw_ref_pkg;
       end
       tage_on = tage_was_on;
       sc_on = sc_was_on;
+      tgt_on = tgt_was_on;
+      immediate = 1'b0;
       return result;
     endfunction
   endclass

@@ -1366,6 +1366,370 @@ module tb_ref_model;
     expect_eq("cond loop misp, four untrained records", result.misp, 6);
   endtask
 
+  // RETURN STACK
+  function automatic bkw_spec_op_t call_op(vaddr_t br_pc, bit rvc);
+    bkw_spec_op_t op = '0;
+    op.valid = 1'b1;
+    op.taken = 1'b1;
+    op.call = 1'b1;
+    op.br_pc = br_pc;
+    op.target = 39'h9000;
+    op.ret_addr = after_insn(br_pc, rvc);
+    return op;
+  endfunction
+
+  function automatic bkw_spec_op_t ret_op(vaddr_t br_pc);
+    bkw_spec_op_t op = '0;
+    op.valid = 1'b1;
+    op.taken = 1'b1;
+    op.ret = 1'b1;
+    op.br_pc = br_pc;
+    op.ret_addr = after_insn(br_pc, 1'b0);
+    return op;
+  endfunction
+
+  function automatic bkw_ras_train_t ras_wr(int oldest, bit write, int idx, vaddr_t addr);
+    bkw_ras_train_t wr = '0;
+    wr.valid = 1'b1;
+    wr.oldest = oldest;
+    wr.write = write;
+    wr.idx = idx;
+    wr.addr = addr;
+    return wr;
+  endfunction
+
+  task automatic test_ras_ops();
+    bkw_ref_targets stack = new();
+    bkw_ras_ckpt_t state = '0;
+    bkw_ras_ckpt_t after;
+
+    // Push and pop
+    state = stack.ras_apply(state, call_op(39'h1000, 0), -1);
+    expect_eq("call top", state.top, 0);
+    expect_eq("call wr", state.wr, 1);
+    expect_eq("call depth", state.depth, 1);
+    expect_eq("call link", stack.spec[0].link, 0);
+    expect_eq("call entry depth", stack.spec[0].depth, 1);
+    expect_eq("addr after call", stack.ras_addr(state, -1), 39'h1004);
+    state = stack.ras_apply(state, call_op(39'h2002, 1), -1);
+    expect_eq("second call addr", stack.ras_addr(state, -1), 39'h2004);
+    state = stack.ras_apply(state, ret_op(39'h3000), -1);
+    expect_eq("ret top follows link", state.top, 0);
+    expect_eq("ret depth", state.depth, 1);
+    expect_eq("ret wr kept", state.wr, 2);
+    expect_eq("addr after ret", stack.ras_addr(state, -1), 39'h1004);
+
+    // A trained push is no longer live, so the committed array answers
+    stack.ras_train(ras_wr(1, 1, 1, 39'h1004), 5);
+    expect_eq("trained top not usable", stack.ras_usable(state, -1), 0);
+    expect_eq("committed answers", stack.ras_addr(state, -1), 39'h1004);
+    expect_eq("read before training", stack.ras_usable(state, 5), 1);
+    expect_eq("oldest before training", stack.oldest_at(5), 0);
+    expect_eq("oldest after training", stack.oldest_at(6), 1);
+
+    // A return from an unusable top keeps it and lowers the depth
+    after = stack.ras_apply(state, ret_op(39'h3000), -1);
+    expect_eq("unusable ret top", after.top, 0);
+    expect_eq("unusable ret depth", after.depth, 0);
+
+    // Depth below zero reads the committed array at 63 mod 32
+    after = stack.ras_apply(after, ret_op(39'h3000), -1);
+    expect_eq("depth wraps", after.depth, 63);
+    stack.ras_train(ras_wr(2, 1, 31, 39'h7777_0000), 6);
+    expect_eq("committed index 31", stack.ras_addr(after, -1), 39'h7777_0000);
+    expect_eq("committed before its write", stack.ras_addr(after, 6), 39'h0);
+  endtask
+
+  task automatic test_ras_wrap();
+    bkw_ref_targets stack = new();
+    bkw_ras_ckpt_t state = '0;
+    bkw_ras_ckpt_t old_state;
+
+    // Write pointer wraps from 63 to 0, liveness counts from oldest
+    stack.oldest = 6'd60;
+    state.wr = 6'd60;
+    state.top = 6'd59;
+    state.depth = 6'd10;
+    for (int i = 0; i < 6; i++) state = stack.ras_apply(state, call_op(39'h4000 + 8 * i, 0), -1);
+    expect_eq("wr wrapped", state.wr, 2);
+    expect_eq("top after wrap", state.top, 1);
+    expect_eq("depth after six calls", state.depth, 16);
+    expect_eq("entry 1 live", stack.ras_live(1, state, -1), 1);
+    expect_eq("entry 63 live", stack.ras_live(63, state, -1), 1);
+    expect_eq("entry 2 not live", stack.ras_live(2, state, -1), 0);
+    expect_eq("entry 59 not live", stack.ras_live(59, state, -1), 0);
+    expect_eq("wrapped top addr", stack.ras_addr(state, -1), 39'h4000 + 8 * 5 + 4);
+    state = stack.ras_apply(state, ret_op(39'h5000), -1);
+    expect_eq("ret across wrap", state.top, 0);
+    state = stack.ras_apply(state, ret_op(39'h5000), -1);
+    expect_eq("ret to 63", state.top, 63);
+
+    // Committed index wraps at 32
+    stack.ras_train(ras_wr(61, 1, 0, 39'h6660), 1);
+    state.depth = 6'd32;
+    state.top = 6'd59;
+    expect_eq("depth 32 reads committed 0", stack.ras_addr(state, -1), 39'h6660);
+
+    // Depth check: after a return and 64 calls the old top is live again, holding another push
+    stack = new();
+    state = '0;
+    state = stack.ras_apply(state, call_op(39'h1000, 0), -1);
+    old_state = state;
+    stack.ras_train(ras_wr(1, 1, 1, 39'h1004), 1);
+    state = stack.ras_apply(state, ret_op(39'h3000), -1);
+    for (int i = 0; i < 64; i++) begin
+      state = stack.ras_apply(state, call_op(39'h8000 + 4 * i, 0), -1);
+      if (i == 40) stack.ras_train(ras_wr(40, 0, 0, 0), 2);
+    end
+    expect_eq("entry 0 rewritten", stack.spec[0].addr, 39'h8000 + 4 * 63 + 4);
+    expect_eq("entry 0 depth", stack.spec[0].depth, 0);
+    expect_eq("old top live again", stack.ras_live(0, old_state, -1), 1);
+    expect_eq("depth check fails", stack.ras_usable(old_state, -1), 0);
+    expect_eq("depth check reads committed", stack.ras_addr(old_state, -1), 39'h1004);
+  endtask
+
+  // Training of one entry ending in a call, a return and a trap
+  task automatic test_ras_training();
+    bkw_ftq_entry_t entry = '0;
+    bkw_ras_train_t wr;
+    model = new();
+    entry.block.start_pc = 39'h1000;
+    entry.block.taken = 1'b1;
+    entry.block.taken_slot = 1'b0;
+    entry.block.end_off = 4'd3;
+    entry.block.slot[0] = make_slot(4'd3, BR_INDCALL, 2, 39'h9000);
+    entry.block.slot[0].rvc = 1'b1;
+    entry.outcome.slot[0] = '{valid: 1'b1, taken: 1'b1, target: 39'h9100};
+    entry.ckpt.ras = '{top: 6'd5, wr: 6'd63, depth: 6'd31};
+    wr = model.train_ras(entry);
+    expect_eq("call train valid", wr.valid, 1);
+    expect_eq("call train oldest wraps", wr.oldest, 0);
+    expect_eq("call train write", wr.write, 1);
+    expect_eq("call train idx wraps", wr.idx, 0);
+    expect_eq("call train addr", wr.addr, 39'h1008);
+
+    entry.block.slot[0].br_type = BR_RET;
+    wr = model.train_ras(entry);
+    expect_eq("ret train oldest", wr.oldest, 63);
+    expect_eq("ret train write", wr.write, 0);
+
+    // Truncated at an unknown call, which the extra outcome holds
+    entry.block.slot[0].br_type = BR_COND;
+    entry.outcome.slot[0] = '{valid: 1'b1, taken: 1'b0, target: 39'h1008};
+    entry.outcome.truncated = 1'b1;
+    entry.block.end_off = 4'd6;
+    entry.outcome.extra = '{
+        valid: 1'b1,
+        off: 4'd6,
+        br_type: BR_CALL,
+        rvc: 1'b0,
+        taken: 1'b1,
+        target: 39'h9200
+    };
+    wr = model.train_ras(entry);
+    expect_eq("extra call write", wr.write, 1);
+    expect_eq("extra call addr", wr.addr, 39'h1010);
+    expect_eq("extra call oldest", wr.oldest, 0);
+
+    entry.outcome.trap = 1'b1;
+    entry.block.taken = 1'b0;
+    wr = model.train_ras(entry);
+    expect_eq("trap train valid", wr.valid, 1);
+    expect_eq("trap train write", wr.write, 0);
+    expect_eq("trap train oldest", wr.oldest, 63);
+  endtask
+
+  // INDIRECT PREDICTOR
+  function automatic bkw_ftq_entry_t ind_entry(vaddr_t pc, vaddr_t target);
+    bkw_ftq_entry_t entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.taken = 1'b1;
+    entry.block.end_off = pc[4:1] + 4'd1;
+    entry.block.slot[0] = make_slot(pc[4:1] + 4'd1, BR_IND, 2, 39'h0);
+    entry.outcome.slot[0] = '{valid: 1'b1, taken: 1'b1, target: target};
+    return entry;
+  endfunction
+
+  task automatic test_ind_training();
+    vaddr_t pc = 39'h40_1230;
+    vaddr_t far = 39'h12_3456_7890;
+    vaddr_t near = 39'h12_3400_0010;
+    bkw_ftq_entry_t entry;
+    bkw_ind_wr_t wr;
+    ind_lookup_t lookup;
+    int base_idx = ind_base_index(pc, '0, '0);
+    model = new();
+    model.tgt_on = 1'b1;
+
+    // Cold miss: base written, allocation in table 1, one region entry at the pointer
+    entry = ind_entry(pc, far);
+    model.train_ind(entry, wr);
+    expect_eq("cold base_en", wr.base_en, 1);
+    expect_eq("cold base_idx", wr.base_idx, base_idx);
+    expect_eq("cold base target", wr.base.target, far[20:1]);
+    expect_eq("cold base region", wr.base.region, 0);
+    expect_eq("cold tagged_en", wr.tagged_en, 4'b0001);
+    expect_eq("cold alloc ctr", wr.tagged_entry[0].ctr, 1);
+    expect_eq("cold alloc useful", wr.tagged_entry[0].useful, 0);
+    expect_eq("cold region_en", wr.region_en, 1);
+    expect_eq("cold region_idx", wr.region_idx, 0);
+    expect_eq("cold region", wr.region, far[38:21]);
+    model.apply_ind(wr, 10);
+    expect_eq("pointer advanced", model.targets.pointer, 1);
+    expect_eq("base before the write", model.targets.base_at(base_idx, 10), '0);
+
+    // Right again: the provider counter rises, the base is right, the alternate is the base
+    model.train_ind(entry, wr);
+    expect_eq("right tagged_en", wr.tagged_en, 4'b0001);
+    expect_eq("right ctr", wr.tagged_entry[0].ctr, 2);
+    expect_eq("right useful kept", wr.tagged_entry[0].useful, 0);
+    expect_eq("right base_en", wr.base_en, 0);
+    expect_eq("right region_en", wr.region_en, 0);
+    model.apply_ind(wr, 11);
+
+    // Another target in the same region: provider counter falls, base replaced, table 2
+    // allocated, region hit
+    entry = ind_entry(pc, far + 39'h100);
+    model.train_ind(entry, wr);
+    expect_eq("wrong tagged_en", wr.tagged_en, 4'b0011);
+    expect_eq("wrong provider ctr", wr.tagged_entry[0].ctr, 1);
+    expect_eq("wrong provider target kept", wr.tagged_entry[0].target, far[20:1]);
+    expect_eq("wrong alloc target", wr.tagged_entry[1].target, far[20:1] + 20'h80);
+    expect_eq("wrong region hit", wr.region_en, 0);
+    expect_eq("wrong base target", wr.base.target, far[20:1] + 20'h80);
+    model.apply_ind(wr, 12);
+
+    // Table 2 right while table 1 is wrong: useful bit set
+    model.train_ind(entry, wr);
+    expect_eq("useful tagged_en", wr.tagged_en, 4'b0010);
+    expect_eq("useful set", wr.tagged_entry[1].useful, 1);
+    expect_eq("useful ctr", wr.tagged_entry[1].ctr, 2);
+    model.apply_ind(wr, 13);
+
+    // A new region: table 2 falls, table 3 allocated, region at the pointer
+    entry = ind_entry(pc, near);
+    model.train_ind(entry, wr);
+    expect_eq("region tagged_en", wr.tagged_en, 4'b0110);
+    expect_eq("region provider ctr", wr.tagged_entry[1].ctr, 1);
+    expect_eq("region_en", wr.region_en, 1);
+    expect_eq("region_idx", wr.region_idx, 1);
+    expect_eq("region alloc pointer", wr.tagged_entry[2].region, 1);
+    expect_eq("region base pointer", wr.base.region, 1);
+    model.apply_ind(wr, 14);
+    lookup = model.ind_lookup(pc, '0, '0, entry.ckpt, -1);
+    expect_eq("provider table 3", lookup.provider, 3);
+    expect_eq("provider target", lookup.target[2], near);
+
+    // Counter at 0 replaces the target, and without a free table above every useful bit clears
+    model.targets.tagged_table[2][lookup.index[2]].ctr = '0;
+    model.targets.tagged_table[3][lookup.index[3]].useful = 1'b1;
+    entry = ind_entry(pc, far);
+    model.train_ind(entry, wr);
+    expect_eq("replace tagged_en", wr.tagged_en, 4'b1100);
+    expect_eq("replace target", wr.tagged_entry[2].target, far[20:1]);
+    expect_eq("replace region", wr.tagged_entry[2].region, 0);
+    expect_eq("replace ctr", wr.tagged_entry[2].ctr, 0);
+    expect_eq("useful cleared", wr.tagged_entry[3].useful, 0);
+    expect_eq("useful cleared valid", wr.tagged_entry[3].valid, 0);
+
+    // A trap or a direct final branch trains nothing
+    entry.block.slot[0].br_type = BR_JUMP;
+    model.train_ind(entry, wr);
+    expect_eq("direct trains nothing", wr, '0);
+    entry.block.slot[0].br_type = BR_IND;
+    entry.outcome.trap = 1'b1;
+    model.train_ind(entry, wr);
+    expect_eq("trap trains nothing", wr, '0);
+  endtask
+
+  // Base target in S1 and tagged provider in S2 replace the BTB target of the indirect slot
+  task automatic test_ind_predict();
+    vaddr_t pc = 39'h40_1230;
+    vaddr_t far = 39'h12_3456_7890;
+    btb_set_t set;
+    read_snap_t snap;
+    bkw_ftq_entry_t entry;
+    bkw_spec_op_t op;
+    bkw_ind_wr_t wr;
+    bkw_rd_req_t rd = '{valid: 1'b1, pc: pc, priv: '0, asid_hash: '0};
+    model = new();
+    model.tgt_on = 1'b1;
+    foreach (set[w]) set[w] = '0;
+    set[2] = way_entry(pc, 4'd9, BR_IND, 0, 39'h40_2000, 2);
+    model.tables.btb[btb_set(pc)] = set;
+    snap = model.tables.snapshot(rd, 0, 0);
+    snap.cycle = 20;
+    snap.s1_cycle = 21;
+    snap.ind_base_read = 1'b1;
+
+    model.predict(snap, entry, op);
+    expect_eq("cold target is the BTB's", entry.block.target, 39'h40_2000);
+    expect_eq("cold base_hit", entry.meta.ind.base_hit, 0);
+
+    model.train_ind(ind_entry(pc, far), wr);
+    model.apply_ind(wr, 5);
+    model.predict(snap, entry, op);
+    expect_eq("base target", entry.block.target, far);
+    expect_eq("base slot target", entry.block.slot[0].target, far);
+    expect_eq("base_hit", entry.meta.ind.base_hit, 1);
+    expect_eq("no tagged read", entry.meta.ind.tagged_read, 0);
+
+    // The S0 read came before the write
+    snap.cycle = 4;
+    model.predict(snap, entry, op);
+    expect_eq("read before the write", entry.block.target, 39'h40_2000);
+
+    // The tagged read provides, and a read before its write does not
+    snap.cycle = 20;
+    snap.ind_late = 1'b1;
+    snap.ind_cycle = 22;
+    model.targets.write_base(ind_base_index(pc, '0, '0), '0, 6);
+    model.predict(snap, entry, op);
+    expect_eq("provider", entry.meta.ind.provider, 1);
+    expect_eq("provider target", entry.block.target, far);
+    snap.ind_cycle = 5;
+    model.predict(snap, entry, op);
+    expect_eq("tagged read before the write", entry.meta.ind.provider, 0);
+
+    // A return slot takes the stack of its snapshot in the cycle S1 fired
+    set[2] = way_entry(pc, 4'd9, BR_RET, 0, 39'h40_2000, 2);
+    model.tables.btb[btb_set(pc)] = set;
+    snap = model.tables.snapshot(rd, 0, 0);
+    snap.cycle = 30;
+    snap.s1_cycle = 31;
+    model.targets.ras_train(ras_wr(0, 1, 0, 39'h55_5550), 30);
+    model.predict(snap, entry, op);
+    expect_eq("return from committed", entry.block.target, 39'h55_5550);
+    snap.s1_cycle = 30;
+    model.predict(snap, entry, op);
+    expect_eq("return before the training", entry.block.target, 39'h0);
+  endtask
+
+  // Immediate training predicts a return from the committed array after one pass
+  task automatic test_target_trace();
+    bkw_trace_rec_t trace[$];
+    bkw_accuracy_t result;
+    model = new();
+    for (int i = 0; i < 8; i++) begin
+      vaddr_t site = i % 2 == 0 ? 39'h1000 : 39'h1100;
+      trace.push_back('{pc: site, rvc: 0, br_type: BR_CALL, taken: 1, target: 39'h2000, insns: 1});
+      trace.push_back('{pc: 39'h2010, rvc: 0, br_type: BR_RET, taken: 1, target: site + 4,
+                      insns: 5});
+      trace.push_back('{pc: site + 4, rvc: 0, br_type: BR_JUMP, taken: 1,
+                      target: i % 2 == 0 ? 39'h1100 : 39'h1000, insns: 1});
+    end
+    result = model.run_trace(trace, 39'h1000);
+    expect_eq("only the cold return mispredicts", result.ret_misp, 1);
+    expect_eq("no indirect records", result.ind_misp, 0);
+
+    trace.delete();
+    for (int i = 0; i < 12; i++)
+      trace.push_back('{pc: 39'h3000, rvc: 0, br_type: BR_IND, taken: 1,
+                      target: 39'h3000, insns: 3});
+    result = model.run_trace(trace, 39'h3000);
+    expect_eq("stable indirect learns at once", result.ind_misp, 1);
+  endtask
+
   initial begin
     model = new();
     test_targets();
@@ -1390,6 +1754,12 @@ module tb_ref_model;
     test_sc_rule_stage();
     test_imli_vector();
     test_sc_trace();
+    test_ras_ops();
+    test_ras_wrap();
+    test_ras_training();
+    test_ind_training();
+    test_ind_predict();
+    test_target_trace();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model self-test failed");
     $finish;
