@@ -2,7 +2,8 @@
 // DUT port. The sampling process is testbench code and uses blocking assignments.
 // tage_wr_i may be left open while the design has no tagged tables. The model
 // then checks TAGE only when +tage is given. sc_wr_i works the same way for the
-// corrector, with +sc.
+// corrector, with +sc, and ras_train_i for the return stack and the indirect
+// predictor, with +tgt.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 module bkw_tb_monitor
@@ -38,6 +39,13 @@ module bkw_tb_monitor
     input  bkw_tage_wr_t   [7:0] tage_wr_i,
     input  bkw_sc_wr_t           sc_wr_i,
     input  bkw_imli_wr_t         imli_wr_i,
+    input  logic                 s1_fire_i,
+    input  bkw_spec_t            spec_i,
+    input  bkw_ind_req_t         ind_rd_i,
+    input  bkw_ind_wr_t          ind_wr_i,
+    input  bkw_ras_train_t       ras_train_i,
+    input  logic                 rule_valid_i,
+    input  vaddr_t               ras_s0_addr_i,
     input  logic                 train_valid_i,
     input  logic                 train_ready_i,
     input  bkw_ftq_entry_t       train_entry_i,
@@ -102,24 +110,34 @@ module bkw_tb_monitor
         tage_decided  = 1'b1;
         model.tage_on = $test$plusargs("tage") || !$isunknown(tage_valid());
         model.sc_on   = $test$plusargs("sc") || !$isunknown(sc_wr_i);
+        model.tgt_on  = $test$plusargs("tgt") || !$isunknown(ras_train_i.valid);
       end
       model.tage_parked = pwr_req_i || pwr_ack_i;
 
       // SWEEPS AND MAINTENANCE
       model.sweep(sweep_i);
+      model.tgt_sweep(sweep_i);
       if (maint_valid_i && maint_ready_i) model.maint_accept(maint_i);
       if (maint_done_i) model.maint_done();
 
       // FETCH PORT
       model.fetch_port(fetch_valid_i, fetch_ready_i, fetch_i);
 
+      // S1 EVENTS OF THE TARGET PREDICTORS
+      if (s1_fire_i === 1'b1) model.tgt_s1_fire();
+      if (s1_redirect_i && !be_redirect_i.valid) model.tgt_s1_redirect();
+      if (model.tgt_on && ind_rd_i.valid === 1'b1) model.tgt_ind_read(ind_rd_i);
+
       // LATE AND EARLY READS
       if (late_rd_i.valid) model.late_read(late_rd_i);
       if (early_rd_i.valid) begin
         model.early_read(early_rd_i);
+        model.tgt_early_read(ras_s0_addr_i, !$isunknown(ras_s0_addr_i));
       end else begin
         model.early_read_missing();
       end
+      model.tgt_redirect_check(spec_i.ras, early_rd_i.valid, ras_s0_addr_i,
+                               !$isunknown(ras_s0_addr_i));
 
       // TABLE WRITES
       if (btb_wr_i.valid) model.btb_write(btb_wr_i);
@@ -128,6 +146,7 @@ module bkw_tb_monitor
         for (int t = 0; t < TageTables; t++)
         if (tage_wr_i[t].valid === 1'b1) model.tage_write(t, tage_wr_i[t]);
       if (model.sc_on) model.sc_rule_stage(sc_wr_i, imli_wr_i);
+      if (model.tgt_on) model.tgt_rule_stage(rule_valid_i, ind_wr_i, ras_train_i);
 
       // RESOLVE, COMMIT AND S2 WRITE
       void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));
@@ -135,6 +154,7 @@ module bkw_tb_monitor
       if (be_redirect_i.valid) begin
         model.squash_all();
       end else begin
+        model.s2_redirect_now = s2_redirect_i;
         if (ftq_wr_i.valid) model.ftq_write(ftq_wr_i);
         if (s2_redirect_i) model.squash_all();
         else if (s1_redirect_i) model.s1_squash(early_rd_i.valid);
@@ -161,6 +181,7 @@ module bkw_tb_monitor
     mismatches = model.mismatches;
     model.report();
     model.report_corrector();
+    model.report_targets();
   endfunction
 
   final report();

@@ -1075,6 +1075,8 @@ package bkw_tb_pkg;
     int insns = 0;
     int conds = 0;
     int cond_mispredicts = 0;
+    int ret_mispredicts = 0;
+    int ind_mispredicts = 0;  // indirect jumps and calls
     bkw_ref_pkg::bkw_trace_rec_t records[$];
     int tail = 0;  // instructions after the last record
     bit backward_loop_mispredict = 0;
@@ -1119,6 +1121,8 @@ package bkw_tb_pkg;
     longint insns = 0;
     longint conds = 0;
     longint cond_mispredicts = 0;
+    longint ret_mispredicts = 0;
+    longint ind_mispredicts = 0;
     longint mispredicts = 0;
     longint traps = 0;
     longint phantoms = 0;
@@ -1339,6 +1343,8 @@ package bkw_tb_pkg;
         end
 
         if (!ok) begin
+          if (insn.br_type == BR_RET) block.ret_mispredicts++;
+          if (is_indirect(insn.br_type)) block.ind_mispredicts++;
           if (insn.br_type == BR_COND) begin
             block.cond_mispredicts++;
             if (insn.target < pc) block.backward_loop_mispredict = 1;
@@ -1566,6 +1572,8 @@ package bkw_tb_pkg;
       insns += longint'(block.insns);
       conds += longint'(block.conds);
       cond_mispredicts += longint'(block.cond_mispredicts);
+      ret_mispredicts += longint'(block.ret_mispredicts);
+      ind_mispredicts += longint'(block.ind_mispredicts);
       if (block.backward_loop_mispredict) loop_exit_mispredicts++;
       if (block.first_of_two_mispredict) first_of_two_mispredicts++;
       foreach (block.records[k]) begin
@@ -1655,6 +1663,8 @@ package bkw_tb_pkg;
     logic           stall_late;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
+    logic           ras_known;      // the design shows S0's return address
+    vaddr_t         ras_s0_addr;
     int             since_release;  // rising edges since rst_ni rose
   } bkw_sample_t;
 
@@ -2071,6 +2081,8 @@ package bkw_tb_pkg;
   typedef struct packed {
     logic        rd_valid;
     bkw_rd_req_t rd;
+    logic        ras_known;
+    vaddr_t      ras_s0_addr;
     logic        s1_redirect;
     logic        s2_redirect;
     logic        disturbed;
@@ -2145,6 +2157,8 @@ package bkw_tb_pkg;
       bkw_cycle_view_t now;
       now.rd_valid = seen.early_rd.valid;
       now.rd = seen.early_rd;
+      now.ras_known = seen.ras_known;
+      now.ras_s0_addr = seen.ras_s0_addr;
       now.s1_redirect = seen.s1_redirect;
       now.s2_redirect = seen.s2_redirect;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
@@ -2240,8 +2254,10 @@ package bkw_tb_pkg;
         return;
       end
 
-      // A shadow hit whose target S0 did not follow was evicted from the design's micro-BTB
+      // A shadow hit whose target S0 did not follow was evicted from the design's micro-BTB. S0
+      // predicts a return with the stack as it read it.
       view = ubtb.lookup(read.rd, cycle - 2);
+      if (view.hit && view.br_type == BR_RET && read.ras_known) view.target = read.ras_s0_addr;
       if (view.hit && next.rd.pc != view.target && next.rd.pc == fall) begin
         view = '0;
         ubtb_evicted++;
@@ -3417,6 +3433,12 @@ package bkw_tb_pkg;
       $display("METRIC cond_committed %0d", backend.conds);
       $display("METRIC cond_mispredicts %0d", backend.cond_mispredicts);
       $display("METRIC mpki_rtl %0.3f", mpki);
+      $display("METRIC ret_mispredicts %0d", backend.ret_mispredicts);
+      $display("METRIC ind_mispredicts %0d", backend.ind_mispredicts);
+      $display("METRIC ret_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(
+               backend.ret_mispredicts, backend.insns));
+      $display("METRIC ind_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(
+               backend.ind_mispredicts, backend.insns));
       begin
         bkw_ref_pkg::bkw_ref_model baseline = new();
         bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(
@@ -3427,6 +3449,10 @@ package bkw_tb_pkg;
         $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
+        $display("METRIC ret_mpki_model %0.3f", bkw_ref_pkg::per_kilo(
+                 accuracy.ret_misp, accuracy.insns));
+        $display("METRIC ind_mpki_model %0.3f", bkw_ref_pkg::per_kilo(
+                 accuracy.ind_misp, accuracy.insns));
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
       end

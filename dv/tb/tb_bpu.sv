@@ -82,6 +82,13 @@ module tb_bpu;
       .tage_wr_i      (dut.tage_wr),
       .sc_wr_i        (dut.sc_wr),
       .imli_wr_i      (dut.imli_wr),
+      .s1_fire_i      (dut.s1_fire),
+      .spec_i         (dut.spec),
+      .ind_rd_i       (),
+      .ind_wr_i       (),
+      .ras_train_i    (),
+      .rule_valid_i   (dut.rule_valid),
+      .ras_s0_addr_i  (),
       .train_valid_i  (dut.train_valid),
       .train_ready_i  (dut.train_ready),
       .train_entry_i  (dut.train_entry),
@@ -151,6 +158,8 @@ module tb_bpu;
     seen.stall_late = dut.stall_late;
     seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
+    seen.ras_known = 1'b0;
+    seen.ras_s0_addr = '0;
     seen.tage_wr = dut.tage_wr;
     seen.sc_wr = dut.sc_wr;
     seen.imli_wr = dut.imli_wr;
