@@ -21,6 +21,7 @@ bkw_ftq.sv
 bkw_train_fwd.sv
 bkw_update.sv
 bkw_pm.sv
+bkw_ras.sv
 bkw_pred_form.sv
 bkw_pred_pipe.sv
 bkw_bpu.sv
