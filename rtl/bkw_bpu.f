@@ -13,6 +13,7 @@ bkw_bim_train.sv
 bkw_tage.sv
 bkw_tage_train.sv
 bkw_sc.sv
+bkw_ind.sv
 bkw_imli.sv
 bkw_ftq_patch.sv
 bkw_ftq_record.sv
