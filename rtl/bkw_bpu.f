@@ -24,5 +24,7 @@ bkw_update.sv
 bkw_pm.sv
 bkw_ras.sv
 bkw_pred_form.sv
+bkw_pred_options.sv
+bkw_pred_dir.sv
 bkw_pred_pipe.sv
 bkw_bpu.sv

@@ -34,6 +34,7 @@ module bkw_bpu
   logic bim_clk;
   logic tage_clk;
   logic sc_clk;
+  logic ind_clk;
 
   bkw_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -73,6 +74,13 @@ module bkw_bpu
       .clk_o    (sc_clk)
   );
 
+  bkw_clock_gate u_ind_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_IND]),
+      .test_en_i(test_en_i),
+      .clk_o    (ind_clk)
+  );
+
   // PREDICTION NETS
   bkw_rd_req_t                           s0_blk;
   bkw_rd_req_t                           s1_blk;
@@ -84,7 +92,8 @@ module bkw_bpu
   bkw_btb_resp_t                         btb_resp;
   bkw_bim_row_t                          bim_read_row;
   bkw_hist_upd_t                         hist_upd;
-  bkw_spec_t                             spec;
+  bkw_spec_t                             hist_spec;
+  bkw_spec_t                             spec;  // history state with the return-stack fields
   bkw_leave_t                            leave;
   logic                                  s1_redirect;
   logic                                  s2_redirect;
@@ -113,6 +122,19 @@ module bkw_bpu
   bkw_imli_wr_t                          imli_wr;
   logic                                  sc_busy;
   logic                                  imli_busy;
+
+  // INDIRECT AND RETURN-STACK NETS
+  bkw_rd_req_t                           ind_early_rd;
+  bkw_ind_resp_t                         ind_base;
+  bkw_ind_req_t                          ind_rd;
+  bkw_ind_resp_t                         ind_s2;
+  bkw_ind_wr_t                           ind_wr;
+  logic                                  ind_busy;
+  bkw_ras_ckpt_t                         ras_spec;
+  bkw_ras_ckpt_t                         ras_s1_snap;
+  vaddr_t                                ras_s0_addr;
+  vaddr_t                                ras_s1_addr;
+  bkw_ras_train_t                        ras_train;
 
   // QUEUE AND TRAINING NETS
   bkw_ftq_wr_t                           ftq_wr;
@@ -167,6 +189,13 @@ module bkw_bpu
       .sc_s1_o        (sc_s1),
       .sc_opts_i      (sc_opts),
       .imli_oh_i      (imli_oh),
+      .ind_early_rd_o (ind_early_rd),
+      .ind_base_i     (ind_base),
+      .ind_rd_o       (ind_rd),
+      .ind_s2_i       (ind_s2),
+      .ras_s0_addr_i  (ras_s0_addr),
+      .ras_s1_snap_o  (ras_s1_snap),
+      .ras_s1_addr_i  (ras_s1_addr),
       .s1_redirect_o  (s1_redirect),
       .s2_redirect_o  (s2_redirect),
       .s0_fire_o      (s0_fire),
@@ -191,9 +220,30 @@ module bkw_bpu
       .rst_ni  (rst_n),
       .repair_i(be_repair),
       .upd_i   (hist_upd),
-      .spec_o  (spec),
+      .spec_o  (hist_spec),
       .leave_o (leave)
   );
+
+  bkw_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .repair_i (be_repair),
+      .upd_i    (hist_upd),
+      .spec_o   (ras_spec),
+      .s0_addr_o(ras_s0_addr),
+      .s1_snap_i(ras_s1_snap),
+      .s1_addr_o(ras_s1_addr),
+      .train_i  (rule_valid),
+      .entry_i  (rule_entry),
+      .train_o  (ras_train)
+  );
+
+  always_comb begin
+    spec     = hist_spec;
+    spec.ras = ras_spec;
+  end
 
   // EARLY TABLES
   bkw_btb #(
@@ -268,6 +318,23 @@ module bkw_bpu
       .busy_o   (imli_busy)
   );
 
+  // INDIRECT PREDICTOR
+  bkw_ind #(
+      .Cfg(Cfg)
+  ) u_ind (
+      .clk_i     (ind_clk),
+      .rst_ni    (rst_n),
+      .early_rd_i(ind_early_rd),
+      .base_o    (ind_base),
+      .rd_i      (ind_rd),
+      .s2_o      (ind_s2),
+      .train_i   (ind_train),
+      .entry_i   (rule_entry),
+      .wr_o      (ind_wr),
+      .sweep_i   (sweep),
+      .busy_o    (ind_busy)
+  );
+
   // FETCH TARGET QUEUE
   bkw_ftq #(
       .Cfg(Cfg)
@@ -334,6 +401,7 @@ module bkw_bpu
     group_busy[GRP_BIM]  = group_busy[GRP_BIM] || bim_busy;
     group_busy[GRP_TAGE] = group_busy[GRP_TAGE] || tage_busy;
     group_busy[GRP_SC]   = group_busy[GRP_SC] || sc_busy || imli_busy;
+    group_busy[GRP_IND]  = group_busy[GRP_IND] || ind_busy;
   end
 
   bkw_pm #(
@@ -353,12 +421,12 @@ module bkw_bpu
       .clk_en_o     (clk_en)
   );
 
-  // The indirect and return-stack groups have no tables yet. The overrides, the summary busy
-  // flag and the corrector writes are left for the testbench to observe.
+  // The return stack belongs to no clock group. The overrides, the summary busy flag and the
+  // rule-stage writes are left for the testbench to observe.
   logic unused_nets;
 
   assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
-                        rule_valid, ind_train};
+                        ind_wr, ras_train};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

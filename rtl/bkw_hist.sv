@@ -62,10 +62,11 @@ module bkw_hist
     bkw_folds_t folds_next;
 
     // The vector is taken from the ports, because the step arrays form a false loop through
-    // the pipeline's base for Verilator.
+    // the pipeline's base for Verilator. The return stack keeps its own fields, which the top
+    // level puts into the state it shows the pipeline, so this copy of them stays zero.
     logic unused_base_vec;
 
-    assign unused_base_vec = ^base.imli_vec;
+    assign unused_base_vec = ^{base.imli_vec, base.ras};
 
     if (u == 0) begin : gen_repair_vec
       assign vec_next = imli_vec_apply(repair_i.base.imli_vec, repair_i.op);
@@ -83,7 +84,7 @@ module bkw_hist
       next.ptr = step_push[u] ? base.ptr + ghist_ptr_t'(2) : base.ptr;
       next.path = step_push[u] ? path_next(base.path, step_upd[u].op.br_pc) : base.path;
       next.folds = folds_next;
-      next.ras = base.ras;
+      next.ras = '0;
       next.imli_vec = vec_next;
       if (step_upd[u].op.imli_inc && imli_cleared != ImliMax) begin
         next.imli = imli_cleared + imli_t'(1);

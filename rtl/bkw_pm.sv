@@ -22,7 +22,8 @@ module bkw_pm
   localparam logic [NumGroups-1:0] BuiltGroups = (NumGroups'(1) << GRP_BTB) |
                                                  (NumGroups'(1) << GRP_BIM) |
                                                  (NumGroups'(1) << GRP_TAGE) |
-                                                 (NumGroups'(1) << GRP_SC);
+                                                 (NumGroups'(1) << GRP_SC) |
+                                                 (NumGroups'(1) << GRP_IND);
   localparam logic [SweepRowW-1:0] LastRow = '1;
 
   typedef enum logic [1:0] {

@@ -36,6 +36,13 @@ module bkw_pred_pipe
     output bkw_sc_s1_t                        sc_s1_o,
     input  bkw_sc_opts_t    [            1:0] sc_opts_i,
     input  logic            [OhPositions-1:0] imli_oh_i,
+    output bkw_rd_req_t                       ind_early_rd_o,
+    input  bkw_ind_resp_t                     ind_base_i,
+    output bkw_ind_req_t                      ind_rd_o,
+    input  bkw_ind_resp_t                     ind_s2_i,
+    input  vaddr_t                            ras_s0_addr_i,
+    output bkw_ras_ckpt_t                     ras_s1_snap_o,
+    input  vaddr_t                            ras_s1_addr_i,
     output logic                              s1_redirect_o,
     output logic                              s2_redirect_o,
     output logic                              s0_fire_o,
@@ -55,10 +62,11 @@ module bkw_pred_pipe
     vaddr_t                 pc;
     priv_t                  priv;
     asid_hash_t             asid_hash;
-    logic                   read;       // the early tables were read for this block
-    logic                   sc_read;    // the corrector was read too
-    logic [OhPositions-1:0] oh;         // outcome history of the window's instruction pairs
-    pred_t                  pred;       // micro-BTB view
+    logic                   read;           // the early tables were read for this block
+    logic                   sc_read;        // the corrector was read too
+    logic [OhPositions-1:0] oh;             // outcome history of the window's instruction pairs
+    logic                   ind_base_read;
+    pred_t                  pred;           // micro-BTB view
     br_type_e               ubtb_type;
     bkw_spec_t              snap;
     bkw_leave_t             leave;
@@ -68,13 +76,18 @@ module bkw_pred_pipe
     vaddr_t             pc;
     priv_t              priv;
     asid_hash_t         asid_hash;
-    pred_t              pred;       // S1 view
-    bkw_slot_t [1:0]    slot;
+    pred_t              pred;             // S1 view
+    bkw_slot_t [1:0]    slot;             // as the BTB gave them, for the FTQ and training
+    vaddr_t [1:0]       target;           // slot targets after S1's replacements
+    logic [1:0]         ind_slot;
     logic               cut;
     logic [1:0]         bim_dir;
     bkw_btb_meta_t      btb_meta;
     bkw_bim_row_t       bim_row;
-    logic               tage_read;  // the tagged tables were read for this block
+    logic               tage_read;        // the tagged tables were read for this block
+    logic               ind_base_read;
+    logic               ind_base_hit;
+    logic               ind_tagged_read;
     logic               sc_read;
     logic [1:0]         sc_used;
     logic [1:0]         oh_j;
@@ -126,10 +139,11 @@ module bkw_pred_pipe
   assign be_valid = be_redirect_i.valid;
 
   // The sweep row and the BTB's own read flag are meant for the tables. The
-  // history takes the back-end repair straight from the FTQ.
+  // history takes the back-end repair straight from the FTQ. The base target
+  // names no provider.
   logic unused_inputs;
 
-  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid, be_redirect_i};
+  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid, be_redirect_i, ind_base_i.provider};
 
   assign s2_fire       = s2_valid_q && alloc_ready_i;
   assign s2_ready      = !s2_valid_q || s2_fire;
@@ -198,6 +212,16 @@ module bkw_pred_pipe
           fold: spec_i.folds.sc_idx
       };
 
+  logic s0_ind_read;
+
+  assign s0_ind_read = !tables_swept && !group_closed(sweep_i, GRP_IND);
+  assign ind_early_rd_o = '{
+          valid: s0_fire && s0_ind_read,
+          pc: s0_pc,
+          priv: ctx_priv_q,
+          asid_hash: s0_asid_hash
+      };
+
   // S0 NEXT PC
   // The return address only carries into the window bits, so it picks the
   // fall-through window instead of adding after the micro-BTB compare.
@@ -206,6 +230,7 @@ module bkw_pred_pipe
 
   logic   [WinLsb:0] s0_ret_low;
   vaddr_t            s0_ret_addr;
+  vaddr_t            s0_hit_target;
 
   assign s0_fall_through = next_window(s0_pc);
   assign s0_branch_pc = slot_pc(s0_pc, ubtb_resp_i.end_off);
@@ -214,17 +239,21 @@ module bkw_pred_pipe
     s0_ret_low[WinLsb] ? s0_fall_through[VaW-1:WinLsb] : s0_pc[VaW-1:WinLsb], s0_ret_low[WinLsb-1:0]
   };
 
+  // The return address is read from the speculative state beside the micro-BTB compare, and
+  // only the hit's type picks it.
+  assign s0_hit_target = (ubtb_resp_i.br_type == BR_RET) ? ras_s0_addr_i : ubtb_resp_i.target;
+
   always_comb begin
     s0_pred = '0;
     if (ubtb_hit) begin
       s0_pred.taken = 1'b1;
       s0_pred.taken_slot = ubtb_resp_i.taken_slot;
       s0_pred.end_off = ubtb_resp_i.end_off;
-      s0_pred.target = ubtb_resp_i.target;
+      s0_pred.target = s0_hit_target;
       s0_pred.op.valid = 1'b1;
       s0_pred.op.taken = 1'b1;
       s0_pred.op.br_pc = s0_branch_pc;
-      s0_pred.op.target = ubtb_resp_i.target;
+      s0_pred.op.target = s0_hit_target;
       s0_pred.op.call = (ubtb_resp_i.br_type == BR_CALL) || (ubtb_resp_i.br_type == BR_INDCALL);
       s0_pred.op.ret = ubtb_resp_i.br_type == BR_RET;
       s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
@@ -262,6 +291,31 @@ module bkw_pred_pipe
     end
   end
 
+  // S1 TARGETS
+  // A return takes the return address of the snapshot, and the indirect slot the base target
+  // when the base hits. Both come from registers and replace the BTB target only late.
+  logic   [1:0] s1_ind_slot;
+  logic         s1_base_hit;
+  logic   [1:0] s1_is_ret;
+  logic   [1:0] s1_patch_en;
+  vaddr_t [1:0] s1_patch_target;
+  vaddr_t [1:0] s1_target;
+  logic   [1:0] s1_target_match;
+
+  assign s1_base_hit   = s1_q.ind_base_read && ind_base_i.hit;
+  assign ras_s1_snap_o = s1_q.snap.ras;
+
+  always_comb begin
+    s1_ind_slot[0] = s1_slot[0].valid && is_indirect(s1_slot[0].br_type);
+    s1_ind_slot[1] = s1_slot[1].valid && is_indirect(s1_slot[1].br_type) && !s1_ind_slot[0];
+    for (int unsigned s = 0; s < 2; s++) begin
+      s1_is_ret[s] = s1_slot[s].valid && (s1_slot[s].br_type == BR_RET);
+      s1_patch_en[s] = s1_is_ret[s] || (s1_ind_slot[s] && s1_base_hit);
+      s1_patch_target[s] = s1_is_ret[s] ? ras_s1_addr_i : ind_base_i.target;
+      s1_target[s] = s1_patch_en[s] ? s1_patch_target[s] : s1_slot[s].target;
+    end
+  end
+
   // A micro-BTB hit that the BTB confirms keeps its own directions up to its end offset, so
   // that only S2 may overturn a correct hit.
   always_comb begin
@@ -269,7 +323,7 @@ module bkw_pred_pipe
     for (int s = 0; s < 2; s++) begin
       s1_bim_dir[s] = s1_bim_row[s1_slot[s].off[OffW-1:2]][3'(s1_slot[s].off[1:0])];
       if (s1_q.pred.taken && s1_slot[s].valid && (s1_slot[s].off == s1_q.pred.end_off) &&
-          (s1_slot[s].br_type == s1_q.ubtb_type) && (s1_slot[s].target == s1_q.pred.target)) begin
+          (s1_slot[s].br_type == s1_q.ubtb_type) && s1_target_match[s]) begin
         s1_confirmed = 1'b1;
       end
     end
@@ -285,23 +339,42 @@ module bkw_pred_pipe
   // The block and its compare with S0 are formed for all four direction pairs straight from
   // the BTB slots. The directions, which wait for the bimodal lane select and the micro-BTB
   // check, only pick one.
-  pred_t [3:0] s1_option;
-  logic  [3:0] s1_option_differs;
+  pred_t        [3:0] s1_option;
+  logic         [3:0] s1_option_differs;
+  logic         [3:0] s1_option_taken;
+  logic         [3:0] s1_option_taken_slot;
+  off_t         [3:0] s1_option_end_off;
+  vaddr_t       [3:0] s1_option_target;
+  bkw_spec_op_t [3:0] s1_option_op;
+
+  bkw_pred_options u_s1_options (
+      .pc_i             (s1_q.pc),
+      .slot_i           (s1_slot),
+      .cut_i            (s1_cut),
+      .patch_en_i       (s1_patch_en),
+      .patch_target_i   (s1_patch_target),
+      .prev_taken_i     (s1_q.pred.taken),
+      .prev_taken_slot_i(s1_q.pred.taken_slot),
+      .prev_end_off_i   (s1_q.pred.end_off),
+      .prev_target_i    (s1_q.pred.target),
+      .prev_op_i        (s1_q.pred.op),
+      .taken_o          (s1_option_taken),
+      .taken_slot_o     (s1_option_taken_slot),
+      .end_off_o        (s1_option_end_off),
+      .target_o         (s1_option_target),
+      .op_o             (s1_option_op),
+      .differs_o        (s1_option_differs),
+      .target_match_o   (s1_target_match)
+  );
 
   for (genvar d = 0; d < 4; d++) begin : g_s1_option
-    bkw_pred_form u_s1_form (
-        .pc_i        (s1_q.pc),
-        .slot_i      (s1_slot),
-        .dir_i       (2'(d)),
-        .cut_i       (s1_cut),
-        .taken_o     (s1_option[d].taken),
-        .taken_slot_o(s1_option[d].taken_slot),
-        .end_off_o   (s1_option[d].end_off),
-        .target_o    (s1_option[d].target),
-        .op_o        (s1_option[d].op)
-    );
-
-    assign s1_option_differs[d] = s1_option[d] != s1_q.pred;
+    assign s1_option[d] = '{
+            taken: s1_option_taken[d],
+            taken_slot: s1_option_taken_slot[d],
+            end_off: s1_option_end_off[d],
+            target: s1_option_target[d],
+            op: s1_option_op[d]
+        };
   end
 
   // The vector writes are known from S1 on and are left out of the compare with S0
@@ -324,7 +397,7 @@ module bkw_pred_pipe
 
   // S1 LATE READ
   // BTB candidates never lie before the start offset, so any conditional slot asks for the
-  // tagged tables. The tagged indirect tables are not built and ask for nothing.
+  // tagged tables and the indirect slot for the tagged indirect tables.
   always_comb begin
     s1_needs_tage = 1'b0;
     for (int s = 0; s < 2; s++) begin
@@ -365,80 +438,101 @@ module bkw_pred_pipe
           path: s1_q.snap.path
       };
 
+  // The tagged indirect tables are flops and never stall S1
+  logic s1_ind_read;
+
+  assign s1_ind_read = (s1_ind_slot != '0) && !group_closed(sweep_i, GRP_IND);
+  assign ind_rd_o = '{
+          valid: s1_fire && s1_ind_read,
+          pc: s1_q.pc,
+          priv: s1_q.priv,
+          asid_hash: s1_q.asid_hash,
+          folds: s1_q.snap.folds,
+          path: s1_q.snap.path
+      };
+
   // S2 FINAL PREDICTION
   // The block and its compare with S1 are formed for all four direction pairs from registers,
-  // in parallel with the tagged read. The TAGE directions arrive late and only pick one.
+  // in parallel with the tagged reads. The TAGE directions and the tagged indirect target
+  // arrive late and only pick one.
+  bkw_slot_t    [1:0] s2_slot;
+  logic               s2_ind_hit;
+  logic         [1:0] s2_patch_en;
+  vaddr_t       [1:0] s2_patch_target;
   pred_t        [3:0] s2_option;
   logic         [3:0] s2_option_differs;
+  logic         [3:0] s2_option_taken;
+  logic         [3:0] s2_option_taken_slot;
+  off_t         [3:0] s2_option_end_off;
+  vaddr_t       [3:0] s2_option_target;
+  bkw_spec_op_t [3:0] s2_option_op;
+  logic         [1:0] s2_target_match;
   logic         [1:0] s2_dir;
   pred_t              s2_pred;
   bkw_spec_op_t       s2_op;
 
-  for (genvar d = 0; d < 4; d++) begin : g_s2_option
-    bkw_pred_form u_s2_form (
-        .pc_i        (s2_q.pc),
-        .slot_i      (s2_q.slot),
-        .dir_i       (2'(d)),
-        .cut_i       (s2_q.cut),
-        .taken_o     (s2_option[d].taken),
-        .taken_slot_o(s2_option[d].taken_slot),
-        .end_off_o   (s2_option[d].end_off),
-        .target_o    (s2_option[d].target),
-        .op_o        (s2_option[d].op)
-    );
+  assign s2_ind_hit = s2_q.ind_tagged_read && ind_s2_i.hit;
 
-    assign s2_option_differs[d] = s2_option[d] != s2_q.pred;
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      s2_slot[s] = s2_q.slot[s];
+      s2_slot[s].target = s2_q.target[s];
+      s2_patch_en[s] = s2_q.ind_slot[s] && s2_ind_hit;
+      s2_patch_target[s] = ind_s2_i.target;
+    end
+  end
+
+  bkw_pred_options u_s2_options (
+      .pc_i             (s2_q.pc),
+      .slot_i           (s2_slot),
+      .cut_i            (s2_q.cut),
+      .patch_en_i       (s2_patch_en),
+      .patch_target_i   (s2_patch_target),
+      .prev_taken_i     (s2_q.pred.taken),
+      .prev_taken_slot_i(s2_q.pred.taken_slot),
+      .prev_end_off_i   (s2_q.pred.end_off),
+      .prev_target_i    (s2_q.pred.target),
+      .prev_op_i        (s2_q.pred.op),
+      .taken_o          (s2_option_taken),
+      .taken_slot_o     (s2_option_taken_slot),
+      .end_off_o        (s2_option_end_off),
+      .target_o         (s2_option_target),
+      .op_o             (s2_option_op),
+      .differs_o        (s2_option_differs),
+      .target_match_o   (s2_target_match)
+  );
+
+  // S2 needs no slot compare with the micro-BTB
+  logic unused_s2_match;
+
+  assign unused_s2_match = ^s2_target_match;
+
+  for (genvar d = 0; d < 4; d++) begin : g_s2_option
+    assign s2_option[d] = '{
+            taken: s2_option_taken[d],
+            taken_slot: s2_option_taken_slot[d],
+            end_off: s2_option_end_off[d],
+            target: s2_option_target[d],
+            op: s2_option_op[d]
+        };
   end
 
   assign tage_base_dir_o = s2_q.bim_dir;
 
-  // The corrected direction of each bias lane is ready from registers, and the late TAGE
-  // direction and confidence only pick one.
-  logic         [1:0][3:0] s2_final;
-  logic         [1:0]      s2_tage_taken;
-  logic         [1:0]      s2_confident;
-  logic         [1:0][1:0] s2_lane;
-  bkw_sc_meta_t            s2_sc_meta;
+  bkw_sc_meta_t s2_sc_meta;
 
-  sc_sum_t      [1:0][3:0] s2_sum;
-
-  always_comb begin
-    for (int unsigned s = 0; s < 2; s++) begin
-      s2_sum[s] = s2_q.sc_opts[s].sum;
-      for (int unsigned lane = 0; lane < 4; lane++) begin
-        logic lane_taken;
-        logic sc_taken;
-        lane_taken = lane[1];
-        sc_taken = !s2_sum[s][lane][ScSumW-1];
-        s2_final[s][lane] = (sc_taken != lane_taken && s2_q.sc_opts[s].above[lane]) ?
-                            sc_taken : lane_taken;
-      end
-      s2_tage_taken[s] = tage_meta_i.slot[s].tage_taken;
-      s2_confident[s] =
-          tage_confident(tage_meta_i.slot[s].provider, tage_meta_i.slot[s].provider_ctr);
-      s2_lane[s] = {s2_tage_taken[s], s2_confident[s]};
-      if (s2_q.sc_used[s]) begin
-        s2_dir[s] = s2_final[s][s2_lane[s]];
-      end else begin
-        s2_dir[s] = s2_q.tage_read ? s2_tage_taken[s] : s2_q.bim_dir[s];
-      end
-    end
-  end
-
-  always_comb begin
-    s2_sc_meta = '0;
-    s2_sc_meta.read = s2_q.sc_read;
-    for (int unsigned s = 0; s < 2; s++) begin
-      s2_sc_meta.slot[s].oh_j  = s2_q.oh_j[s];
-      s2_sc_meta.slot[s].oh_j1 = s2_q.oh_j1[s];
-      if (s2_q.sc_used[s]) begin
-        s2_sc_meta.slot[s].used  = 1'b1;
-        s2_sc_meta.slot[s].lane  = s2_lane[s];
-        s2_sc_meta.slot[s].sum   = s2_sum[s][s2_lane[s]];
-        s2_sc_meta.slot[s].above = s2_q.sc_opts[s].above[s2_lane[s]];
-      end
-    end
-  end
+  bkw_pred_dir u_s2_dir (
+      .sc_read_i  (s2_q.sc_read),
+      .sc_used_i  (s2_q.sc_used),
+      .sc_opts_i  (s2_q.sc_opts),
+      .oh_j_i     (s2_q.oh_j),
+      .oh_j1_i    (s2_q.oh_j1),
+      .tage_read_i(s2_q.tage_read),
+      .tage_meta_i(tage_meta_i),
+      .bim_dir_i  (s2_q.bim_dir),
+      .dir_o      (s2_dir),
+      .sc_meta_o  (s2_sc_meta)
+  );
 
   assign s2_pred    = s2_option[s2_dir];
   assign s2_op      = vector_op(s2_pred.op, s2_pred.end_off, s2_q.pc, s2_q.slot, s2_q.oh_j);
@@ -452,24 +546,30 @@ module bkw_pred_pipe
   assign taken_rvc  = s2_q.slot[s2_pred.taken_slot].rvc;
 
   always_comb begin
-    ftq_wr_o                        = '0;
-    ftq_wr_o.valid                  = ftq_write;
-    ftq_wr_o.idx                    = alloc_idx_i;
-    ftq_wr_o.entry.block.start_pc   = s2_q.pc;
-    ftq_wr_o.entry.block.end_off    = s2_pred.end_off;
-    ftq_wr_o.entry.block.taken      = s2_pred.taken;
+    ftq_wr_o = '0;
+    ftq_wr_o.valid = ftq_write;
+    ftq_wr_o.idx = alloc_idx_i;
+    ftq_wr_o.entry.block.start_pc = s2_q.pc;
+    ftq_wr_o.entry.block.end_off = s2_pred.end_off;
+    ftq_wr_o.entry.block.taken = s2_pred.taken;
     ftq_wr_o.entry.block.taken_slot = s2_pred.taken_slot;
-    ftq_wr_o.entry.block.target     = s2_pred.target;
-    ftq_wr_o.entry.block.cut        = s2_q.cut && !s2_pred.taken;
-    ftq_wr_o.entry.block.slot       = s2_q.slot;
-    ftq_wr_o.entry.block.priv       = s2_q.priv;
-    ftq_wr_o.entry.block.asid_hash  = s2_q.asid_hash;
-    ftq_wr_o.entry.meta.btb         = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
-    ftq_wr_o.entry.meta.bim         = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
-    ftq_wr_o.entry.meta.tage        = s2_q.tage_read ? tage_meta_i : '0;
-    ftq_wr_o.entry.meta.sc          = s2_sc_meta;
-    ftq_wr_o.entry.ckpt             = s2_q.snap;
-    ftq_wr_o.entry.leave            = s2_q.leave;
+    ftq_wr_o.entry.block.target = s2_pred.target;
+    ftq_wr_o.entry.block.cut = s2_q.cut && !s2_pred.taken;
+    ftq_wr_o.entry.block.slot = s2_q.slot;
+    ftq_wr_o.entry.block.priv = s2_q.priv;
+    ftq_wr_o.entry.block.asid_hash = s2_q.asid_hash;
+    ftq_wr_o.entry.meta.btb = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
+    ftq_wr_o.entry.meta.bim = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
+    ftq_wr_o.entry.meta.tage = s2_q.tage_read ? tage_meta_i : '0;
+    ftq_wr_o.entry.meta.sc = s2_sc_meta;
+    ftq_wr_o.entry.meta.ind = '{
+        base_read: s2_q.ind_base_read,
+        base_hit: s2_q.ind_base_hit,
+        tagged_read: s2_q.ind_tagged_read,
+        provider: s2_ind_hit ? ind_s2_i.provider : '0
+    };
+    ftq_wr_o.entry.ckpt = s2_q.snap;
+    ftq_wr_o.entry.leave = s2_q.leave;
   end
 
   assign ubtb_train_o = '{
@@ -583,6 +683,7 @@ module bkw_pred_pipe
           read: !tables_swept,
           sc_read: s0_sc_read,
           oh: imli_oh_i,
+          ind_base_read: s0_ind_read,
           pred: s0_pred,
           ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
           snap: s0_base,
@@ -596,11 +697,16 @@ module bkw_pred_pipe
           asid_hash: s1_q.asid_hash,
           pred: s1_pred,
           slot: s1_slot,
+          target: s1_target,
+          ind_slot: s1_ind_slot,
           cut: s1_cut,
           bim_dir: s1_bim_dir,
           btb_meta: s1_btb_meta,
           bim_row: s1_bim_row,
           tage_read: s1_needs_tage,
+          ind_base_read: s1_q.ind_base_read,
+          ind_base_hit: s1_base_hit,
+          ind_tagged_read: s1_ind_read,
           sc_read: s1_q.sc_read,
           sc_used: sc_s1_o.used,
           oh_j: s1_oh_j,
@@ -662,6 +768,23 @@ module bkw_pred_pipe
     s2_valid_q && !s2_fire && !be_valid |=> s2_valid_q && $stable(
       s2_q
   ));
+
+  a_ind_read_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ind_rd_o.valid |-> s1_fire && !group_closed(
+      sweep_i, GRP_IND
+  ));
+
+  a_ind_early_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ind_early_rd_o.valid |-> early_rd_o.valid);
+
+  a_ind_slot_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_ind_slot));
+
+  // Only returns and the indirect slot take a target that the BTB did not give
+  a_s1_patch_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q |-> (s1_patch_en & ~(s1_is_ret | s1_ind_slot)) == '0);
 
   a_s0_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

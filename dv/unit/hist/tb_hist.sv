@@ -43,7 +43,8 @@ module tb_hist;
     return fold;
   endfunction
 
-  function automatic model_t model_apply(model_t m, bkw_spec_op_t op, bkw_ras_ckpt_t ras);
+  // The return-stack fields of a base are ignored and read back as zero
+  function automatic model_t model_apply(model_t m, bkw_spec_op_t op);
     model_t next = m;
     logic [1:0] bits;
     int imli;
@@ -58,7 +59,7 @@ module tb_hist;
     imli = op.imli_clear ? 0 : int'(m.imli);
     if (op.imli_inc && imli < 255) imli++;
     next.imli = imli_t'(imli);
-    next.ras  = ras;
+    next.ras  = '0;
     return next;
   endfunction
 
@@ -215,7 +216,7 @@ module tb_hist;
     upd.base.ras = ras;
     upd.leave = leave;
     upd.op = op;
-    current = model_apply(current, op, ras);
+    current = model_apply(current, op);
   endtask
 
   task automatic step_repair(int unsigned depth, bkw_spec_op_t op);
@@ -226,7 +227,7 @@ module tb_hist;
     upd.base.ras = ras;
     upd.leave = snap_leave[keep-1];
     upd.op = op;
-    current = model_apply(snap_model[keep-1], op, ras);
+    current = model_apply(snap_model[keep-1], op);
 
     // The repaired entry keeps its checkpoint and every younger one goes
     while (snap_model.size() > keep) begin
@@ -248,7 +249,7 @@ module tb_hist;
     repair.base.ras = ras;
     repair.leave = snap_leave[keep-1];
     repair.op = op;
-    current = model_apply(snap_model[keep-1], op, ras);
+    current = model_apply(snap_model[keep-1], op);
     repaired = current;
     while (snap_model.size() > keep) begin
       void'(snap_model.pop_back());
@@ -273,7 +274,7 @@ module tb_hist;
       upd.base.ras = own_ras;
       upd.leave = model_leave(current);
       upd.op = own;
-      current = model_apply(current, own, own_ras);
+      current = model_apply(current, own);
       chained_repairs++;
     end
     repairs++;

@@ -5,7 +5,7 @@ module tb_pm;
   localparam int unsigned SweepCycles = 512;
   localparam int unsigned WatchdogCycles = 9000;
   localparam int unsigned MaxReports = 20;
-  localparam logic [NumGroups-1:0] Swept = 6'b001111;  // BTB, bimodal, TAGE and corrector groups
+  localparam logic [NumGroups-1:0] Swept = 6'b011111;  // BTB, bimodal, TAGE, corrector and indirect groups
 
   // DUT
   logic                           clk;
