@@ -1364,11 +1364,13 @@ package bkw_ref_pkg;
       bit tage_read;
       bit ind_read;
       int ind_slot;
+      bkw_slot_t [1:0] btb_slots;
       entry = '0;
       resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
       tage_read = tage_on && snap.late && !snap.late_swept && has_cond(resp);
       ind_read = tgt_on && (immediate ? ind_slot_of(resp, ind_slot) : snap.ind_late);
       entry.ckpt = hist.ckpt(full || tage_read || ind_read);
+      btb_slots = resp.slot;
       tgt_predict(snap, entry, resp);
       if (full) entry.leave = hist.leave();
       entry.meta.btb = resp.meta;
@@ -1385,6 +1387,9 @@ package bkw_ref_pkg;
       end
       sc_predict(snap, resp, tage_read, entry, cond_dir);
       form_block_dirs(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, resp, cond_dir, entry.block, op);
+
+      // The slots keep the BTB's targets, so that training sees what the BTB holds
+      entry.block.slot = btb_slots;
 
       // j-1 vector writes of the conditional slots up to the end
       for (int i = 0; i < 2; i++) begin

@@ -1663,8 +1663,10 @@ package bkw_tb_pkg;
     logic           stall_late;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
-    logic           ras_known;      // the design shows S0's return address
+    logic           ras_known;      // the design shows the targets of S0 and S1
     vaddr_t         ras_s0_addr;
+    vaddr_t         ras_s1_addr;
+    bkw_ind_resp_t  ind_base;
     int             since_release;  // rising edges since rst_ni rose
   } bkw_sample_t;
 
@@ -2083,6 +2085,8 @@ package bkw_tb_pkg;
     bkw_rd_req_t rd;
     logic        ras_known;
     vaddr_t      ras_s0_addr;
+    vaddr_t      ras_s1_addr;
+    bkw_ind_resp_t ind_base;
     logic        s1_redirect;
     logic        s2_redirect;
     logic        disturbed;
@@ -2159,6 +2163,8 @@ package bkw_tb_pkg;
       now.rd = seen.early_rd;
       now.ras_known = seen.ras_known;
       now.ras_s0_addr = seen.ras_s0_addr;
+      now.ras_s1_addr = seen.ras_s1_addr;
+      now.ind_base = seen.ind_base;
       now.s1_redirect = seen.s1_redirect;
       now.s2_redirect = seen.s2_redirect;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
@@ -2190,12 +2196,23 @@ package bkw_tb_pkg;
       open = 0;
     endfunction
 
-    // Expected S0, S1 and S2 predictions of a written block for one micro-BTB result
+    // Expected S0, S1 and S2 predictions of a written block for one micro-BTB result. S1's
+    // targets of a return and an indirect slot are those the design showed while S1 held the
+    // block, and S2's taken target is the written one.
     function void expect_preds(bkw_ftq_entry_t entry, bkw_ubtb_resp_t view,
-                               output bkw_stage_pred_t pred[3], output bit keep);
+                               bkw_cycle_view_t s1_view, output bkw_stage_pred_t pred[3],
+                               output bit keep);
       bkw_block_t block = entry.block;
       logic [1:0] dir;
+      bit indirect_seen = 0;
       pred[0] = ubtb_pred(block.start_pc, view);
+      if (s1_view.ras_known)
+        for (int i = 0; i < 2; i++) begin
+          if (block.slot[i].br_type == BR_RET) block.slot[i].target = s1_view.ras_s1_addr;
+          if (is_indirect(block.slot[i].br_type) && !indirect_seen && s1_view.ind_base.hit)
+            block.slot[i].target = s1_view.ind_base.target;
+          if (is_indirect(block.slot[i].br_type)) indirect_seen = 1;
+        end
 
       // S1 keeps the micro-BTB's directions when the BTB confirms its branch and target
       keep = 0;
@@ -2213,6 +2230,7 @@ package bkw_tb_pkg;
       dir = '0;
       if (block.taken) dir[block.taken_slot] = 1'b1;
       pred[2] = form_pred(block.start_pc, block.slot, block.cut, dir);
+      if (block.taken) pred[2].target = entry.block.target;
     endfunction
 
     function int cost(bkw_stage_pred_t pred[3]);
@@ -2274,7 +2292,7 @@ package bkw_tb_pkg;
         return;
       end
 
-      expect_preds(entry, view, pred, keep);
+      expect_preds(entry, view, next, pred, keep);
       if (pred[2].taken != block.taken || pred[2].end_off != block.end_off ||
           pred[2].target != block.target) begin
         open_unknown = 1;
@@ -2285,7 +2303,7 @@ package bkw_tb_pkg;
       // A stored target at the next window looks the same as a miss, so an evicted entry cannot
       // be told from a hit. Such a block is checked only when both give the same costs.
       if (view.hit && view.target == fall) begin
-        expect_preds(entry, '0, missed, keep_missed);
+        expect_preds(entry, '0, next, missed, keep_missed);
         if (missed[2] != missed[1] != (pred[2] != pred[1]) ||
             missed[1] != missed[0] != (pred[1] != pred[0])) begin
           ubtb_ambiguous++;
