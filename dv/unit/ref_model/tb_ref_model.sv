@@ -1670,7 +1670,7 @@ module tb_ref_model;
     model.apply_ind(wr, 5);
     model.predict(snap, entry, op);
     expect_eq("base target", entry.block.target, far);
-    expect_eq("base slot target", entry.block.slot[0].target, far);
+    expect_eq("slot keeps the BTB target", entry.block.slot[0].target, 39'h40_2000);
     expect_eq("base_hit", entry.meta.ind.base_hit, 1);
     expect_eq("no tagged read", entry.meta.ind.tagged_read, 0);
 
