@@ -3236,6 +3236,7 @@ package bkw_ref_pkg;
         tage_state_t next_state = tage_state;
         bkw_spec_op_t path_op;
         bkw_ind_wr_t ind_wr;
+        bkw_ras_train_t ras_wr;
         bit trains = next >= untrained;
 
         // Resynchronize when the path has passed the next record
@@ -3315,8 +3316,13 @@ package bkw_ref_pkg;
         end
 
         // The return stack trains with every block, the indirect group only once the unit
-        // would train it
-        targets.ras_train(train_ras(entry), -1);
+        // would train it. A call that the path never made pushes nothing, so it trains nothing.
+        ras_wr = train_ras(entry);
+        if (!ended && block.taken) begin
+          ras_wr.oldest = entry.ckpt.ras.wr;
+          ras_wr.write  = 1'b0;
+        end
+        targets.ras_train(ras_wr, -1);
         if (trains) begin
           train_ind(entry, ind_wr);
           apply_ind(ind_wr, -1);
