@@ -2382,7 +2382,7 @@ package bkw_ref_pkg;
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
       sc_accept(slot.entry, idx);
-      tgt_accept(slot.entry, idx, slot);
+      tgt_accept(slot.entry, idx, slot, seen);
 
       cond_trained += trained_conds(slot.entry);
       record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
@@ -2910,7 +2910,9 @@ package bkw_ref_pkg;
       if (wr.tagged_en[t]) targets.write_tagged(t, wr.tagged_idx[t], wr.tagged_entry[t], at);
     endfunction
 
-    function void tgt_accept(bkw_ftq_entry_t entry, int idx, ftq_slot_t slot);
+    function void tgt_accept(bkw_ftq_entry_t entry, int idx, ftq_slot_t slot,
+                             bkw_ftq_entry_t seen);
+      if (tgt_on) check("train.meta.ind", idx, entry.block.start_pc, entry.meta.ind, seen.meta.ind);
       tgt_rule_valid = 1'b1;
       tgt_rule_cycle = cycle + 1;
       tgt_rule_entry = entry;

@@ -136,8 +136,8 @@ module bkw_tb_monitor
       end else begin
         model.early_read_missing();
       end
-      model.tgt_redirect_check(spec_i.ras, early_rd_i.valid, ras_s0_addr_i,
-                               !$isunknown(ras_s0_addr_i));
+      model.tgt_redirect_check(spec_i.ras, early_rd_i.valid, ras_s0_addr_i, !$isunknown(
+                               ras_s0_addr_i));
 
       // TABLE WRITES
       if (btb_wr_i.valid) model.btb_write(btb_wr_i);

@@ -2081,15 +2081,15 @@ package bkw_tb_pkg;
   localparam int NumCauses = 5;
 
   typedef struct packed {
-    logic        rd_valid;
-    bkw_rd_req_t rd;
-    logic        ras_known;
-    vaddr_t      ras_s0_addr;
-    vaddr_t      ras_s1_addr;
+    logic          rd_valid;
+    bkw_rd_req_t   rd;
+    logic          ras_known;
+    vaddr_t        ras_s0_addr;
+    vaddr_t        ras_s1_addr;
     bkw_ind_resp_t ind_base;
-    logic        s1_redirect;
-    logic        s2_redirect;
-    logic        disturbed;
+    logic          s1_redirect;
+    logic          s2_redirect;
+    logic          disturbed;
   } bkw_cycle_view_t;
 
   class bkw_bubble_check;
@@ -3453,10 +3453,10 @@ package bkw_tb_pkg;
       $display("METRIC mpki_rtl %0.3f", mpki);
       $display("METRIC ret_mispredicts %0d", backend.ret_mispredicts);
       $display("METRIC ind_mispredicts %0d", backend.ind_mispredicts);
-      $display("METRIC ret_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(
-               backend.ret_mispredicts, backend.insns));
-      $display("METRIC ind_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(
-               backend.ind_mispredicts, backend.insns));
+      $display("METRIC ret_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(backend.ret_mispredicts,
+                                                                  backend.insns));
+      $display("METRIC ind_mpki_rtl %0.3f", bkw_ref_pkg::per_kilo(backend.ind_mispredicts,
+                                                                  backend.insns));
       begin
         bkw_ref_pkg::bkw_ref_model baseline = new();
         bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(
@@ -3467,10 +3467,10 @@ package bkw_tb_pkg;
         $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
-        $display("METRIC ret_mpki_model %0.3f", bkw_ref_pkg::per_kilo(
-                 accuracy.ret_misp, accuracy.insns));
-        $display("METRIC ind_mpki_model %0.3f", bkw_ref_pkg::per_kilo(
-                 accuracy.ind_misp, accuracy.insns));
+        $display("METRIC ret_mpki_model %0.3f", bkw_ref_pkg::per_kilo(accuracy.ret_misp,
+                                                                      accuracy.insns));
+        $display("METRIC ind_mpki_model %0.3f", bkw_ref_pkg::per_kilo(accuracy.ind_misp,
+                                                                      accuracy.insns));
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
       end
