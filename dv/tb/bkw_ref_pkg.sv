@@ -1054,6 +1054,7 @@ package bkw_ref_pkg;
     vaddr_t ras_check_pc;
     int unsigned ret_slots;
     int unsigned ret_slots_spec;
+    int unsigned ret_slots_late;  // a read after the S2 write would give another address
     int unsigned ras_trains;
     int unsigned ras_writes;
     int unsigned ras_redirects_checked;
@@ -1064,6 +1065,7 @@ package bkw_ref_pkg;
     int unsigned ind_entry_writes;
     int unsigned region_writes;
     int unsigned ind_allocations;
+    int unsigned ind_sweeps;
 
     function new();
       tables = new();
@@ -1076,6 +1078,7 @@ package bkw_ref_pkg;
       hist.targets = targets;
       ret_slots = 0;
       ret_slots_spec = 0;
+      ret_slots_late = 0;
       ras_trains = 0;
       ras_writes = 0;
       ras_redirects_checked = 0;
@@ -1086,6 +1089,7 @@ package bkw_ref_pkg;
       ind_entry_writes = 0;
       region_writes = 0;
       ind_allocations = 0;
+      ind_sweeps = 0;
       predictions = 0;
       writes = 0;
       trains = 0;
@@ -2601,6 +2605,7 @@ package bkw_ref_pkg;
       for (int i = 0; i < 2; i++)
       if (resp.slot[i].valid && resp.slot[i].br_type == BR_RET) begin
         resp.slot[i].target = targets.ras_addr(entry.ckpt.ras, s1_since);
+        if (resp.slot[i].target != targets.ras_addr(entry.ckpt.ras, -1)) ret_slots_late++;
         ret_slots++;
         if (targets.ras_usable(entry.ckpt.ras, s1_since)) ret_slots_spec++;
       end
@@ -2629,7 +2634,10 @@ package bkw_ref_pkg;
     // CYCLE EVENTS OF THE TARGET PREDICTORS
     function void tgt_sweep(bkw_sweep_t state);
       bit active = state.active[GRP_IND];
-      if (active && !ind_sweeping) targets.clear_ind(cycle);
+      if (active && !ind_sweeping) begin
+        targets.clear_ind(cycle);
+        ind_sweeps++;
+      end
       ind_sweeping = active;
       ind_closed = active || state.off[GRP_IND];
     endfunction
@@ -3002,13 +3010,15 @@ package bkw_ref_pkg;
       end
       $display("ref: %0d return slots, %0d of them from the speculative stack", ret_slots,
                ret_slots_spec);
+      $display("ref: %0d return slots would differ with the stack after the S2 write cycle",
+               ret_slots_late);
       $display("ref: %0d return-stack trainings, %0d committed writes, %0d redirects checked",
                ras_trains, ras_writes, ras_redirects_checked);
       $display("ref: %0d S0 return addresses compared", ras_s0_checked);
       $display("ref: %0d indirect base reads, %0d tagged reads, %0d trained", ind_base_reads,
                ind_tagged_reads, ind_trained);
-      $display("ref: %0d indirect entry writes, %0d region writes, %0d allocations",
-               ind_entry_writes, region_writes, ind_allocations);
+      $display("ref: %0d indirect entry writes, %0d region writes, %0d allocations, %0d sweeps",
+               ind_entry_writes, region_writes, ind_allocations, ind_sweeps);
     endfunction
 
     // UNSEEN CONTENTS
