@@ -61,11 +61,15 @@ module bkw_ind
   assign clear_idx = sweep_i.row[IndIdxW-1:0];
 
   // TABLES
-  // Flops without reset, cleared by the sweep that follows every reset
-  bkw_ind_base_t  base_q       [NumEntries];
-  bkw_ind_entry_t tagged_q     [ NumTables] [NumEntries];
-  region_t        region_q     [NumRegions];
-  ptr_t           region_ptr_q;
+  // Flops without reset, cleared by the sweep that follows every reset. Each tagged table is
+  // an array of its own, read by S1 and by training through ports of their own.
+  bkw_ind_base_t                  base_q       [NumEntries];
+  region_t                        region_q     [NumRegions];
+  ptr_t                           region_ptr_q;
+  idx_t           [NumTables-1:0] rd_idx;
+  idx_t           [NumTables-1:0] train_idx;
+  bkw_ind_entry_t [NumTables-1:0] rd_entry;
+  bkw_ind_entry_t [NumTables-1:0] old_entry;
 
   always_ff @(posedge clk_i) begin
     if (sweep_clear) begin
@@ -75,14 +79,19 @@ module bkw_ind
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned t = 0; t < NumTables; t++) begin
+  for (genvar t = 0; t < NumTables; t++) begin : gen_table
+    bkw_ind_entry_t entry_q[NumEntries];
+
+    always_ff @(posedge clk_i) begin
       if (sweep_clear) begin
-        tagged_q[t][clear_idx] <= '0;
+        entry_q[clear_idx] <= '0;
       end else if (wr_o.tagged_en[t]) begin
-        tagged_q[t][wr_o.tagged_idx[t]] <= wr_o.tagged_entry[t];
+        entry_q[wr_o.tagged_idx[t]] <= wr_o.tagged_entry[t];
       end
     end
+
+    assign rd_entry[t]  = entry_q[rd_idx[t]];
+    assign old_entry[t] = entry_q[train_idx[t]];
   end
 
   always_ff @(posedge clk_i) begin
@@ -135,6 +144,7 @@ module bkw_ind
   // TAGGED READ
   // The tags are compared in the read cycle, so S2 only picks the longest hit.
   logic                   late_read_en;
+  tag_t   [NumTables-1:0] rd_tag;
   logic   [NumTables-1:0] rd_hit;
   vaddr_t [NumTables-1:0] rd_target;
   logic   [NumTables-1:0] tagged_hit_q;
@@ -144,16 +154,15 @@ module bkw_ind
 
   always_comb begin
     for (int unsigned t = 0; t < NumTables; t++) begin
-      idx_t idx;
-      tag_t tag;
-      // verilator lint_off UNUSEDSIGNAL
-      bkw_ind_entry_t entry;  // counter and useful bit unused
-      // verilator lint_on UNUSEDSIGNAL
-      idx = ind_tagged_index(rd_i.pc, t, rd_i.folds, rd_i.path, rd_i.priv, rd_i.asid_hash);
-      tag = ind_tagged_tag(rd_i.pc, t, rd_i.folds, rd_i.priv, rd_i.asid_hash);
-      entry = tagged_q[t][idx];
-      rd_hit[t] = entry.valid && (entry.tag == tag);
-      rd_target[t] = {region_q[entry.region], entry.target, 1'b0};
+      rd_idx[t] = ind_tagged_index(rd_i.pc, t, rd_i.folds, rd_i.path, rd_i.priv, rd_i.asid_hash);
+      rd_tag[t] = ind_tagged_tag(rd_i.pc, t, rd_i.folds, rd_i.priv, rd_i.asid_hash);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTables; t++) begin
+      rd_hit[t] = rd_entry[t].valid && (rd_entry[t].tag == rd_tag[t]);
+      rd_target[t] = {region_q[rd_entry[t].region], rd_entry[t].target, 1'b0};
     end
   end
 
@@ -220,20 +229,18 @@ module bkw_ind
   // TRAINING LOOKUP
   // The tables are read as they stand in the rule stage. A stored target is compared in two
   // parts, the low bits directly and the region through the match vector of T's region.
-  region_t                         train_region;
-  low_t                            train_low;
-  logic           [NumRegions-1:0] region_match;
-  logic                            region_hit;
-  ptr_t                            region_hit_idx;
-  idx_t                            train_base_idx;
-  bkw_ind_base_t                   old_base;
-  logic                            base_hit;
-  logic                            base_right;
-  idx_t           [ NumTables-1:0] train_idx;
-  tag_t           [ NumTables-1:0] train_tag;
-  bkw_ind_entry_t [ NumTables-1:0] old_entry;
-  logic           [ NumTables-1:0] hit;
-  logic           [ NumTables-1:0] right;
+  region_t                        train_region;
+  low_t                           train_low;
+  logic          [NumRegions-1:0] region_match;
+  logic                           region_hit;
+  ptr_t                           region_hit_idx;
+  idx_t                           train_base_idx;
+  bkw_ind_base_t                  old_base;
+  logic                           base_hit;
+  logic                           base_right;
+  tag_t          [ NumTables-1:0] train_tag;
+  logic          [ NumTables-1:0] hit;
+  logic          [ NumTables-1:0] right;
 
   assign train_region = branch_target[VaW-1:RegionLsb];
   assign train_low = branch_target[IndTgtW:1];
@@ -260,8 +267,12 @@ module bkw_ind
                                       block.priv, block.asid_hash);
       train_tag[t] =
           ind_tagged_tag(block.start_pc, t, entry_i.ckpt.folds, block.priv, block.asid_hash);
-      old_entry[t] = tagged_q[t][train_idx[t]];
-      hit[t] = old_entry[t].valid && (old_entry[t].tag == train_tag[t]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTables; t++) begin
+      hit[t]   = old_entry[t].valid && (old_entry[t].tag == train_tag[t]);
       right[t] = hit[t] && (old_entry[t].target == train_low) && region_match[old_entry[t].region];
     end
   end

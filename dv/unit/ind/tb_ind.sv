@@ -42,6 +42,16 @@ module tb_ind;
 
   always #5 clk = ~clk;
 
+  // DUT TABLES
+  // Each tagged table is an array of its own, copied out so that the model can compare them.
+  bkw_ind_entry_t dut_tagged[NumTables][NumEntries];
+
+  for (genvar t = 0; t < NumTables; t++) begin : gen_peek
+    for (genvar i = 0; i < NumEntries; i++) begin : gen_entry
+      assign dut_tagged[t][i] = dut.gen_table[t].entry_q[i];
+    end
+  end
+
   // WATCHDOG
   int cycle = 0;
 
@@ -389,7 +399,7 @@ module tb_ind;
                       int'(b.region) != m.region))
         ok = 0;
       for (int t = 1; t <= NumTables; t++) begin
-        bkw_ind_entry_t d = dut.tagged_q[t-1][i];
+        bkw_ind_entry_t d = dut_tagged[t-1][i];
         tag_entry_t x = tag_tbl[t][i];
         if (d.valid != x.valid || d.useful != x.useful || int'(d.ctr) != x.ctr) ok = 0;
         if (x.valid && (int'(d.tag) != x.tag || int'(d.target) != x.low ||
