@@ -59,7 +59,7 @@ The lookup of the entry gives the base hit, the tagged hits and the provider exa
 3. When the final target is wrong, an entry is allocated in the first table above the provider whose entry at the lookup index has useful bit 0. It becomes valid with the entry's tag, T, counter 1 and useful bit 0. Without such a table, every table above the provider whose entry has its useful bit set gets it cleared.
 4. When the base was wrong, the base entry becomes valid with the entry's privilege and T.
 
-Bits 38:21 of T are looked up in the region table whenever a write stores T. A miss writes them into the entry at the round-robin pointer, which then advances by one, and the stored targets use that entry. Other entries that pointed to the replaced region change their target with it. An entry is written only when its value changes, so one training writes at most one entry per table and one region entry. The writes appear on ``ind_wr``.
+Bits 38:21 of T are looked up in the region table whenever a write stores T. A miss writes them into the entry at the round-robin pointer, which then advances by one, and the stored targets use that entry. A hit uses the lowest matching entry. Only the value 0 can be held by more than one entry, in entries that the sweep cleared. Other entries that pointed to the replaced region change their target with it. An entry is written only when its value changes, so one training writes at most one entry per table and one region entry. The writes appear on ``ind_wr``.
 
 A sweep of the indirect group clears entry ``row`` of the base and the four tagged tables in each of its first 64 cycles, and the region table and its pointer in its first cycle. Flush all, flush by ASID and fence.i sweep the group, because its hashes include the context.
 
