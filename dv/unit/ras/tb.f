@@ -1,0 +1,3 @@
+../../../rtl/bkw_pkg.sv
+../../../rtl/bkw_ras.sv
+tb_ras.sv
