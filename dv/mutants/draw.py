@@ -59,6 +59,7 @@ UNIT_TESTS = {
     "bkw_tage": "unit-tage",
     "bkw_tage_train": "unit-tage",
     "bkw_sc": "unit-sc",
+    "bkw_ras": "unit-ras",
     "bkw_imli": None,
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
