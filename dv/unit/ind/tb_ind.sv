@@ -892,6 +892,21 @@ module tb_ind;
     sweep_rows(SweepRows, 1);
   endtask
 
+  // From a fresh sweep: site 4 stores a target in region entry 0, fifteen other regions move
+  // the pointer round to 0, and a target with the same low bits in a new region then
+  // replaces region entry 0 under the unchanged base entry of site 4.
+  task automatic directed_region_reuse();
+    vaddr_t first = vaddr_t'(39'h12_3456_7ABC);
+    vaddr_t fresh;
+    train_and_read(4, 0, first);
+    for (int k = 1; k < NumRegions; k++) begin
+      fresh = vaddr_t'({18'(k * 4099 + 7), 20'($urandom()), 1'b0});
+      train_and_read(5 + k % 3, k % NumHist, fresh);
+    end
+    train_and_read(4, 0, vaddr_t'({18'h3_1F2E, first[20:0]}));
+    train_and_read(4, 1, first);
+  endtask
+
   task automatic reset_mid_traffic();
     for (int n = 0; n < 50; n++) begin
       random_inputs(80);
@@ -961,6 +976,7 @@ module tb_ind;
     directed_regions();
     directed_closed();
     reset_mid_traffic();
+    directed_region_reuse();
     random_traffic();
 
     check(cov_base_hit > 0 && cov_base_priv_miss > 0, "base hits and privilege misses");
@@ -980,6 +996,7 @@ module tb_ind;
     check(cov_region_hit > 0 && cov_region_miss > 0 && cov_region_wrap > 0,
           "region hits, misses and a wrapped pointer");
     check(cov_no_write > 0, "trained entries without a write");
+    check(cov_base_write_in_place > 0, "a region replaced under an unchanged base entry");
     check(cov_far_target > 0, "targets more than 1 MiB away");
     check(cov_train_closed > 0 && cov_read_closed > 0, "training and reads while closed");
     $display("coverage: providers %p, allocations %p", cov_train_provider, cov_alloc);
