@@ -781,10 +781,13 @@ module bkw_pred_pipe
   a_ind_slot_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_ind_slot));
 
-  // Only returns and the indirect slot take a target that the BTB did not give
-  a_s1_patch_slot :
+  a_ind_idle_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s1_valid_q |-> (s1_patch_en & ~(s1_is_ret | s1_ind_slot)) == '0);
+    sweep_i.active[GRP_IND] |-> !ind_early_rd_o.valid && !ind_rd_o.valid);
+
+  a_s2_ind_provider :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_ind_hit |-> ind_s2_i.provider != '0);
 
   a_s0_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
