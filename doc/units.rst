@@ -11,6 +11,8 @@ Units
      - job
    * - ``bkw_pred_pipe``
      - S0 to S2 valid, stall and squash, next-PC selection, redirect and override arbitration, the update source for the speculative state
+   * - ``bkw_pred_form``, ``bkw_pred_options``, ``bkw_pred_dir``
+     - block formation from two slots, the four direction options of S1 and S2 with their late return and indirect targets and their compare with the stage before, and the S2 direction of each slot with the corrector's metadata
    * - ``bkw_ubtb``
      - 32-entry fully associative micro-BTB, looked up in S0 and trained from S2
    * - ``bkw_btb``, ``bkw_btb_train``
@@ -153,6 +155,10 @@ Connections
      - ``logic``
      - update, ras, ind
      - the rule stage holds an entry, and it trains the indirect group in this cycle
+   * - ``ind_early_rd``
+     - ``bkw_rd_req_t``
+     - pipe, ind
+     - S0 fires and reads the early tables while the indirect group is open, and the base table is read for ``pc``
    * - ``ind_base``
      - ``bkw_ind_resp_t``
      - ind, pipe
@@ -169,6 +175,10 @@ Connections
      - ``bkw_ras_ckpt_t``
      - ras, pipe, hist
      - return-stack fields of the speculative state with a pending repair applied, merged into ``spec``
+   * - ``ras_s1_snap``
+     - ``bkw_ras_ckpt_t``
+     - pipe, ras
+     - return-stack fields of S1's snapshot
    * - ``ras_s0_addr``, ``ras_s1_addr``
      - ``vaddr_t``
      - ras, pipe
@@ -181,7 +191,11 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``.
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``.
+
+``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
+
+``bkw_pred_dir``: ``sc_read_i``, ``sc_used_i``, ``sc_opts_i``, ``oh_j_i``, ``oh_j1_i``, ``tage_read_i``, ``tage_meta_i``, ``bim_dir_i``, ``dir_o``, ``sc_meta_o``.
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
 
