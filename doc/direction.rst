@@ -121,7 +121,7 @@ IMLI state
 
 The IMLI counter is part of the speculative state (prediction note, "IMLI counter"). The corrector indexes with its value at the start of the block.
 
-The outcome history has 256 one-bit entries in flops. The entry of the instruction pair at ``off[3:1]`` of a block is ``{pc[9:5], off[3:1]} ^ {imli[4:0], imli[7:5]}``, with the IMLI counter at the start of the block. S0 reads all eight pairs of the block's window combinationally, in the cycle in which it fires, so the read sees every write of earlier cycles. Training writes it in the rule stage, with the outcome of every trained conditional slot, at the index formed from the entry's own checkpoint, slot 1 after slot 0. A conditional branch that the BTB did not know does not write it. It is never speculative, starts at 0 and belongs to the corrector group.
+The outcome history has 256 one-bit entries in flops. The entry of the instruction pair at ``off[3:1]`` of a block is ``{pc[9:5], off[3:1]} ^ {imli[4:0], imli[7:5]}``, with the IMLI counter at the start of the block. S0 reads all eight pairs of the block's window combinationally, in the cycle in which it fires, so the read sees every write of earlier cycles. While the corrector group is swept or parked S0 reads every bit as 0. Training writes it in the rule stage, with the outcome of every trained conditional slot, at the index formed from the entry's own checkpoint, slot 1 after slot 0. A conditional branch that the BTB did not know does not write it. It is never speculative, starts at 0 and belongs to the corrector group.
 
 The IMLI-OH index needs the outcome of the branch in the previous outer iteration at the same inner iteration (j) and at the one before (j-1). The bit at j still holds the previous outer iteration's outcome when it is read, because it is only overwritten after this inner iteration commits. The bit at j-1 may already hold the current outer iteration's outcome, so a speculative 16-bit vector keeps the bit read at j for the next inner iteration. For a valid slot at offset ``off``:
 

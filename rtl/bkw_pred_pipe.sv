@@ -682,7 +682,7 @@ module bkw_pred_pipe
           asid_hash: s0_asid_hash,
           read: !tables_swept,
           sc_read: s0_sc_read,
-          oh: imli_oh_i,
+          oh: group_closed(sweep_i, GRP_SC) ? '0 : imli_oh_i,
           ind_base_read: s0_ind_read,
           pred: s0_pred,
           ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
