@@ -2824,6 +2824,15 @@ package bkw_tb_pkg;
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
     endfunction
+
+    // A test that lays out its own program returns 1
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      return 0;
+    endfunction
+
+    // Called once per cycle after the back end has taken the cycle's transfer
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+    endfunction
   endclass
 
   class bkw_test_random extends bkw_test;
@@ -3291,6 +3300,848 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // RETURN STACK AND INDIRECT TESTS
+  typedef struct {
+    longint push;     // calls on the committed path before this one
+    int     depth;    // stack depth after the call
+    int     deepest;  // deepest depth reached while it was on the stack
+    bit     marked;   // on the stack at a marked redirect
+  } bkw_frame_t;
+
+  // Follows the committed path as the back end walks it, pairs every return with its call and
+  // counts the returns and indirect branches that were predicted right. A return is within the
+  // stack's reach when its branch has trained, its window holds no more branches than the BTB
+  // keeps for certain, and no call 32 levels above it has overwritten its committed entry.
+  class bkw_call_watch;
+    bkw_image           image;
+    bkw_frame_t         stack               [$];
+    int                 trained_at          [vaddr_t];  // first training of an entry ending there
+    int                 settle                          = 40;
+    int                 crowd_limit                     = 2;
+    longint             pushes                          = 0;
+    int                 deepest                         = 0;
+    int                 messages_left                   = 10;
+
+    longint             returns                         = 0;
+    longint             returns_right                   = 0;
+    longint             reach                           = 0;
+    longint             reach_right                     = 0;
+    longint             lapped                          = 0;  // 64 or more calls after their own
+    longint             lapped_reach                    = 0;
+    longint             lapped_right                    = 0;
+    longint             deep                            = 0;  // call deeper than 32
+    longint             deep_right                      = 0;
+    longint             marked                          = 0;
+    longint             marked_reach                    = 0;
+    longint             marked_right                    = 0;
+    longint             indirect                        = 0;
+    longint             indirect_right                  = 0;
+    longint             far                             = 0;  // trained, target beyond 1 MiB
+    longint             far_right                       = 0;
+    bit                 far_regions         [logic [17:0]];
+
+    function new(bkw_image program_image);
+      image = program_image;
+    endfunction
+
+    function void train(bkw_ftq_entry_t entry, int cycle);
+      vaddr_t pc;
+      if (!entry.block.taken) return;
+      pc = slot_pc(entry.block.start_pc, entry.block.end_off);
+      if (!trained_at.exists(pc)) trained_at[pc] = cycle;
+    endfunction
+
+    function bit settled(vaddr_t pc, int cycle);
+      return trained_at.exists(pc) && trained_at[pc] + settle <= cycle;
+    endfunction
+
+    // Long targets fit two ways only, so a window with more branches can lose one
+    function bit crowded(vaddr_t pc);
+      int count = 0;
+      vaddr_t window = window_base(pc);
+      for (int k = 0; k < 16; k++) begin
+        vaddr_t probe = window + vaddr_t'(2 * k);
+        if (image.has(probe) && image.insn[probe].br_type != BR_NONE) count++;
+      end
+      return count > crowd_limit;
+    endfunction
+
+    function bit right(bkw_backend_block block, bkw_ref_pkg::bkw_trace_rec_t record);
+      bkw_resolve_item item = block.real_mispredict;
+      return item == null || item.resolve.br_type == BR_NONE || item.resolve.off != record.pc[4:1];
+    endfunction
+
+    function void mark();
+      foreach (stack[k]) stack[k].marked = 1;
+    endfunction
+
+    function void push();
+      bkw_frame_t frame;
+      frame.push = pushes;
+      frame.depth = stack.size() + 1;
+      frame.deepest = frame.depth;
+      frame.marked = 0;
+      pushes++;
+      stack.push_back(frame);
+      if (frame.depth > deepest) deepest = frame.depth;
+    endfunction
+
+    function void pop(bkw_ref_pkg::bkw_trace_rec_t record, bit good, int cycle);
+      bkw_frame_t frame;
+      bit in_reach;
+      if (stack.size() == 0) return;
+      frame = stack.pop_back();
+      if (stack.size() != 0 && frame.deepest > stack[$].deepest) stack[$].deepest = frame.deepest;
+      in_reach = settled(record.pc, cycle) && !crowded(record.pc) &&
+          frame.deepest < frame.depth + 32;
+      returns++;
+      if (good) returns_right++;
+      if (in_reach) begin
+        reach++;
+        if (good) reach_right++;
+        else if (messages_left > 0) begin
+          messages_left--;
+          $display("RETURN CASE return at %h to %h mispredicted, call depth %0d, deepest above %0d, %0d calls since",
+                   record.pc, record.target, frame.depth, frame.deepest, pushes - frame.push - 1);
+        end
+      end
+      if (pushes - frame.push - 1 >= 64) begin
+        lapped++;
+        if (in_reach) lapped_reach++;
+        if (in_reach && good) lapped_right++;
+      end
+      if (frame.depth > 32) begin
+        deep++;
+        if (good) deep_right++;
+      end
+      if (frame.marked) begin
+        marked++;
+        if (in_reach) marked_reach++;
+        if (in_reach && good) marked_right++;
+      end
+    endfunction
+
+    function void indirect_branch(bkw_ref_pkg::bkw_trace_rec_t record, bit good, int cycle);
+      longint distance = longint'(record.target) - longint'(record.pc);
+      indirect++;
+      if (good) indirect_right++;
+      if (distance < 0) distance = -distance;
+      if (distance <= 64'sh10_0000) return;
+      far_regions[record.target[VaW-1:21]] = 1'b1;
+      if (!settled(record.pc, cycle)) return;
+      far++;
+      if (good) far_right++;
+    endfunction
+
+    // cycle is that of the block's FTQ write
+    function void transfer(bkw_backend_block block, int cycle);
+      foreach (block.records[k]) begin
+        bkw_ref_pkg::bkw_trace_rec_t record = block.records[k];
+        bit good = right(block, record);
+        if (is_indirect(record.br_type)) indirect_branch(record, good, cycle);
+        if (record.br_type inside {BR_CALL, BR_INDCALL}) push();
+        else if (record.br_type == BR_RET) pop(record, good, cycle);
+      end
+    endfunction
+
+    function void report();
+      $display("METRIC call_depth_max %0d", deepest);
+      $display("METRIC calls_committed %0d", pushes);
+      $display("METRIC returns_committed %0d", returns);
+      $display("METRIC returns_right %0d", returns_right);
+      $display("METRIC returns_in_reach %0d", reach);
+      $display("METRIC returns_in_reach_right %0d", reach_right);
+      $display("METRIC returns_lapped %0d", lapped);
+      $display("METRIC returns_lapped_in_reach %0d", lapped_reach);
+      $display("METRIC returns_lapped_right %0d", lapped_right);
+      $display("METRIC returns_deep %0d", deep);
+      $display("METRIC returns_deep_right %0d", deep_right);
+      $display("METRIC returns_marked %0d", marked);
+      $display("METRIC returns_marked_in_reach %0d", marked_reach);
+      $display("METRIC returns_marked_right %0d", marked_right);
+      $display("METRIC indirect_committed %0d", indirect);
+      $display("METRIC indirect_right %0d", indirect_right);
+      $display("METRIC indirect_far_trained %0d", far);
+      $display("METRIC indirect_far_right %0d", far_right);
+      $display("METRIC indirect_far_regions %0d", far_regions.size());
+    endfunction
+  endclass
+
+  // Base of the return-stack and indirect tests, with the layout helpers of their programs
+  class bkw_test_stack extends bkw_test;
+    localparam asid_t UserAsid = 16'h0042;  // the environment's starting context
+    bkw_call_watch watch;
+    int            written_at[ftq_idx_t];
+    longint        last_order = 0;
+    bit            base_used[logic [IndIdxW-1:0]];
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      watch = new(backend.image);
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      if (!seen.rst_n) return;
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid) written_at[seen.ftq_wr.idx] = backend.cycle;
+      // Training during a sweep writes nothing to the swept tables
+      if (seen.train_valid && seen.train_ready && !seen.sweeping)
+        watch.train(seen.train_entry, backend.cycle);
+      if (backend.next_order != last_order) begin
+        bkw_backend_block block = backend.blocks[$];
+        last_order = backend.next_order;
+        if (block.correct) begin
+          watch.transfer(block, written_at[block.fetch.ftq_idx]);
+          new_block(block, backend);
+        end
+      end
+    endfunction
+
+    // A correct-path block just transferred
+    virtual function void new_block(bkw_backend_block block, bkw_backend backend);
+    endfunction
+
+    function void check_reach();
+      check(watch.reach_right == watch.reach, $sformatf(
+            "%0d of %0d returns within the stack's reach were mispredicted",
+            watch.reach - watch.reach_right,
+            watch.reach
+            ));
+    endfunction
+
+    // LAYOUT HELPERS
+    function int one_target(bkw_program_generator generator, vaddr_t target);
+      bkw_behaviour behaviour = new();
+      behaviour.kind = TARGET_CYCLE;
+      behaviour.targets.push_back(target);
+      return generator.add_behaviour(behaviour);
+    endfunction
+
+    function int rotate_targets(bkw_program_generator generator, vaddr_t targets[$]);
+      bkw_behaviour behaviour = new();
+      behaviour.kind = TARGET_CYCLE;
+      behaviour.targets = targets;
+      return generator.add_behaviour(behaviour);
+    endfunction
+
+    // Region k lies (k + 1) * 66 MiB above the program, in a 2 MiB region and BTB tag of its own
+    function vaddr_t far_base(vaddr_t base, int k);
+      return base + vaddr_t'(k + 1) * 39'h420_0000;
+    endfunction
+
+    function logic [IndIdxW-1:0] base_index(vaddr_t pc);
+      return ind_base_index(pc, 2'd0, asid_hash(UserAsid));
+    endfunction
+
+    function void claim_base(vaddr_t block_pc);
+      base_used[base_index(block_pc)] = 1'b1;
+    endfunction
+
+    // First window from pc on whose indirect base entry no other indirect block uses
+    function vaddr_t free_window(vaddr_t pc);
+      vaddr_t window = window_base(pc);
+      for (int k = 0; k < 64; k++) begin
+        if (!base_used.exists(base_index(window))) begin
+          claim_base(window);
+          return window;
+        end
+        window = window + 39'h20;
+      end
+      abort("no free indirect base entry for a far block");
+      return window;
+    endfunction
+
+    // Windows that share a BTB set and tag would predict each other's branches
+    function void check_layout(bkw_image image);
+      vaddr_t owner[logic [BtbSetW+BtbTagW-1:0]];
+      foreach (image.insn[pc]) begin
+        logic [BtbSetW+BtbTagW-1:0] key = {btb_set(pc), btb_tag(pc)};
+        if (owner.exists(key) && owner[key] != window_base(pc))
+          abort($sformatf("windows %h and %h share a BTB set and tag", owner[key], window_base(pc)));
+        owner[key] = window_base(pc);
+      end
+    endfunction
+  endclass
+
+  // First review case R3: a call trains, more than 64 leaf calls inside its callee lap its
+  // speculative entry, and the returns below them come from the committed array.
+  class bkw_test_r3 extends bkw_test_stack;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t leaf;
+      vaddr_t inner;
+      vaddr_t outer;
+      vaddr_t body;
+      vaddr_t top;
+      generator.image.base = base;
+      generator.cursor = base;
+
+      // Leaf
+      leaf = generator.cursor;
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_RET, generator.pick_rvc()));
+
+      // Inner function, a loop of 66 to 90 leaf calls
+      generator.skip_gap();
+      inner = generator.cursor;
+      generator.plains(generator.rng.range(1, 2));
+      body = generator.cursor;
+      generator.plains(generator.rng.range(0, 2));
+      generator.maybe_straddle();
+      void'(generator.emit(BR_CALL, generator.pick_rvc(), leaf));
+      generator.plains(generator.rng.range(0, 2));
+      void'(generator.emit(BR_COND, generator.pick_rvc(), body, generator.nest_loop(66, 90)));
+      generator.plains(generator.rng.range(1, 2));
+      void'(generator.emit(BR_RET, generator.pick_rvc()));
+
+      // Outer function
+      generator.skip_gap();
+      outer = generator.cursor;
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_CALL, generator.pick_rvc(), inner));
+      generator.plains(generator.rng.range(1, 2));
+      void'(generator.emit(BR_RET, generator.pick_rvc()));
+
+      // Main loop
+      generator.skip_gap();
+      generator.image.boot_addr = generator.cursor;
+      generator.plains(2);
+      top = generator.cursor;
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_CALL, generator.pick_rvc(), outer));
+      generator.plains(generator.rng.range(1, 2));
+      void'(generator.emit(BR_JUMP, generator.pick_rvc(), top));
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      watch.crowd_limit = 4;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      check(watch.lapped_reach >= 20, $sformatf(
+            "only %0d trained returns had their entry lapped by 64 calls", watch.lapped_reach));
+      check(watch.lapped_right == watch.lapped_reach, $sformatf(
+            "%0d of %0d returns over a lapped entry were mispredicted",
+            watch.lapped_reach - watch.lapped_right,
+            watch.lapped_reach
+            ));
+      check_reach();
+    endfunction
+  endclass
+
+  // Second review case S2: a branch inside a function mispredicts after the function's call has
+  // trained, so the restored top is no longer live and the return reads the committed array.
+  class bkw_test_s2 extends bkw_test_stack;
+    vaddr_t callee;
+    vaddr_t callee_end;
+    vaddr_t call_pc;
+    vaddr_t ret_pc;
+    int     call_trains[$];  // cycles in which training took an entry ending in the call
+    bit     armed = 0;
+    longint redirects_inside = 0;
+    longint redirects_trained = 0;
+    longint returns_checked = 0;
+    longint returns_right = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t branch;
+      vaddr_t top;
+      bkw_behaviour coin = new();
+      coin.kind = OUTCOME_BIAS;
+      coin.percent = 50;
+      generator.image.base = base;
+      generator.cursor = base;
+
+      // The callee runs four windows of plain code before its coin-flip branch
+      callee = generator.cursor;
+      generator.plains(generator.rng.range(1, 2));
+      repeat (4) generator.fill_to(15);
+      generator.plains(generator.rng.range(0, 3));
+      branch = generator.emit(BR_COND, generator.pick_rvc(), '0, generator.add_behaviour(coin));
+      generator.plains(generator.rng.range(1, 3));
+      generator.patch(branch, generator.cursor);
+      generator.plains(1);
+      ret_pc = generator.emit(BR_RET, generator.pick_rvc());
+      callee_end = generator.cursor;
+
+      generator.skip_gap();
+      generator.image.boot_addr = generator.cursor;
+      generator.plains(2);
+      top = generator.cursor;
+      generator.plains(generator.rng.range(1, 2));
+      call_pc = generator.emit(BR_CALL, generator.pick_rvc(), callee);
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_JUMP, generator.pick_rvc(), top));
+      return 1;
+    endfunction
+
+    // Fast resolves and commits let the call train before the branch resolves
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.latency_max = 4;
+      backend.commit_delay_max = 2;
+      watch.crowd_limit = 4;
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      bkw_resolve_item winner = backend.winner;
+      super.observe_cycle(seen, backend);
+      if (!seen.rst_n) return;
+      if (seen.train_valid && seen.train_ready && seen.train_entry.block.taken &&
+          slot_pc(seen.train_entry.block.start_pc, seen.train_entry.block.end_off) == call_pc)
+        call_trains.push_back(backend.cycle);
+
+      // A conditional redirect inside the callee. The call's rule stage follows its acceptance.
+      if (winner != null && !winner.wrong && winner.resolve.br_type == BR_COND) begin
+        vaddr_t pc = slot_pc(winner.block.fetch.start_pc, winner.resolve.off);
+        if (pc >= callee && pc < callee_end) begin
+          int trained = 0;
+          foreach (call_trains[k]) if (call_trains[k] + 2 <= backend.cycle) trained++;
+          redirects_inside++;
+          if (longint'(trained) >= watch.pushes) begin
+            redirects_trained++;
+            armed = 1;
+          end
+        end
+      end
+    endfunction
+
+    virtual function void new_block(bkw_backend_block block, bkw_backend backend);
+      foreach (block.records[k]) begin
+        if (block.records[k].pc != ret_pc || !armed) continue;
+        if (!watch.settled(ret_pc, written_at[block.fetch.ftq_idx])) continue;
+        armed = 0;
+        returns_checked++;
+        if (watch.right(block, block.records[k])) returns_right++;
+        else check(0, $sformatf("return at %h after a redirect in its trained frame went wrong",
+                                ret_pc));
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      $display("METRIC s2_redirects_inside %0d", redirects_inside);
+      $display("METRIC s2_redirects_after_call_trained %0d", redirects_trained);
+      $display("METRIC s2_returns_checked %0d", returns_checked);
+      $display("METRIC s2_returns_right %0d", returns_right);
+      check(returns_checked >= 30, $sformatf(
+            "only %0d returns followed a redirect in a frame whose call had trained",
+            returns_checked));
+      check_reach();
+    endfunction
+  endclass
+
+  // Return-stack overflow on the wrong path. The back end holds a mispredict back while the
+  // wrong path recurses, then lets it go. Every right-path return over a call from before the
+  // redirect must still be predicted right. More than 64 wrong-path calls cannot be in flight,
+  // because the FTQ holds at most 48 entries and the pipeline three more blocks, so the held
+  // wrong path stops at about 48 calls.
+  class bkw_test_ras_wrong extends bkw_test_stack;
+    bkw_resolve_item held;
+    bkw_resolve_item released;
+    bkw_resolve_item to_mark;
+    bit              holding = 0;
+    int              hold_start;
+    int              last_write;
+    int              wrong_calls;
+    int              most_calls = 0;
+    longint          episodes = 0;
+    longint          overflows = 0;  // held episodes with more than 32 wrong-path calls
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // A one-window recursive function: every level is one block of a plain instruction, the
+    // exit branch and the recursive call.
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t recursive;
+      vaddr_t exit_branch;
+      vaddr_t top;
+      bkw_behaviour depth = new();
+      depth.kind = OUTCOME_RECURSION;
+      depth.trip_high = 20;
+      depth.trip = generator.rng.range(1, 20);
+      generator.image.base = base;
+      generator.cursor = window_base(base);
+
+      recursive = generator.cursor;
+      void'(generator.emit(BR_NONE, 1'b1));
+      exit_branch = generator.emit(BR_COND, 1'b1, '0, generator.add_behaviour(depth));
+      void'(generator.emit(BR_CALL, 1'b1, recursive));
+      generator.patch(exit_branch, generator.cursor);
+      void'(generator.emit(BR_NONE, 1'b1));
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+
+      generator.skip_gap();
+      generator.image.boot_addr = generator.cursor;
+      generator.plains(2);
+      top = generator.cursor;
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_CALL, generator.pick_rvc(), recursive));
+      generator.plains(generator.rng.range(1, 2));
+      void'(generator.emit(BR_JUMP, generator.pick_rvc(), top));
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.wrong_mispredict_pct = 0;
+      watch.crowd_limit = 4;
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      super.observe_cycle(seen, backend);
+      if (!seen.rst_n) return;
+      if (seen.be_redirect.valid && backend.winner != null && backend.winner == to_mark) begin
+        watch.mark();
+        to_mark = null;
+      end
+
+      // Start holding the architectural mispredict once the wrong path begins
+      if (!holding && backend.wrong_path) begin
+        foreach (backend.pending[k]) begin
+          bkw_resolve_item item = backend.pending[k];
+          if (!item.wrong && item.resolve.mispredict && !item.sent && item != released) begin
+            held = item;
+            holding = 1;
+            hold_start = backend.cycle;
+            last_write = backend.cycle;
+            wrong_calls = 0;
+          end
+        end
+      end
+      if (!holding) return;
+
+      // Every FTQ write from now on is younger than the held entry
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid) begin
+        bkw_block_t block = seen.ftq_wr.entry.block;
+        last_write = backend.cycle;
+        if (block.taken && block.slot[block.taken_slot].br_type inside {BR_CALL, BR_INDCALL})
+          wrong_calls++;
+      end
+      if (wrong_calls >= 48 || backend.cycle - last_write > 20 || backend.cycle - hold_start > 400) begin
+        holding = 0;
+        released = held;
+        held.due = backend.cycle;
+        episodes++;
+        if (wrong_calls > most_calls) most_calls = wrong_calls;
+        if (wrong_calls > 32) begin
+          overflows++;
+          to_mark = held;
+        end
+      end else begin
+        held.due = backend.cycle + 2;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      $display("METRIC held_mispredicts %0d", episodes);
+      $display("METRIC held_overflows %0d", overflows);
+      $display("METRIC held_wrong_calls_max %0d", most_calls);
+      check(overflows >= 10, $sformatf(
+            "only %0d held mispredicts saw more than 32 wrong-path calls", overflows));
+      check(watch.marked_reach >= 50, $sformatf(
+            "only %0d trained right-path returns followed an overflowing wrong path",
+            watch.marked_reach));
+      check(watch.marked_right == watch.marked_reach, $sformatf(
+            "%0d of %0d right-path returns after a wrong-path overflow were mispredicted",
+            watch.marked_reach - watch.marked_right,
+            watch.marked_reach
+            ));
+      check_reach();
+    endfunction
+  endclass
+
+  // First review case R6: an indirect call that misses the micro-BTB takes its target from the
+  // indirect base table in S1, so a trained call costs one bubble and S2 agrees. A slot-1
+  // indirect jump behind a conditional slot 0 gets its target in the same block whether slot 0
+  // is predicted taken or not. All targets are far, so the BTB cannot rebuild them.
+  class bkw_test_r6 extends bkw_test_stack;
+    localparam int Sites = 40;  // more taken blocks than the micro-BTB holds
+    localparam int Callees = 8;
+    vaddr_t          site_target  [vaddr_t];
+    vaddr_t          pair_block;
+    vaddr_t          landing;
+    bkw_cycle_view_t history      [$];
+    longint          one_bubble = 0;
+    longint          two_bubbles = 0;
+    longint          no_bubble = 0;
+    longint          site_wrong = 0;
+    longint          slot1_taken = 0;
+    longint          slot1_override = 0;
+    longint          slot1_behind_taken = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t callees[$];
+      vaddr_t branch;
+      vaddr_t jump;
+      vaddr_t back;
+      vaddr_t after;
+      generator.image.base = base;
+
+      for (int k = 0; k < Callees; k++) begin
+        generator.cursor = far_base(base, k) + vaddr_t'(2 * generator.rng.range(0, 15));
+        callees.push_back(generator.cursor);
+        generator.plains(generator.rng.range(1, 2));
+        void'(generator.emit(BR_RET, generator.pick_rvc()));
+      end
+
+      // One indirect call per window, from a 2 KiB boundary, so every site has its own base entry
+      generator.cursor = {base[VaW-1:11], 11'b0};
+      generator.image.boot_addr = generator.cursor;
+      for (int k = 0; k < Sites; k++) begin
+        vaddr_t site = generator.cursor;
+        claim_base(site);
+        site_target[site] = callees[k%Callees];
+        generator.fill_to(generator.rng.range(0, 6));
+        void'(generator.emit(BR_INDCALL, generator.pick_rvc(), '0, one_target(generator, callees[k%Callees])));
+        generator.fill_to(15);
+      end
+
+      // Conditional slot 0 with a period of three, indirect jump in slot 1
+      pair_block = generator.cursor;
+      claim_base(pair_block);
+      generator.fill_to(1);
+      branch = generator.emit(BR_COND, 1'b1, '0, generator.pattern_behaviour(32'b011, 3));
+      void'(generator.emit(BR_NONE, 1'b1));
+      jump = generator.emit(BR_IND, 1'b1);
+      after = generator.cursor;
+      generator.patch(branch, after);
+      generator.fill_to(15);
+      void'(generator.emit(BR_JUMP, 1'b1, generator.image.boot_addr));
+
+      // Far landing that jumps back behind the pair
+      landing = free_window(far_base(base, Callees));
+      generator.cursor = landing;
+      generator.plains(1);
+      back = generator.emit(BR_IND, 1'b1, '0, one_target(generator, after));
+      begin
+        insn_t insn = generator.image.insn[jump];
+        insn.behaviour = one_target(generator, landing);
+        generator.image.insn[jump] = insn;
+      end
+      check_layout(generator.image);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      watch.crowd_limit = 4;
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      bkw_cycle_view_t now;
+      super.observe_cycle(seen, backend);
+      if (!seen.rst_n) return;
+      now.rd_valid = seen.early_rd.valid;
+      now.rd = seen.early_rd;
+      now.s1_redirect = seen.s1_redirect;
+      now.s2_redirect = seen.s2_redirect;
+      now.disturbed = seen.stall_early || seen.stall_late || seen.sweeping || seen.be_redirect.valid;
+      history.push_back(now);
+      if (history.size() > 3) void'(history.pop_front());
+      if (history.size() == 3 && seen.ftq_wr.valid && !seen.be_redirect.valid)
+        written(seen.ftq_wr.entry.block, backend.cycle);
+    endfunction
+
+    // The block written now was read by S0 two cycles ago and held by S1 in the cycle between
+    function void written(bkw_block_t block, int cycle);
+      bkw_cycle_view_t read = history[0];
+      bkw_cycle_view_t held = history[1];
+      bkw_cycle_view_t now = history[2];
+      if (block.start_pc == pair_block && block.slot[0].valid && block.slot[0].br_type == BR_COND &&
+          block.slot[1].valid && block.slot[1].br_type == BR_IND) begin
+        if (block.taken && block.taken_slot && block.target == landing) begin
+          slot1_taken++;
+          if (now.s2_redirect) slot1_override++;
+        end
+        if (block.taken && !block.taken_slot && block.slot[1].target == landing) slot1_behind_taken++;
+      end
+      if (!site_target.exists(block.start_pc) || !block.taken ||
+          block.slot[block.taken_slot].br_type != BR_INDCALL)
+        return;
+      if (read.disturbed || held.disturbed || now.disturbed || !read.rd_valid ||
+          read.rd.pc != block.start_pc)
+        return;
+      if (!watch.settled(slot_pc(block.start_pc, block.end_off), cycle)) return;
+      if (block.target != site_target[block.start_pc]) begin
+        site_wrong++;
+        return;
+      end
+      if (now.s2_redirect) begin
+        two_bubbles++;
+        check(0, $sformatf("trained indirect call block %h needed S2 for its target",
+                           block.start_pc));
+      end else if (held.s1_redirect) begin
+        one_bubble++;
+      end else begin
+        no_bubble++;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      $display("METRIC r6_one_bubble %0d", one_bubble);
+      $display("METRIC r6_two_bubbles %0d", two_bubbles);
+      $display("METRIC r6_ubtb_hits %0d", no_bubble);
+      $display("METRIC r6_site_wrong %0d", site_wrong);
+      $display("METRIC r6_slot1_taken %0d", slot1_taken);
+      $display("METRIC r6_slot1_taken_after_s2 %0d", slot1_override);
+      $display("METRIC r6_slot1_behind_taken %0d", slot1_behind_taken);
+      check(one_bubble >= 100, $sformatf(
+            "only %0d trained indirect calls missed the micro-BTB and took S1's target",
+            one_bubble));
+      check(slot1_taken >= 20, $sformatf(
+            "only %0d blocks took the slot-1 indirect jump to its far target", slot1_taken));
+      check(slot1_behind_taken >= 20, $sformatf(
+            "only %0d blocks with a taken slot 0 held the far target in slot 1",
+            slot1_behind_taken));
+      check(slot1_override > 0, "S2 never turned a taken slot 0 into the slot-1 indirect jump");
+      check_reach();
+    endfunction
+  endclass
+
+  // Indirect calls and jumps to far targets in more regions than the region table holds. Two
+  // phases of 15 regions each alternate, so each phase replaces region entries of the other.
+  class bkw_test_far extends bkw_test_stack;
+    localparam int Callees = 11;  // per phase
+    localparam int Landings = 3;
+
+    function new(string name);
+      super.new(name);
+      cycles = 25000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t callees[2][$];
+      vaddr_t dispatch[2];
+      vaddr_t after[2];
+      vaddr_t top[2];
+      generator.image.base = base;
+
+      for (int phase = 0; phase < 2; phase++) begin
+        for (int k = 0; k < Callees; k++) begin
+          generator.cursor = far_base(base, phase * Callees + k) + vaddr_t'(2 * generator.rng.range(0, 15));
+          callees[phase].push_back(generator.cursor);
+          generator.plains(generator.rng.range(1, 2));
+          void'(generator.emit(BR_RET, generator.pick_rvc()));
+        end
+      end
+
+      // Home: a loop of indirect calls and a dispatch jump for each phase
+      generator.cursor = {base[VaW-1:11], 11'b0};
+      generator.image.boot_addr = generator.cursor;
+      for (int phase = 0; phase < 2; phase++) begin
+        top[phase] = generator.cursor;
+        for (int k = 0; k < Callees; k++) begin
+          claim_base(generator.cursor);
+          generator.fill_to(generator.rng.range(0, 6));
+          void'(generator.emit(BR_INDCALL, generator.pick_rvc(), '0,
+                               one_target(generator, callees[phase][k])));
+          generator.fill_to(15);
+        end
+        claim_base(generator.cursor);
+        generator.fill_to(generator.rng.range(0, 4));
+        dispatch[phase] = generator.emit(BR_IND, 1'b1);
+        after[phase] = generator.cursor;
+        generator.plains(generator.rng.range(1, 2));
+        void'(generator.emit(BR_COND, 1'b1, top[phase], generator.nest_loop(20, 20)));
+        generator.fill_to(15);
+      end
+      void'(generator.emit(BR_JUMP, 1'b1, top[0]));
+
+      // Far landings of the dispatch jumps, each jumping back home
+      for (int phase = 0; phase < 2; phase++) begin
+        vaddr_t targets[$];
+        insn_t insn;
+        for (int k = 0; k < Landings; k++) begin
+          vaddr_t landing = free_window(far_base(base, 2 * Callees + phase * Landings + k));
+          targets.push_back(landing);
+          generator.cursor = landing;
+          generator.plains(generator.rng.range(1, 2));
+          void'(generator.emit(BR_IND, 1'b1, '0, one_target(generator, after[phase])));
+        end
+        insn = generator.image.insn[dispatch[phase]];
+        insn.behaviour = rotate_targets(generator, targets);
+        generator.image.insn[dispatch[phase]] = insn;
+      end
+      check_layout(generator.image);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      watch.crowd_limit = 4;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      check(watch.far_regions.size() > 16, $sformatf(
+            "far indirect targets reached only %0d regions", watch.far_regions.size()));
+      check(watch.far_right >= 300, $sformatf(
+            "only %0d trained far indirect branches were predicted right", watch.far_right));
+      check_reach();
+    endfunction
+  endclass
+
+  // Random programs weighted towards calls, returns, indirect calls and dispatch jumps, with
+  // recursion deeper than the committed array and the speculative area, and random wrong-path
+  // redirects.
+  class bkw_test_random_calls extends bkw_test_stack;
+    function new(string name);
+      super.new(name);
+      traps  = 1;
+      cycles = 30000;
+    endfunction
+
+    virtual function void shape_program(bkw_program_generator generator);
+      super.shape_program(generator);
+      generator.weight = '{2, 2, 1, 2, 1, 8, 6, 5, 1, 4};
+      generator.recursion_max = 80;
+      generator.leaf_functions = 6;
+      generator.mid_functions = 5;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.wrong_mispredict_pct = 10;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      check(watch.deepest > 64, $sformatf("calls reached depth %0d only", watch.deepest));
+      check(watch.deep >= 50, $sformatf("only %0d returns from below depth 32", watch.deep));
+      check(watch.lapped >= 20, $sformatf("only %0d returns over a lapped entry", watch.lapped));
+      check(watch.reach >= 500, $sformatf("only %0d returns within the stack's reach",
+                                          watch.reach));
+      check(watch.indirect >= 100, $sformatf("only %0d indirect branches committed",
+                                             watch.indirect));
+      check(backend.wrong_mispredicts_sent >= 20, $sformatf(
+            "only %0d wrong-path redirects", backend.wrong_mispredicts_sent));
+      check_reach();
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -3317,6 +4168,12 @@ package bkw_tb_pkg;
       "s3_vector": test = bkw_test_vector::new(name);
       "imli_loop_exit": test = bkw_test_imli_exit::new(name);
       "sc_override": test = bkw_test_sc_override::new(name);
+      "r3_ras_lap": test = bkw_test_r3::new(name);
+      "r6_ind_base": test = bkw_test_r6::new(name);
+      "s2_ras_commit": test = bkw_test_s2::new(name);
+      "ras_wrong_path": test = bkw_test_ras_wrong::new(name);
+      "far_target": test = bkw_test_far::new(name);
+      "random_calls": test = bkw_test_random_calls::new(name);
       default: test = null;
     endcase
     return test;
@@ -3360,7 +4217,7 @@ package bkw_tb_pkg;
         oracle = trace_oracle;
       end else begin
         test.shape_program(generator);
-        generator.build(test.shape, base);
+        if (!test.build_program(generator, base)) generator.build(test.shape, base);
         image  = generator.image;
         oracle = new(image, rng);
       end

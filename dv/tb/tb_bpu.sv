@@ -203,6 +203,7 @@ module tb_bpu;
     if (trace_on) print_cycle(seen);
     env.scoreboard.step(seen);
     env.backend.observe(rst_n && since_release >= 2 && fetch_valid && fetch_ready, fetch);
+    test.observe_cycle(seen, env.backend);
   endtask
 
   // Reset is asserted and released between the sample and the next rising edge, away from
