@@ -84,11 +84,11 @@ module tb_bpu;
       .imli_wr_i      (dut.imli_wr),
       .s1_fire_i      (dut.s1_fire),
       .spec_i         (dut.spec),
-      .ind_rd_i       (),
-      .ind_wr_i       (),
-      .ras_train_i    (),
+      .ind_rd_i       (dut.ind_rd),
+      .ind_wr_i       (dut.ind_wr),
+      .ras_train_i    (dut.ras_train),
       .rule_valid_i   (dut.rule_valid),
-      .ras_s0_addr_i  (),
+      .ras_s0_addr_i  (dut.ras_s0_addr),
       .train_valid_i  (dut.train_valid),
       .train_ready_i  (dut.train_ready),
       .train_entry_i  (dut.train_entry),
@@ -158,8 +158,8 @@ module tb_bpu;
     seen.stall_late = dut.stall_late;
     seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
-    seen.ras_known = 1'b0;
-    seen.ras_s0_addr = '0;
+    seen.ras_known = 1'b1;
+    seen.ras_s0_addr = dut.ras_s0_addr;
     seen.tage_wr = dut.tage_wr;
     seen.sc_wr = dut.sc_wr;
     seen.imli_wr = dut.imli_wr;
