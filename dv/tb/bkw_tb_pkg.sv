@@ -3886,8 +3886,9 @@ package bkw_tb_pkg;
 
   // First review case R6: an indirect call that misses the micro-BTB takes its target from the
   // indirect base table in S1, so a trained call costs one bubble and S2 agrees. A slot-1
-  // indirect jump behind a conditional slot 0 gets its target in the same block whether slot 0
-  // is predicted taken or not. All targets are far, so the BTB cannot rebuild them.
+  // indirect jump behind a conditional slot 0 hits the base table when slot 0 is predicted taken
+  // too, and S2 turning slot 0 to not taken takes the jump to its far target. All targets are
+  // far, so the BTB cannot rebuild them.
   class bkw_test_r6 extends bkw_test_stack;
     localparam int Sites = 40;  // more taken blocks than the micro-BTB holds
     localparam int Callees = 8;
@@ -3977,11 +3978,12 @@ package bkw_tb_pkg;
       history.push_back(now);
       if (history.size() > 3) void'(history.pop_front());
       if (history.size() == 3 && seen.ftq_wr.valid && !seen.be_redirect.valid)
-        written(seen.ftq_wr.entry.block, backend.cycle);
+        written(seen.ftq_wr.entry, backend.cycle);
     endfunction
 
     // The block written now was read by S0 two cycles ago and held by S1 in the cycle between
-    function void written(bkw_block_t block, int cycle);
+    function void written(bkw_ftq_entry_t entry, int cycle);
+      bkw_block_t block = entry.block;
       bkw_cycle_view_t read = history[0];
       bkw_cycle_view_t held = history[1];
       bkw_cycle_view_t now = history[2];
@@ -3991,7 +3993,8 @@ package bkw_tb_pkg;
           slot1_taken++;
           if (now.s2_redirect) slot1_override++;
         end
-        if (block.taken && !block.taken_slot && block.slot[1].target == landing) slot1_behind_taken++;
+        if (block.taken && !block.taken_slot && entry.meta.ind.base_read && entry.meta.ind.base_hit)
+          slot1_behind_taken++;
       end
       if (!site_target.exists(block.start_pc) || !block.taken ||
           block.slot[block.taken_slot].br_type != BR_INDCALL)
@@ -4030,7 +4033,7 @@ package bkw_tb_pkg;
       check(slot1_taken >= 20, $sformatf(
             "only %0d blocks took the slot-1 indirect jump to its far target", slot1_taken));
       check(slot1_behind_taken >= 20, $sformatf(
-            "only %0d blocks with a taken slot 0 held the far target in slot 1",
+            "only %0d blocks with a taken slot 0 read a base hit for their slot-1 jump",
             slot1_behind_taken));
       check(slot1_override > 0, "S2 never turned a taken slot 0 into the slot-1 indirect jump");
       check_reach();
