@@ -5,6 +5,8 @@ MUTANT_UNITS ?= bkw_ftq bkw_hist bkw_hist_fold bkw_btb bkw_btb_train bkw_ubtb bk
   bkw_sc bkw_imli bkw_ind
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 300
+# Wall-clock seconds per equivalence proof of a surviving row
+MUTANT_PROOF_TIMEOUT ?= 600
 # Empty for the work tree, or a commit such as HEAD to leave edits in progress out
 MUTANT_REVISION ?=
 PYTHON ?= python3
@@ -13,5 +15,5 @@ PYTHON ?= python3
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
 	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION)) --units $(MUTANT_UNITS)
