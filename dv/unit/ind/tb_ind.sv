@@ -892,16 +892,21 @@ module tb_ind;
     sweep_rows(SweepRows, 1);
   endtask
 
-  // From a fresh sweep: site 4 stores a target in region entry 0, fifteen other regions move
-  // the pointer round to 0, and a target with the same low bits in a new region then
+  // From a fresh sweep: site 4 stores a target in region entry 0, fifteen other regions from
+  // sites on other base rows move the pointer round to 0, and a target with the same low bits in a new region then
   // replaces region entry 0 under the unchanged base entry of site 4.
   task automatic directed_region_reuse();
     vaddr_t first = vaddr_t'(39'h12_3456_7ABC);
     vaddr_t fresh;
+    int others[$];
+    int home = base_index(site[4].pc, site[4].priv, site[4].asid_hash);
+    for (int c = 0; c < NumSites; c++) begin
+      if (base_index(site[c].pc, site[c].priv, site[c].asid_hash) != home) others.push_back(c);
+    end
     train_and_read(4, 0, first);
     for (int k = 1; k < NumRegions; k++) begin
       fresh = vaddr_t'({18'(k * 4099 + 7), 20'($urandom()), 1'b0});
-      train_and_read(5 + k % 3, k % NumHist, fresh);
+      train_and_read(others[k%others.size()], k % NumHist, fresh);
     end
     train_and_read(4, 0, vaddr_t'({18'h3_1F2E, first[20:0]}));
     train_and_read(4, 1, first);
