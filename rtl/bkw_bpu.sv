@@ -181,7 +181,7 @@ module bkw_bpu
       .lookup_i(ubtb_lookup),
       .resp_o  (ubtb_resp),
       .train_i (ubtb_train),
-      .flush_i (sweep.active[GRP_BTB])
+      .sweep_i (sweep)
   );
 
   bkw_hist #(

@@ -7,12 +7,12 @@ module bkw_ubtb
     parameter type resp_t = bkw_ubtb_resp_t,
     parameter type train_t = bkw_ubtb_train_t
 ) (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  rd_req_t lookup_i,
-    output resp_t   resp_o,
-    input  train_t  train_i,
-    input  logic    flush_i
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  rd_req_t    lookup_i,
+    output resp_t      resp_o,
+    input  train_t     train_i,
+    input  bkw_sweep_t sweep_i
 );
 
   localparam int unsigned Entries = Cfg.ubtb_entries;
@@ -73,6 +73,33 @@ module bkw_ubtb
     resp_o.imli_inc = lookup_info.imli_inc;
   end
 
+  // SWEEP FLUSH
+  // Every sweep of the BTB group clears all entries, except the sweep of a flush by ASID,
+  // which drops the matching entries in its first cycle only.
+  logic flush_all;
+  logic flush_asid;
+  logic flush;
+  logic btb_sweep_q;
+  logic [Entries-1:0] flush_match;
+
+  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only;
+  assign flush_asid = sweep_i.active[GRP_BTB] && sweep_i.asid_only && !btb_sweep_q;
+  assign flush      = flush_all || flush_asid;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      flush_match[i] = flush_asid && (key_q[i].asid_hash == sweep_i.asid_hash);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_sweep_q <= 1'b0;
+    end else begin
+      btb_sweep_q <= sweep_i.active[GRP_BTB];
+    end
+  end
+
   // TRAINING REGISTER
   // Training is registered before its lookup to keep the S2 prediction off the
   // write enables, so S0 sees a write two cycles after the S2 block.
@@ -86,7 +113,7 @@ module bkw_ubtb
     if (!rst_ni) begin
       train_valid_q <= 1'b0;
     end else begin
-      train_valid_q <= train_i.valid && !flush_i;
+      train_valid_q <= train_i.valid && !flush;
     end
   end
 
@@ -167,9 +194,11 @@ module bkw_ubtb
     if (!rst_ni) begin
       valid_q  <= '0;
       victim_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_all) begin
       valid_q  <= '0;
       victim_q <= '0;
+    end else if (flush_asid) begin
+      valid_q <= valid_q & ~flush_match;
     end else begin
       valid_q <= (valid_q | write_en) & ~clear_en;
       if (use_victim) begin
@@ -181,12 +210,17 @@ module bkw_ubtb
   // Payload flops have no reset because the valid bits guard every read of them.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Entries; i++) begin
-      if (write_en[i] && !flush_i) begin
+      if (write_en[i] && !flush) begin
         key_q[i]  <= train_key;
         info_q[i] <= train_info;
       end
     end
   end
+
+  // Parking, training and row fields are for the tables
+  logic unused_sweep;
+
+  assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.row};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

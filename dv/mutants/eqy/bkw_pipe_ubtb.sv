@@ -62,7 +62,7 @@ module bkw_pipe_ubtb
       .lookup_i(ubtb_lookup),
       .resp_o  (ubtb_resp),
       .train_i (ubtb_train),
-      .flush_i (sweep_i.active[GRP_BTB])
+      .sweep_i (sweep_i)
   );
 
 endmodule

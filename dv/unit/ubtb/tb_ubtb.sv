@@ -10,11 +10,24 @@ module tb_ubtb;
 
   // DUT
   logic clk = 1'b0;
+  int cycle = 0;
   logic rst_ni = 1'b0;
   bkw_rd_req_t lookup;
   bkw_ubtb_resp_t resp;
   bkw_ubtb_train_t train;
   logic flush;
+  logic asid_sweep;
+  asid_hash_t sweep_hash;
+  bkw_sweep_t sweep;
+
+  // A flush is a sweep of the BTB group, and an ASID sweep one with the ASID-only flag
+  always_comb begin
+    sweep = '0;
+    sweep.active[GRP_BTB] = flush || asid_sweep;
+    sweep.asid_only = asid_sweep && !flush;
+    sweep.asid_hash = sweep_hash;
+    sweep.row = 9'(cycle);
+  end
 
   bkw_ubtb dut (
       .clk_i   (clk),
@@ -22,13 +35,12 @@ module tb_ubtb;
       .lookup_i(lookup),
       .resp_o  (resp),
       .train_i (train),
-      .flush_i (flush)
+      .sweep_i (sweep)
   );
 
   always #5 clk = ~clk;
 
   // WATCHDOG
-  int cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -65,6 +77,10 @@ module tb_ubtb;
     function void flush();
       foreach (valid[i]) valid[i] = 0;
       victim = 0;
+    endfunction
+
+    function void drop_asid(asid_hash_t ah);
+      foreach (valid[i]) if (data[i].asid_hash == ah) valid[i] = 0;
     endfunction
 
     function int find(vaddr_t pc, priv_t priv, asid_hash_t ah);
@@ -121,14 +137,19 @@ module tb_ubtb;
   bkw_rd_req_t next_lookup = '0;
   bkw_ubtb_train_t next_train = '0;
   bit next_flush = 0;
+  bit next_asid_sweep = 0;
+  asid_hash_t next_sweep_hash = '0;
+  bit asid_sweep_before = 0;  // the ASID sweep ran in the cycle before
   bkw_ubtb_train_t pending = '0;  // registered training, written at the next edge
 
   task automatic step();
     bkw_ubtb_resp_t exp;
     @(negedge clk);
     lookup = next_lookup;
-    train  = next_train;
-    flush  = next_flush;
+    train = next_train;
+    flush = next_flush;
+    asid_sweep = next_asid_sweep;
+    sweep_hash = next_sweep_hash;
     #1;
     exp = model.lookup(lookup);
     check(resp.hit == exp.hit && (!exp.hit || resp == exp), "micro-BTB response");
@@ -140,24 +161,34 @@ module tb_ubtb;
     if (flush) begin
       model.flush();
       pending = '0;
+    end else if (asid_sweep && !asid_sweep_before) begin
+      // first cycle of the ASID sweep: matching entries go, and so do both trainings
+      model.drop_asid(sweep_hash);
+      pending = '0;
     end else begin
       if (pending.valid) model.train(pending);
       pending = train;
     end
+    asid_sweep_before = asid_sweep || flush;
     next_lookup = '0;
-    next_train  = '0;
-    next_flush  = 0;
+    next_train = '0;
+    next_flush = 0;
   endtask
 
   // KEYS
   vaddr_t pool[PoolSize];
+
+  // Every fourth key lives in a second address space
+  function automatic asid_hash_t hash_of(int key);
+    return (key % 4 == 3) ? 4'h3 : 4'h7;
+  endfunction
 
   function automatic bkw_ubtb_train_t block_of(int key, bit taken);
     bkw_ubtb_train_t t;
     t.valid = 1'b1;
     t.pc = pool[key];
     t.priv = 2'd0;
-    t.asid_hash = 4'h7;
+    t.asid_hash = hash_of(key);
     t.taken = taken;
     t.taken_slot = 1'($urandom());
     t.end_off = 4'($urandom());
@@ -170,7 +201,7 @@ module tb_ubtb;
   endfunction
 
   function automatic bkw_rd_req_t read_of(int key);
-    return '{valid: 1'b1, pc: pool[key], priv: 2'd0, asid_hash: 4'h7};
+    return '{valid: 1'b1, pc: pool[key], priv: 2'd0, asid_hash: hash_of(key)};
   endfunction
 
   // Training is registered first, so one idle cycle lets it land.
@@ -357,7 +388,44 @@ module tb_ubtb;
     probe(7, 1, "first fill after reset lands");
   endtask
 
+  // FLUSH BY ASID
+  // The first sweep cycle drops the matching entries, keeps the other address space, and
+  // later sweep cycles change nothing.
+  task automatic directed_asid();
+    flush_all();
+    for (int k = 0; k < 8; k++) fill(k);
+    next_train = block_of(9, 1'b1);  // registered in the first sweep cycle, dropped
+    step();
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    step();
+    for (int n = 0; n < 5; n++) begin
+      next_asid_sweep = 1;
+      next_sweep_hash = 4'h3;
+      next_lookup = read_of(n);
+      step();
+      check(resp.hit == (n % 4 != 3), "first sweep cycle drops only the matching entries");
+    end
+    for (int k = 0; k < 8; k++) probe(k, k % 4 != 3, "ASID sweep keeps the other ASID hash");
+    probe(9, 0, "training registered in the first sweep cycle is dropped");
+    // a fill during a later cycle of the sweep lands
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    step();
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    next_train = block_of(15, 1'b1);
+    step();
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    step();
+    probe(15, 1, "fill in a later sweep cycle lands");
+    probe(4, 1, "victim pointer untouched by the ASID sweep");
+  endtask
+
   // RANDOM TRAFFIC
+  int asid_sweep_len = 0;
+
   task automatic random_traffic();
     for (int n = 0; n < RandomCycles; n++) begin
       int key = $urandom_range(0, PoolSize - 1);
@@ -368,11 +436,18 @@ module tb_ubtb;
       if ($urandom_range(0, 1) == 0) begin
         next_train = block_of(key, $urandom_range(0, 4) != 0);
         // retrain an entry with its stored fields now and then
-        if ($urandom_range(0, 3) == 0 && model.find(pool[key], 2'd0, 4'h7) >= 0) begin
-          next_train = model.data[model.find(pool[key], 2'd0, 4'h7)];
+        if ($urandom_range(0, 3) == 0 && model.find(pool[key], 2'd0, hash_of(key)) >= 0) begin
+          next_train = model.data[model.find(pool[key], 2'd0, hash_of(key))];
         end
       end
       next_flush = $urandom_range(0, 2999) == 0;
+      // ASID sweeps of a few cycles, for either address space
+      if (asid_sweep_len == 0 && $urandom_range(0, 999) == 0) begin
+        asid_sweep_len  = $urandom_range(1, 40);
+        next_sweep_hash = $urandom_range(0, 1) ? 4'h3 : 4'h7;
+      end
+      next_asid_sweep = asid_sweep_len != 0;
+      if (asid_sweep_len != 0) asid_sweep_len--;
       step();
     end
   endtask
@@ -380,14 +455,17 @@ module tb_ubtb;
   // MAIN
   initial begin
     lookup = '0;
-    train  = '0;
-    flush  = 1'b0;
+    train = '0;
+    flush = 1'b0;
+    asid_sweep = 1'b0;
+    sweep_hash = '0;
     foreach (pool[i]) pool[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFFE;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 
     directed();
     directed_meets();
+    directed_asid();
     reset_mid_traffic();
     random_traffic();
 
