@@ -34,6 +34,9 @@ module bkw_btb
 
   // REQUEST DECODE
   logic sweep_on;
+  logic sweep_all;  // every way of the row is cleared
+  logic sweep_asid;  // rows are read, then the matching ways cleared
+  logic sweep_second_q;
   logic read_en;
   logic write_en;
   set_t rd_set;
@@ -44,6 +47,8 @@ module bkw_btb
   logic wr_bank;
 
   assign sweep_on = sweep_i.active[GRP_BTB];
+  assign sweep_all = sweep_on && !sweep_i.asid_only;
+  assign sweep_asid = sweep_on && sweep_i.asid_only;
   assign read_en = rd_i.valid && !sweep_on;
   assign write_en = wr_i.valid && !sweep_on;
   assign rd_set = btb_set(rd_i.pc);
@@ -71,19 +76,30 @@ module bkw_btb
       logic ram_ce;
       row_t ram_addr;
       logic [WaysPerRam-1:0] lane_en;
+      logic [WaysPerRam-1:0] lane_match;
       logic [LaneW-1:0] lane_wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] rdata;
 
-      assign ram_write = sweep_on || (bank_write && (wr_i.way[BtbWayW-1] == 1'(ram)));
-      assign ram_ce = bank_read || ram_write;
+      // ASID sweep match on the row read in the cycle before
+      for (genvar lane = 0; lane < WaysPerRam; lane++) begin : gen_match
+        assign lane_match[lane] =
+            (bank_entry[bank][ram*WaysPerRam+lane].br_type != BR_NONE) &&
+            (bank_entry[bank][ram*WaysPerRam+lane].asid_hash == sweep_i.asid_hash);
+      end
+
+      assign ram_write = sweep_all || (sweep_asid && sweep_second_q && (lane_match != '0)) ||
+          (bank_write && (wr_i.way[BtbWayW-1] == 1'(ram)));
+      assign ram_ce = bank_read || ram_write || (sweep_asid && !sweep_second_q);
       assign ram_addr = sweep_on ? sweep_row : (bank_write ? wr_row : rd_row);
 
       always_comb begin
         lane_en = '0;
         lane_en[wr_i.way[0]] = 1'b1;
-        if (sweep_on) begin
+        if (sweep_all) begin
           lane_en = '1;
+        end else if (sweep_asid) begin
+          lane_en = lane_match;
         end
       end
 
@@ -126,14 +142,16 @@ module bkw_btb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_seen_q    <= 1'b0;
-      resp_valid_q <= 1'b0;
-      bank_q       <= 1'b0;
-      pc_q         <= '0;
-      priv_q       <= '0;
-      asid_hash_q  <= '0;
+      rd_seen_q      <= 1'b0;
+      sweep_second_q <= 1'b0;
+      resp_valid_q   <= 1'b0;
+      bank_q         <= 1'b0;
+      pc_q           <= '0;
+      priv_q         <= '0;
+      asid_hash_q    <= '0;
     end else begin
       rd_seen_q <= rd_i.valid;
+      sweep_second_q <= sweep_asid && !sweep_second_q;
       // Any sweep cycle voids the held response because swept ways must not predict.
       if (rd_i.valid || sweep_on) begin
         resp_valid_q <= read_en;
@@ -297,10 +315,10 @@ module bkw_btb
     end
   end
 
-  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  // Parking and training fields are for the pipeline and the update engine
   logic unused_sweep;
 
-  assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};
+  assign unused_sweep = ^{sweep_i.off, sweep_i.drop};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -3,7 +3,7 @@ module tb_btb;
   import bkw_pkg::*;
 
   localparam int RandomCycles = 20000;
-  localparam int WatchdogCycles = 60000;
+  localparam int WatchdogCycles = 70000;
   localparam int MaxReports = 20;
   localparam int NumSets = BKW_CFG.btb_sets;
   localparam int NumWays = BKW_CFG.btb_ways;
@@ -125,6 +125,15 @@ module tb_btb;
       for (int w = 0; w < NumWays; w++) begin
         mem[2*row][w]   = '0;
         mem[2*row+1][w] = '0;
+      end
+    endfunction
+
+    // Flush by ASID: the valid ways of both sets of the row with this ASID hash
+    function void sweep_asid(int row, asid_hash_t ah);
+      for (int set = 2 * row; set <= 2 * row + 1; set++) begin
+        for (int w = 0; w < NumWays; w++) begin
+          if (mem[set][w].br_type != BR_NONE && mem[set][w].asid_hash == ah) mem[set][w] = '0;
+        end
       end
     endfunction
 
@@ -295,6 +304,7 @@ module tb_btb;
   bkw_btb_wr_t next_wr = '0;
   bkw_sweep_t next_sweep = '0;
   bit busy_prev_read = 0;
+  bit asid_second = 0;  // second cycle of a row of the ASID sweep
   vaddr_t held_pc = '0;
 
   task automatic step();
@@ -311,11 +321,14 @@ module tb_btb;
     @(posedge clk);
     #1;
     busy_prev_read = rd.valid;
-    if (sweeping) begin
+    if (sweeping && sweep.asid_only) begin
+      if (asid_second) model.sweep_asid(int'(sweep.row), sweep.asid_hash);
+    end else if (sweeping) begin
       model.sweep(int'(sweep.row));
     end else if (wr.valid) begin
       model.write(wr);
     end
+    asid_second = sweeping && sweep.asid_only && !asid_second;
     if (rd.valid || sweeping) begin
       held_exp = (rd.valid && !sweeping) ? exp : '0;
     end
@@ -359,6 +372,69 @@ module tb_btb;
   task automatic get(vaddr_t pc, priv_t priv, asid_hash_t ah);
     next_rd = '{valid: 1'b1, pc: pc, priv: priv, asid_hash: ah};
     step();
+  endtask
+
+  // FLUSH BY ASID
+  // Ways of three ASID hashes fill the table, and a flush of one hash reads and writes back
+  // every row in two cycles. The other hashes keep every way.
+  task automatic asid_sweep(asid_hash_t ah);
+    for (int n = 0; n < 2 * SweepRows; n++) begin
+      next_sweep.active[GRP_BTB] = 1'b1;
+      next_sweep.asid_only = 1'b1;
+      next_sweep.asid_hash = ah;
+      next_sweep.row = 9'(n / 2);
+      step();
+    end
+  endtask
+
+  task automatic directed_asid_sweep();
+    localparam int Blocks = 300;
+    vaddr_t pcs[Blocks];
+    asid_hash_t hashes[Blocks];
+    priv_t privs[Blocks];
+    int hits_before[3];
+    int hits_after[3];
+    asid_hash_t kinds[3] = '{4'h2, 4'h5, 4'h9};
+
+    full_sweep();
+    for (int b = 0; b < Blocks; b++) begin
+      int kind = $urandom_range(0, 2);
+      // blocks share sets now and then, so one row holds several hashes
+      pcs[b] = (b > 0 && $urandom_range(0, 2) == 0) ?
+          (pcs[b-1] ^ (39'(kind + 1) << 25)) : ({$urandom(), $urandom()} & 39'h7F_FFFF_FFE0);
+      hashes[b] = kinds[kind];
+      privs[b] = 2'($urandom_range(0, 1) * 3);
+      put(pcs[b], $urandom_range(0, 3), $urandom_range(0, 15), br_type_e'($urandom_range(1, 6)),
+          1'($urandom()), pcs[b] + 39'h100, privs[b], hashes[b]);
+    end
+    foreach (hits_before[k]) begin
+      hits_before[k] = 0;
+      hits_after[k]  = 0;
+    end
+    for (int b = 0; b < Blocks; b++) begin
+      get(pcs[b], privs[b], hashes[b]);
+      for (int k = 0; k < 3; k++)
+      if (hashes[b] == kinds[k] && resp.meta.way_hit != '0) hits_before[k]++;
+    end
+    asid_sweep(4'h5);
+    for (int b = 0; b < Blocks; b++) begin
+      get(pcs[b], privs[b], hashes[b]);
+      for (int k = 0; k < 3; k++)
+      if (hashes[b] == kinds[k] && resp.meta.way_hit != '0) hits_after[k]++;
+    end
+    check(hits_before[1] > 50 && hits_after[1] == 0, $sformatf(
+          "flush by ASID invalidates the matching ways (hits %0d before, %0d after)",
+          hits_before[1],
+          hits_after[1]
+          ));
+    check(
+        hits_before[0] > 50 && hits_after[0] == hits_before[0] &&
+          hits_before[2] > 50 && hits_after[2] == hits_before[2],
+        "flush by ASID keeps the ways of other ASID hashes");
+    // a held response from before the sweep is voided
+    get(pcs[0], privs[0], hashes[0]);
+    asid_sweep(4'h2);
+    check(!resp.valid && resp.meta.way_valid == '0, "ASID sweep voids the held response");
   endtask
 
   // DIRECTED LOOKUPS
@@ -1332,6 +1408,7 @@ module tb_btb;
     directed_lookup();
     directed_multihit();
     sweep_meets_fill();
+    directed_asid_sweep();
     reset_mid_traffic();
     random_traffic();
     check(formed_cuts > 20 && formed_clears > 20 && formed_wraps > 0, $sformatf(
