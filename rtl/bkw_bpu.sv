@@ -90,6 +90,7 @@ module bkw_bpu
   logic                                  s2_redirect;
   logic                                  s0_fire;
   logic                                  s1_fire;
+  logic                                  s2_tage;
 
   // TAGE NETS
   bkw_tage_req_t                         tage_req;
@@ -99,6 +100,7 @@ module bkw_bpu
   bkw_tage_meta_t                        tage_meta;
   bkw_tage_wr_t    [Cfg.tage_tables-1:0] tage_wr;
   logic                                  tage_busy;
+  logic                                  tage_pwr_off;
 
   // CORRECTOR NETS
   bkw_sc_rd_t                            sc_rd;
@@ -128,6 +130,9 @@ module bkw_bpu
   logic                                  stall_early;
   logic                                  stall_late;
   bkw_sweep_t                            sweep;
+  ftq_ptr_t                              commit_ptr;
+  ftq_ptr_t                              train_ptr;
+  ftq_ptr_t                              alloc_ptr;
   logic                                  btb_busy;
   logic                                  bim_busy;
   logic                                  update_busy;
@@ -170,7 +175,8 @@ module bkw_bpu
       .s1_redirect_o  (s1_redirect),
       .s2_redirect_o  (s2_redirect),
       .s0_fire_o      (s0_fire),
-      .s1_fire_o      (s1_fire)
+      .s1_fire_o      (s1_fire),
+      .s2_tage_o      (s2_tage)
   );
 
   bkw_ubtb #(
@@ -234,6 +240,7 @@ module bkw_bpu
       .meta_o    (tage_meta),
       .wr_i      (tage_wr),
       .sweep_i   (sweep),
+      .pwr_off_i (tage_pwr_off),
       .busy_o    (tage_busy)
   );
 
@@ -296,7 +303,10 @@ module bkw_bpu
       .s0_fire_i      (s0_fire),
       .s1_fire_i      (s1_fire),
       .s1_blk_i       (s1_blk),
-      .s1_slot_i      (btb_resp.slot)
+      .s1_slot_i      (btb_resp.slot),
+      .commit_ptr_o   (commit_ptr),
+      .train_ptr_o    (train_ptr),
+      .alloc_ptr_o    (alloc_ptr)
   );
 
   // TRAINING
@@ -340,17 +350,22 @@ module bkw_bpu
       .Cfg        (Cfg),
       .maint_req_t(maint_req_t)
   ) u_pm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .maint_valid_i(maint_valid_i),
-      .maint_ready_o(maint_ready_o),
-      .maint_i      (maint_i),
-      .maint_done_o (maint_done_o),
-      .pwr_req_i    (pwr_req_i),
-      .pwr_ack_o    (pwr_ack_o),
-      .group_busy_i (group_busy),
-      .sweep_o      (sweep),
-      .clk_en_o     (clk_en)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .maint_valid_i (maint_valid_i),
+      .maint_ready_o (maint_ready_o),
+      .maint_i       (maint_i),
+      .maint_done_o  (maint_done_o),
+      .pwr_req_i     (pwr_req_i),
+      .pwr_ack_o     (pwr_ack_o),
+      .commit_ptr_i  (commit_ptr),
+      .train_ptr_i   (train_ptr),
+      .alloc_ptr_i   (alloc_ptr),
+      .s2_tage_i     (s2_tage),
+      .group_busy_i  (group_busy),
+      .sweep_o       (sweep),
+      .tage_pwr_off_o(tage_pwr_off),
+      .clk_en_o      (clk_en)
   );
 
   // The indirect and return-stack groups have no tables yet. The overrides, the summary busy

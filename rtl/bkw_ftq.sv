@@ -31,7 +31,10 @@ module bkw_ftq
     input logic s0_fire_i,  // a block enters S1
     input logic s1_fire_i,  // the S1 block enters S2
     input bkw_rd_req_t s1_blk_i,
-    input bkw_slot_t [1:0] s1_slot_i
+    input bkw_slot_t [1:0] s1_slot_i,
+    output ftq_ptr_t commit_ptr_o,
+    output ftq_ptr_t train_ptr_o,
+    output ftq_ptr_t alloc_ptr_o
 );
 
   // SIZES
@@ -141,6 +144,9 @@ module bkw_ftq
   // Full when both pointers name one entry from different laps
   assign alloc_ready_o = (alloc_q ^ train_q) != {1'b1, {FtqIdxW{1'b0}}};
   assign alloc_idx_o = ptr_idx(alloc_q);
+  assign alloc_ptr_o = alloc_q;
+  assign commit_ptr_o = commit_q;
+  assign train_ptr_o = train_q;
   assign alloc_we = wr_i.valid && alloc_ready_o && !redirect_valid;
 
   // Slots are tested for a backward target at allocation, which keeps a

@@ -39,7 +39,8 @@ module bkw_pred_pipe
     output logic                              s1_redirect_o,
     output logic                              s2_redirect_o,
     output logic                              s0_fire_o,
-    output logic                              s1_fire_o
+    output logic                              s1_fire_o,
+    output logic                              s2_tage_o         // S2 holds a block that read TAGE
 );
 
   // STAGE PAYLOADS
@@ -611,6 +612,8 @@ module bkw_pred_pipe
       };
     end
   end
+
+  assign s2_tage_o = s2_valid_q && s2_q.tage_read;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -23,6 +23,7 @@ module bkw_tage
     output meta_t                               meta_o,
     input  wr_req_t       [Cfg.tage_tables-1:0] wr_i,
     input  bkw_sweep_t                          sweep_i,
+    input  logic                                pwr_off_i,
     output logic                                busy_o
 );
 
@@ -141,7 +142,7 @@ module bkw_tage
           .lane_en_i(low_en),
           .wdata_i  (low_wdata),
           .rdata_o  (bank_low[bank]),
-          .pwr_off_i(1'b0)
+          .pwr_off_i(pwr_off_i)
       );
 
       bkw_sram_1rw #(
@@ -157,7 +158,7 @@ module bkw_tage
           .lane_en_i(high_en),
           .wdata_i  (high_wdata),
           .rdata_o  (bank_high[bank]),
-          .pwr_off_i(1'b0)
+          .pwr_off_i(pwr_off_i)
       );
     end
 
@@ -296,7 +297,7 @@ module bkw_tage
 
   assign busy_o = rd_i || write_any || sweep_on || rd_seen_q;
 
-  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  // Parking, training and flush-by-ASID fields are for the pipeline and the update engine
   logic unused_sweep;
 
   assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};
@@ -311,6 +312,11 @@ module bkw_tage
   a_known_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({rd_i, sweep_on}))
   else $error("TAGE read or sweep control unknown");
+
+  a_no_access_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pwr_off_i |-> !read_en && !sweep_on && (write_any == 1'b0))
+  else $error("TAGE accessed while its macros are powered down");
 
   for (genvar t = 0; t < NumTables; t++) begin : gen_bank_check
     a_bank_split :

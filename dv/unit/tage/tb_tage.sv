@@ -37,6 +37,7 @@ module tb_tage;
       .meta_o    (meta),
       .wr_i      (wr),
       .sweep_i   (sweep),
+      .pwr_off_i (1'b0),
       .busy_o    (busy)
   );
 
