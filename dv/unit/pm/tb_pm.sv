@@ -747,8 +747,8 @@ module tb_pm;
     if (failed != 0) begin
       $error("sweep controller mismatches");
     end
-    $display("%0d passed, %0d failed, %0d cycles compared with the model", passed, failed,
-             compared);
+    $display("%0d cycles compared with the model", compared);
+    $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
