@@ -153,7 +153,7 @@ Timing
    * - commit
      - Used in the cycle it arrives. Input delay at most 1.2 ns.
    * - maintenance, power
-     - Requests are registered before use. ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` come from flops. Input delay at most 1.2 ns.
+     - Requests are registered before use. ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` come from flops. ``pwr_req_i`` is registered every cycle, also during reset, so the post-reset sweep sees its value in the last cycle of reset. Input delay at most 1.2 ns.
    * - context
      - ``priv`` and ``asid`` are registered every cycle, also during reset, and S0 uses the value of the previous cycle. Because the back end changes them only together with a redirect, which restarts S0 in the next cycle, every block sees the context of its own path. ``boot_addr`` is registered the same way, and the first block starts at its value in the last cycle of reset. Input delay at most 1.2 ns.
 
@@ -212,6 +212,10 @@ Entries allocated before the sweep ends write nothing to the swept tables. Those
    * - fence.i
      - invalidates the micro-BTB and the BTB, and clears the indirect tables
 
+The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after acceptance. The sweep starts eight cycles after the first cycle in which the train pointer equals that position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either.
+
+The recorded allocate position is the allocate pointer in the first cycle after the sweep, so every entry written to the FTQ up to the last sweep cycle drops its writes to the swept groups. Each group keeps its own position, and a later sweep of the group replaces it. A back-end redirect that moves the allocate pointer below a recorded position lowers the position to the new allocate pointer, because entries allocated from there on came after the sweep and train normally.
+
 The operand carries no privilege level, so flush by ASID drops the matching entries of every level. The BTB keeps the entries of other ASID hashes. Its sweep reads each row of both banks, invalidates the matching ways and writes the row back, which takes two cycles per row, and the micro-BTB drops its matching entries in the first cycle of the sweep. The other sweeps write one row per bank per cycle. The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
 
 Reduced mode
@@ -222,6 +226,8 @@ Reduced mode
 3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the three groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
 
 A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops and keep their contents in simulation, which the wake sweep overwrites.
+
+The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The three groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep. The three groups stay marked as parked (``sweep.off``) through the wake sweep as well, and the mark clears with the acknowledge. Entries allocated before the wake sweep ends drop their writes to the three groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
 
 Meeting requests
 ----------------

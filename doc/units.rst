@@ -127,8 +127,8 @@ Connections
      - a forced write takes an early or late bank this cycle
    * - ``sweep``
      - ``bkw_sweep_t``
-     - pm, tables, update, pipe, ftq
-     - groups being swept and the row written in both banks this cycle
+     - pm, tables, ubtb, update, pipe, ftq
+     - groups being swept or parked, groups whose writes the entry offered for training drops, and the row written in both banks this cycle
    * - ``sc_rd``
      - ``bkw_sc_rd_t``
      - pipe, sc
@@ -177,13 +177,21 @@ Connections
      - ``ftq_ptr_t`` commit, train and allocate pointers
      - ftq, pm
      - positions that maintenance and the wake sweep record
+   * - ``s2_tage``
+     - ``logic``
+     - pipe, pm
+     - S2 holds a block that read the tagged TAGE tables
+   * - ``tage_pwr_off``
+     - ``logic``
+     - pm, tage
+     - the TAGE macros are powered down
 
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``.
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``s2_tage_o``.
 
-``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``flush_i`` (invalidate every entry).
+``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. Every cycle of a sweep of the BTB group invalidates every entry, except in the sweep of a flush by ASID, whose first cycle invalidates the entries with a matching ASID hash and leaves the rest. Training registered or offered in such a cycle is dropped.
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
@@ -199,7 +207,7 @@ Ports of each unit
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 
-``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block). Between writes ``wr_i`` still shows the S2 block.
+``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block), ``commit_ptr_o``, ``train_ptr_o``, ``alloc_ptr_o``. Between writes ``wr_i`` still shows the S2 block.
 
 ``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``s0_fire_i``, ``s1_fire_i``, ``s1_blk_i``, ``s1_slot_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``write_entry_i`` (the S2 block), ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the writes applied that landed while its block was in S1 and S2).
 
@@ -215,11 +223,11 @@ Ports of each unit
 
 ``bkw_imli``: ``rd_pc_i``, ``rd_imli_i``, ``oh_o`` (combinational), ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
 
-``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
+``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``pwr_off_i`` (to every macro), ``busy_o``.
 
 ``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i`` (the entry in the rule stage advances the training state, with or without a record), ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
 
-``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``group_busy_i`` (per group), ``sweep_o``, ``clk_en_o`` (per group).
+``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``commit_ptr_i``, ``train_ptr_i``, ``alloc_ptr_i``, ``s2_tage_i``, ``group_busy_i`` (per group), ``sweep_o``, ``tage_pwr_off_o``, ``clk_en_o`` (per group, low for parked groups once their macros are down).
 
 Wrappers
 --------

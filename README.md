@@ -50,7 +50,7 @@ The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, 
 | indirect predictor | not built |
 | repairing return stack | not built |
 | early-correction buffer | left out after measurement (direction note, Early correction) |
-| maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low) | not built |
+| maintenance operations (flush all, flush by ASID, fence.i) and reduced mode with TAGE power-down | built |
 
 Software does not address the unit. It is controlled through the maintenance port, driven by the back end on fence.i and address-space flushes, so the block has no software-visible register and no register header.
 
@@ -118,7 +118,8 @@ The immediate-training model leaves untrained the trace records that the design 
 
 Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
 
-- Not built: indirect predictor, return stack, maintenance operations (the port stays not ready) and reduced mode (the acknowledge stays low). Returns and indirect branches are predicted from the BTB's last target. The power-manager unit test holds two cases for the missing behaviour, which fail and run only with `+probe_pm_maint` and `+probe_pm_pwr_at_reset`.
+- Not built: indirect predictor and return stack. Returns and indirect branches are predicted from the BTB's last target.
+- Maintenance and reduced mode are checked by the unit tests of the sweep controller, the BTB and the micro-BTB only. No top-level test issues a maintenance request or a power request yet, so the drop of late training writes, the TAGE power-down and the wake sweep have not been run with the pipeline, the FTQ and the update engine around them.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
@@ -135,5 +136,4 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- Flush by ASID has no ASID operand in the sweep, so the BTB group would be cleared entirely. This matters once maintenance is built.
 - Mutant M55 of the corrector is waived: its equivalence proof runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand once (`dv/mutants/README.rst`).
