@@ -109,6 +109,7 @@ module bkw_sram_1rw #(
   assign write = ce_i & we_i;
 
   logic [Lanes*LaneW-1:0] raw_rdata;
+  logic macro_enabled;  // some macro or the flop array sees an enable
 
   if (UseMacros) begin : gen_macros
     logic [MacroAddrW-1:0] macro_addr;
@@ -118,6 +119,7 @@ module bkw_sram_1rw #(
     logic [Lanes*LaneW-1:0] hold_q;
     logic [Lanes-1:0][RowSlots-1:0][Cols*MacroWidth-1:0] macro_rdata;
     logic [Lanes*LaneW-1:0] macro_lane_rdata;
+    logic [Lanes-1:0][Rows-1:0] macro_ce_all;
 
     // ADDRESS SPLIT
     if (AddrW > MacroAddrW) begin : gen_rows
@@ -136,6 +138,7 @@ module bkw_sram_1rw #(
       for (genvar r = 0; r < Rows; r++) begin : gen_row
         logic macro_ce;
         assign macro_ce = (read | (write & lane_en_i[lane])) & (row == RowW'(r));
+        assign macro_ce_all[lane][r] = macro_ce;
 
         for (genvar c = 0; c < Cols; c++) begin : gen_col
           logic [MacroWidth-1:0] wd;
@@ -328,6 +331,7 @@ module bkw_sram_1rw #(
     end
 
     assign raw_rdata = rd_valid_q ? macro_lane_rdata : hold_q;
+    assign macro_enabled = macro_ce_all != '0;
 
   end else begin : gen_flops
     logic [Lanes-1:0][LaneW-1:0] mem_q[Depth];
@@ -351,6 +355,7 @@ module bkw_sram_1rw #(
     end
 
     assign raw_rdata = rdata_q;
+    assign macro_enabled = ce_i;
   end
 
 `ifndef SYNTHESIS
@@ -401,6 +406,10 @@ module bkw_sram_1rw #(
   no_access_off_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pwr_off_i |-> !ce_i)
   else $error("bkw_sram_1rw: access while powered off");
+
+  no_macro_enable_off_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pwr_off_i |-> !macro_enabled)
+  else $error("bkw_sram_1rw: macro enabled while powered off");
 `else
   assign rdata_o = raw_rdata;
 `endif
