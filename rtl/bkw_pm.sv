@@ -85,8 +85,9 @@ module bkw_pm
     end
   end
 
-  // The request is sampled also during reset, like the context, so the post-reset sweep knows
-  // in its first cycle whether the power-down groups stay parked.
+  // The request is sampled also during reset, like the context, and has no reset of its own.
+  // The synchronizer holds the logic in reset for two edges after release, so the first cycle
+  // of the post-reset sweep already knows whether the power-down groups stay parked.
   always_ff @(posedge clk_i) begin
     pwr_req_q <= pwr_req_i;
   end
