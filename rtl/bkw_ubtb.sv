@@ -74,15 +74,15 @@ module bkw_ubtb
   end
 
   // SWEEP FLUSH
-  // Every sweep of the BTB group clears all entries, except the sweep of a flush by ASID,
-  // which drops the matching entries in its first cycle only.
+  // The first cycle of a sweep of the BTB group clears every entry, or for a flush by ASID the
+  // entries with a matching hash. Training goes on in the later cycles.
   logic flush_all;
   logic flush_asid;
   logic flush;
   logic btb_sweep_q;
   logic [Entries-1:0] flush_match;
 
-  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only;
+  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only && !btb_sweep_q;
   assign flush_asid = sweep_i.active[GRP_BTB] && sweep_i.asid_only && !btb_sweep_q;
   assign flush      = flush_all || flush_asid;
 

@@ -158,9 +158,13 @@ module tb_ubtb;
       $display("  exp %p", exp);
     end
     @(posedge clk);
-    if (flush) begin
+    if (flush && !asid_sweep_before) begin
       model.flush();
       pending = '0;
+    end else if (flush) begin
+      // later cycles of a sweep train as usual
+      if (pending.valid) model.train(pending);
+      pending = train;
     end else if (asid_sweep && !asid_sweep_before) begin
       // first cycle of the ASID sweep: matching entries go, and so do both trainings
       model.drop_asid(sweep_hash);
@@ -173,6 +177,7 @@ module tb_ubtb;
     next_lookup = '0;
     next_train = '0;
     next_flush = 0;
+    next_asid_sweep = 0;
   endtask
 
   // KEYS
@@ -421,6 +426,16 @@ module tb_ubtb;
     step();
     probe(15, 1, "fill in a later sweep cycle lands");
     probe(4, 1, "victim pointer untouched by the ASID sweep");
+    // only the first cycle of a full sweep clears, and a fill in its second cycle lands
+    next_flush = 1;
+    step();
+    next_flush = 1;
+    next_train = block_of(16, 1'b1);
+    step();
+    next_flush = 1;
+    step();
+    probe(16, 1, "fill in a later cycle of a full sweep lands");
+    probe(0, 0, "first cycle of a full sweep clears every entry");
   endtask
 
   // RANDOM TRAFFIC
