@@ -28,16 +28,13 @@ module bkw_pm
                                                  (NumGroups'(1) << GRP_BIM) |
                                                  (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC);
-  localparam logic [NumGroups-1:0] PowerGroups = BuiltGroups & ((NumGroups'(1) << GRP_TAGE) |
-                                                                (NumGroups'(1) << GRP_SC) |
-                                                                (NumGroups'(1) << GRP_IND));
-  localparam logic [NumGroups-1:0] FlushAllGroups = BuiltGroups & ((NumGroups'(1) << GRP_BTB) |
-                                                                   (NumGroups'(1) << GRP_BIM) |
-                                                                   (NumGroups'(1) << GRP_TAGE) |
-                                                                   (NumGroups'(1) << GRP_SC) |
-                                                                   (NumGroups'(1) << GRP_IND));
-  localparam logic [NumGroups-1:0] TargetGroups = BuiltGroups & ((NumGroups'(1) << GRP_BTB) |
-                                                                 (NumGroups'(1) << GRP_IND));
+  localparam logic [NumGroups-1:0] PowerGroups = (NumGroups'(1) << GRP_TAGE) |
+                                                 (NumGroups'(1) << GRP_SC) |
+                                                 (NumGroups'(1) << GRP_IND);
+  localparam logic [NumGroups-1:0] TargetGroups = (NumGroups'(1) << GRP_BTB) |
+                                                  (NumGroups'(1) << GRP_IND);
+  localparam logic [NumGroups-1:0] FlushAllGroups = PowerGroups | TargetGroups |
+                                                    (NumGroups'(1) << GRP_BIM);
   localparam logic [SweepRowW-1:0] LastRow = '1;
 
   // A record formed in cycle e lands by e+8. The train pointer reaches the recorded commit
@@ -69,18 +66,23 @@ module bkw_pm
   endfunction
 
   // REQUEST REGISTERS
+  // The commit position is taken at the transfer, so entries that commit in that cycle come
+  // after the operation.
   logic       req_valid_q;
   maint_req_t req_q;
+  ftq_ptr_t   commit_pos_q;
   logic       pwr_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
+      req_valid_q  <= 1'b0;
+      req_q        <= '0;
+      commit_pos_q <= '0;
     end else begin
       req_valid_q <= maint_valid_i && maint_ready_o;
       if (maint_valid_i && maint_ready_o) begin
-        req_q <= maint_i;
+        req_q        <= maint_i;
+        commit_pos_q <= commit_ptr_i;
       end
     end
   end
@@ -110,8 +112,6 @@ module bkw_pm
   logic                        second_q;  // second cycle of a row of the ASID sweep
   logic                        second_d;
   logic                        fresh_q;  // first cycle after reset
-  ftq_ptr_t                    commit_pos_q;
-  ftq_ptr_t                    commit_pos_d;
   logic                        drained_q;
   logic                        drained_d;
   logic        [    WaitW-1:0] wait_q;
@@ -148,6 +148,11 @@ module bkw_pm
     endcase
   end
 
+  // The train pointer lies between the commit position and the commit pointer
+  logic past_mark;
+
+  assign past_mark = ptr_dist(train_ptr_i, commit_pos_q) <= ptr_dist(commit_ptr_i, commit_pos_q);
+
   // NEXT STATE
   logic sweep_last;
   logic may_start;  // no transfer can happen at this edge
@@ -164,7 +169,6 @@ module bkw_pm
     asid_hash_d = asid_hash_q;
     row_d = row_q;
     second_d = 1'b0;
-    commit_pos_d = commit_pos_q;
     drained_d = drained_q;
     wait_d = wait_q;
     pwr_off_d = pwr_off_q || park_at_reset;
@@ -205,8 +209,7 @@ module bkw_pm
 
       PM_IDLE: begin
         if (req_valid_q) begin
-          state_d = PM_DRAIN;
-          commit_pos_d = commit_ptr_i;
+          state_d   = PM_DRAIN;
           drained_d = 1'b0;
         end else if (may_start && !pwr_ack_q && pwr_req_q) begin
           state_d = PM_PARK;
@@ -221,7 +224,7 @@ module bkw_pm
 
       PM_DRAIN: begin
         if (!drained_q) begin
-          if (train_ptr_i == commit_pos_q) begin
+          if (past_mark) begin
             drained_d = 1'b1;
             wait_d = WaitW'(LandWait);
           end
@@ -261,7 +264,6 @@ module bkw_pm
       row_q <= '0;
       second_q <= 1'b0;
       fresh_q <= 1'b1;
-      commit_pos_q <= '0;
       drained_q <= 1'b0;
       wait_q <= '0;
       pwr_off_q <= 1'b0;
@@ -278,7 +280,6 @@ module bkw_pm
       row_q <= row_d;
       second_q <= second_d;
       fresh_q <= 1'b0;
-      commit_pos_q <= commit_pos_d;
       drained_q <= drained_d;
       wait_q <= wait_d;
       pwr_off_q <= pwr_off_d;
@@ -298,6 +299,12 @@ module bkw_pm
   ftq_ptr_t [NumGroups-1:0] drop_pos_q;
   ftq_ptr_t [NumGroups-1:0] drop_pos;
   logic     [NumGroups-1:0] drop_now;
+  logic     [NumGroups-1:0] op_drop;
+
+  // Entries committed after the transfer write nothing to the groups of a pending operation,
+  // because its sweep would clear their writes anyway.
+  assign op_drop = ((req_valid_q || state_q == PM_DRAIN) && past_mark) ? (op_groups & ~off_now) :
+      '0;
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -336,7 +343,7 @@ module bkw_pm
     sweep_o = '0;
     sweep_o.active = active_now;
     sweep_o.off = off_now;
-    sweep_o.drop = drop_now;
+    sweep_o.drop = drop_now | op_drop;
     sweep_o.asid_only = asid_only_q;
     sweep_o.asid_hash = asid_hash_q;
     sweep_o.row = row_q;
@@ -352,9 +359,9 @@ module bkw_pm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_built_groups_only :
+  a_known_groups_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((active_now | off_now) & ~BuiltGroups) == '0);
+                   ((active_now | off_now) & ~(BuiltGroups | FlushAllGroups)) == '0);
 
   a_sweep_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,9 +9,9 @@ module tb_pm;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxReports = 20;
   localparam logic [NumGroups-1:0] Built = 6'b001111;  // BTB, bimodal, TAGE and corrector
-  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100 & Built;  // TAGE, corrector, indirect
-  localparam logic [NumGroups-1:0] AllGroups = 6'b011111 & Built;
-  localparam logic [NumGroups-1:0] TargetGroups = 6'b010001 & Built;  // BTB and indirect
+  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100;  // TAGE, corrector, indirect
+  localparam logic [NumGroups-1:0] AllGroups = 6'b011111;
+  localparam logic [NumGroups-1:0] TargetGroups = 6'b010001;  // BTB and indirect
 
   // DUT
   logic                           clk;
@@ -182,20 +182,24 @@ module tb_pm;
     return (alloc_pos < m_drop_pos[g]) ? alloc_pos : m_drop_pos[g];
   endfunction
 
+  function automatic logic [NumGroups-1:0] exp_groups(bkw_maint_req_t req);
+    return (req.op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups;
+  endfunction
+
+  // Entries allocated before a sweep ends, and entries committed after the transfer of a
+  // pending operation, drop their writes to the groups concerned
   function automatic logic [NumGroups-1:0] exp_drop();
     logic [NumGroups-1:0] drop;
     for (int g = 0; g < NumGroups; g++) begin
       drop[g] = (m_drop_set[g] || m_drop_taking[g]) && train_pos < exp_drop_pos(g);
     end
+    if ((m_accepted || m_phase == M_DRAIN) && train_pos >= m_commit_mark)
+      drop |= exp_groups(m_req) & ~exp_off();
     return drop;
   endfunction
 
   function automatic int exp_row();
     return m_asid_only ? m_cycle / 2 : m_cycle;
-  endfunction
-
-  function automatic logic [NumGroups-1:0] exp_groups(bkw_maint_req_t req);
-    return (req.op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups;
   endfunction
 
   // Advances the model over a rising edge, with the inputs of the ending cycle
@@ -252,7 +256,6 @@ module tb_pm;
         power_step = !m_ready && !m_accepted;
         if (m_accepted) begin
           m_phase = M_DRAIN;
-          m_commit_mark = commit_pos;
           m_landed_at = -1;
         end else if (power_step && !m_ack && req_sampled) begin
           m_phase = M_PARK;
@@ -268,7 +271,7 @@ module tb_pm;
       M_DRAIN: begin
         // Every write of an entry accepted in cycle e has landed by e+8, and the train
         // pointer passes the mark in the cycle after the last acceptance.
-        if (m_landed_at < 0 && train_pos == m_commit_mark) m_landed_at = m_now + 8;
+        if (m_landed_at < 0 && train_pos >= m_commit_mark) m_landed_at = m_now + 8;
         if (m_landed_at >= 0 && m_now + 1 == m_landed_at) begin
           m_phase = M_SWEEP;
           m_kind = K_MAINT;
@@ -290,7 +293,10 @@ module tb_pm;
     // Ready only while idle with no power step due
     m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled);
     m_accepted = transfer;
-    if (transfer) m_req = maint;
+    if (transfer) begin
+      m_req = maint;
+      m_commit_mark = commit_pos;
+    end
     m_req_sampled = pwr_req;
     m_now++;
   endfunction
