@@ -167,6 +167,12 @@ module bkw_btb
 
   assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
 
+  // The register voids the response from the second sweep cycle on. In the first one the block
+  // held in S1 read before the sweep, and it must see no valid way either.
+  logic resp_live;
+
+  assign resp_live = resp_valid_q && !sweep_on;
+
   // WAY MATCH
   bkw_btb_entry_t [NumWays-1:0] way_entry;
   logic [NumWays-1:0] way_valid;
@@ -183,7 +189,7 @@ module bkw_btb
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      way_valid[w] = resp_valid_q && (way_entry[w].br_type != BR_NONE);
+      way_valid[w] = resp_live && (way_entry[w].br_type != BR_NONE);
       way_hit[w] = way_valid[w] && (way_entry[w].tag == req_tag) &&
                    (way_entry[w].priv == priv_q) && (way_entry[w].asid_hash == asid_hash_q);
       way_off[w] = way_entry[w].off;
@@ -290,7 +296,7 @@ module bkw_btb
   // RESPONSE
   always_comb begin
     resp_o = '0;
-    resp_o.valid = resp_valid_q;
+    resp_o.valid = resp_live;
     resp_o.cut = cut;
     resp_o.meta.way_valid = way_valid;
     resp_o.meta.way_hit = way_hit;

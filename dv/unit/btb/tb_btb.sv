@@ -317,6 +317,11 @@ module tb_btb;
     sweeping = sweep.active[GRP_BTB];
     #1;
     check(busy == (rd.valid || wr.valid || sweeping || busy_prev_read), "busy_o");
+    // a block held in S1 sees no valid way from the first sweep cycle on
+    if (sweeping) begin
+      check(!resp.valid && resp.meta.way_valid == '0 && !resp.slot[0].valid,
+            "no valid way while the BTB group is swept");
+    end
     if (rd.valid && !sweeping) exp = model.lookup(rd.pc, rd.priv, rd.asid_hash);
     @(posedge clk);
     #1;
