@@ -191,7 +191,7 @@ Ports of each unit
 
 ``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``s2_tage_o``.
 
-``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. The first cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash. Training registered or offered in that cycle is dropped, and training goes on in the later cycles of the sweep.
+``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. Every cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash, at the end of the cycle, so a lookup in the first cycle can still hit. A registered training that would write such an entry is dropped, and a training offered in the last sweep cycle lands after the sweep.
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 

@@ -74,29 +74,19 @@ module bkw_ubtb
   end
 
   // SWEEP FLUSH
-  // The first cycle of a sweep of the BTB group clears every entry, or for a flush by ASID the
-  // entries with a matching hash. Training goes on in the later cycles.
+  // Every cycle of a sweep of the BTB group clears every entry, or for a flush by ASID the
+  // entries with a matching hash. Blocks predicted before the sweep must not refill them, so
+  // the registered training of such an entry is dropped too.
   logic flush_all;
   logic flush_asid;
-  logic flush;
-  logic btb_sweep_q;
   logic [Entries-1:0] flush_match;
 
-  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only && !btb_sweep_q;
-  assign flush_asid = sweep_i.active[GRP_BTB] && sweep_i.asid_only && !btb_sweep_q;
-  assign flush      = flush_all || flush_asid;
+  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only;
+  assign flush_asid = sweep_i.active[GRP_BTB] && sweep_i.asid_only;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       flush_match[i] = flush_asid && (key_q[i].asid_hash == sweep_i.asid_hash);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      btb_sweep_q <= 1'b0;
-    end else begin
-      btb_sweep_q <= sweep_i.active[GRP_BTB];
     end
   end
 
@@ -113,7 +103,7 @@ module bkw_ubtb
     if (!rst_ni) begin
       train_valid_q <= 1'b0;
     end else begin
-      train_valid_q <= train_i.valid && !flush;
+      train_valid_q <= train_i.valid;
     end
   end
 
@@ -172,6 +162,9 @@ module bkw_ubtb
     victim[victim_q] = 1'b1;
   end
 
+  logic train_dropped;
+
+  assign train_dropped = flush_all || (flush_asid && (train_q.asid_hash == sweep_i.asid_hash));
   assign fill = train_valid_q && train_q.taken && !train_hit;
   assign use_victim = fill && (free == '0);
 
@@ -197,10 +190,10 @@ module bkw_ubtb
     end else if (flush_all) begin
       valid_q  <= '0;
       victim_q <= '0;
-    end else if (flush_asid) begin
-      valid_q <= valid_q & ~flush_match;
+    end else if (train_dropped) begin
+      valid_q <= valid_q & ~flush_match & ~clear_en;
     end else begin
-      valid_q <= (valid_q | write_en) & ~clear_en;
+      valid_q <= ((valid_q & ~flush_match) | write_en) & ~clear_en;
       if (use_victim) begin
         victim_q <= victim_q + 1'b1;
       end
@@ -210,7 +203,7 @@ module bkw_ubtb
   // Payload flops have no reset because the valid bits guard every read of them.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Entries; i++) begin
-      if (write_en[i] && !flush) begin
+      if (write_en[i] && !train_dropped) begin
         key_q[i]  <= train_key;
         info_q[i] <= train_info;
       end

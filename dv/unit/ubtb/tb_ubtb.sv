@@ -158,17 +158,15 @@ module tb_ubtb;
       $display("  exp %p", exp);
     end
     @(posedge clk);
-    if (flush && !asid_sweep_before) begin
+    if (flush) begin
+      // a full sweep cycle drops the registered training, the offered one is registered
       model.flush();
-      pending = '0;
-    end else if (flush) begin
-      // later cycles of a sweep train as usual
-      if (pending.valid) model.train(pending);
       pending = train;
-    end else if (asid_sweep && !asid_sweep_before) begin
-      // first cycle of the ASID sweep: matching entries go, and so do both trainings
+    end else if (asid_sweep) begin
+      // an ASID sweep cycle drops the matching entries and a registered training of that hash
+      if (pending.valid && pending.asid_hash != sweep_hash) model.train(pending);
       model.drop_asid(sweep_hash);
-      pending = '0;
+      pending = train;
     end else begin
       if (pending.valid) model.train(pending);
       pending = train;
@@ -291,7 +289,8 @@ module tb_ubtb;
     next_train = block_of(41, 1'b1);
     step();
     probe(42, 0, "registered training is dropped by a flush");
-    probe(41, 0, "training in the flush cycle is dropped");
+    probe(41, 1, "training offered in the last flush cycle lands after it");
+    flush_all();
     for (int k = 0; k < Entries; k++) probe(k, 0, "flushed entry misses");
     for (int k = 0; k <= Entries; k++) fill(k);
     probe(0, 0, "victim restarts at entry 0 after a flush");
@@ -399,7 +398,7 @@ module tb_ubtb;
   task automatic directed_asid();
     flush_all();
     for (int k = 0; k < 8; k++) fill(k);
-    next_train = block_of(9, 1'b1);  // registered in the first sweep cycle, dropped
+    next_train = block_of(11, 1'b1);  // registered in the first sweep cycle, dropped
     step();
     next_asid_sweep = 1;
     next_sweep_hash = 4'h3;
@@ -412,10 +411,14 @@ module tb_ubtb;
       check(resp.hit == (n % 4 != 3), "first sweep cycle drops only the matching entries");
     end
     for (int k = 0; k < 8; k++) probe(k, k % 4 != 3, "ASID sweep keeps the other ASID hash");
-    probe(9, 0, "training registered in the first sweep cycle is dropped");
+    probe(11, 0, "training of the flushed hash registered in a sweep cycle is dropped");
     // a fill during a later cycle of the sweep lands
     next_asid_sweep = 1;
     next_sweep_hash = 4'h3;
+    step();
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    next_train = block_of(12, 1'b1);
     step();
     next_asid_sweep = 1;
     next_sweep_hash = 4'h3;
@@ -424,18 +427,23 @@ module tb_ubtb;
     next_asid_sweep = 1;
     next_sweep_hash = 4'h3;
     step();
-    probe(15, 1, "fill in a later sweep cycle lands");
+    probe(12, 1, "fill of another hash during the sweep lands");
+    probe(15, 0, "fill of the flushed hash during the sweep is dropped");
     probe(4, 1, "victim pointer untouched by the ASID sweep");
-    // only the first cycle of a full sweep clears, and a fill in its second cycle lands
-    next_flush = 1;
-    step();
+    // a fill registered during a full sweep is dropped, one offered in its last cycle lands
     next_flush = 1;
     next_train = block_of(16, 1'b1);
     step();
     next_flush = 1;
     step();
-    probe(16, 1, "fill in a later cycle of a full sweep lands");
-    probe(0, 0, "first cycle of a full sweep clears every entry");
+    step();
+    probe(16, 0, "fill registered during a full sweep is dropped");
+    probe(0, 0, "full sweep clears every entry");
+    next_flush = 1;
+    next_train = block_of(17, 1'b1);
+    step();
+    step();
+    probe(17, 1, "fill offered in the last sweep cycle lands");
   endtask
 
   // RANDOM TRAFFIC
