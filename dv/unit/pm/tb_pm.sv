@@ -211,6 +211,7 @@ module tb_pm;
     logic [NumGroups-1:0] drop;
     bit first;
     bit req_sampled;
+    bit ack_before;
 
     active = exp_active();
     off = exp_off();
@@ -218,6 +219,7 @@ module tb_pm;
     first = m_first;
     req_sampled = m_req_sampled;
     transfer = maint_valid && m_ready;
+    ack_before = m_ack;
     m_done = 0;
 
     // drop positions
@@ -291,7 +293,8 @@ module tb_pm;
     endcase
 
     // Ready only while idle with no power step due
-    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled);
+    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled) && !m_done &&
+        (m_ack == ack_before);
     m_accepted = transfer;
     if (transfer) begin
       m_req = maint;
