@@ -199,8 +199,7 @@ module bkw_pm
               maint_done_d = 1'b1;
             end
             default: begin
-              record_d = active_now;
-              off_d = '0;
+              record_d  = active_now;
               pwr_ack_d = 1'b0;
             end
           endcase
@@ -218,6 +217,7 @@ module bkw_pm
           state_d = PM_SWEEP;
           kind_d = SWEEP_WAKE;
           active_d = off_now;
+          off_d = '0;
           pwr_off_d = 1'b0;
         end
       end
@@ -397,7 +397,8 @@ module bkw_pm
                    pwr_off_q |-> off_q[GRP_TAGE] && !active_q[GRP_TAGE]);
 
   a_ack_when_down :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pwr_ack_q |-> off_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pwr_ack_q |-> off_q != '0 || (state_q == PM_SWEEP && kind_q == SWEEP_WAKE));
 
   a_ready_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -263,11 +263,12 @@ module tb_pm;
           m_phase = M_PARK;
           m_off   = off | PowerGroups;
         end else if (power_step && m_ack && !req_sampled) begin
-          m_phase  = M_SWEEP;
-          m_kind   = K_WAKE;
+          m_phase = M_SWEEP;
+          m_kind = K_WAKE;
           m_active = off;
+          m_off = '0;
           m_length = SweepCycles;
-          m_down   = 0;
+          m_down = 0;
         end
       end
       M_DRAIN: begin
