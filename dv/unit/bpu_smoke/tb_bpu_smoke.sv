@@ -177,7 +177,9 @@ module tb_bpu_smoke;
       tail_redirects += int'(u_dut.s1_redirect || u_dut.s2_redirect || u_dut.be_redirect.valid);
     end
 
-    check(!maint_ready && !maint_done && !pwr_ack, "maintenance or power port active");
+    // Without requests the maintenance port is ready from the end of the post-reset sweep on
+    check(!maint_done && !pwr_ack && maint_ready == (sweep_end >= 0),
+          "maintenance port ready only after the post-reset sweep, done and acknowledge low");
 
     if (fetch_valid && !u_dut.be_redirect.valid) fetched.push_back(fetch);
   endtask
