@@ -66,24 +66,34 @@ module bkw_pm
   endfunction
 
   // REQUEST REGISTERS
-  // The commit position is taken at the transfer, so entries that commit in that cycle come
-  // after the operation.
   logic       req_valid_q;
   maint_req_t req_q;
-  ftq_ptr_t   commit_pos_q;
   logic       pwr_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q  <= 1'b0;
-      req_q        <= '0;
-      commit_pos_q <= '0;
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
     end else begin
       req_valid_q <= maint_valid_i && maint_ready_o;
       if (maint_valid_i && maint_ready_o) begin
-        req_q        <= maint_i;
-        commit_pos_q <= commit_ptr_i;
+        req_q <= maint_i;
       end
+    end
+  end
+
+  // The commit position is the commit pointer in the cycle after the transfer, so entries that
+  // commit in the transfer cycle come before the operation.
+  ftq_ptr_t commit_pos_q;
+  ftq_ptr_t commit_pos;
+
+  assign commit_pos = req_valid_q ? commit_ptr_i : commit_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pos_q <= '0;
+    end else begin
+      commit_pos_q <= commit_pos;
     end
   end
 
@@ -151,7 +161,7 @@ module bkw_pm
   // The train pointer lies between the commit position and the commit pointer
   logic past_mark;
 
-  assign past_mark = ptr_dist(train_ptr_i, commit_pos_q) <= ptr_dist(commit_ptr_i, commit_pos_q);
+  assign past_mark = ptr_dist(train_ptr_i, commit_pos) <= ptr_dist(commit_ptr_i, commit_pos);
 
   // NEXT STATE
   logic sweep_last;
@@ -209,7 +219,8 @@ module bkw_pm
       PM_IDLE: begin
         if (req_valid_q) begin
           state_d   = PM_DRAIN;
-          drained_d = 1'b0;
+          drained_d = past_mark;
+          wait_d    = WaitW'(LandWait);
         end else if (may_start && !pwr_ack_q && pwr_req_q) begin
           state_d = PM_PARK;
           off_d   = off_now | PowerGroups;

@@ -193,7 +193,8 @@ module tb_pm;
     for (int g = 0; g < NumGroups; g++) begin
       drop[g] = (m_drop_set[g] || m_drop_taking[g]) && train_pos < exp_drop_pos(g);
     end
-    if ((m_accepted || m_phase == M_DRAIN) && train_pos >= m_commit_mark)
+    if ((m_accepted && train_pos >= commit_pos) ||
+        (m_phase == M_DRAIN && train_pos >= m_commit_mark))
       drop |= exp_groups(m_req) & ~exp_off();
     return drop;
   endfunction
@@ -258,7 +259,8 @@ module tb_pm;
         power_step = !m_ready && !m_accepted;
         if (m_accepted) begin
           m_phase = M_DRAIN;
-          m_landed_at = -1;
+          m_commit_mark = commit_pos;
+          m_landed_at = (train_pos >= m_commit_mark) ? m_now + 8 : -1;
         end else if (power_step && !m_ack && req_sampled) begin
           m_phase = M_PARK;
           m_off   = off | PowerGroups;
@@ -297,10 +299,7 @@ module tb_pm;
     m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled) && !m_done &&
         (m_ack == ack_before);
     m_accepted = transfer;
-    if (transfer) begin
-      m_req = maint;
-      m_commit_mark = commit_pos;
-    end
+    if (transfer) m_req = maint;
     m_req_sampled = pwr_req;
     m_now++;
   endfunction
