@@ -261,9 +261,11 @@ module bkw_pm
 
     // Ready only while idle with no power step due, so a transfer never meets a power step. It
     // rises a cycle after a done pulse or an acknowledge edge, so no transfer shares their cycle.
-    maint_ready_d = (state_d == PM_IDLE) && !(maint_valid_i && maint_ready_q) &&
-                    (pwr_ack_d == pwr_req_q) && !req_valid_q && !maint_done_d &&
-                    (pwr_ack_d == pwr_ack_q);
+    // A maintenance request that waited for a sweep goes ahead of a power request that waited
+    // as long.
+    maint_ready_d = (state_d == PM_IDLE) && !(maint_valid_i && maint_ready_q) && !req_valid_q &&
+                    !maint_done_d && (pwr_ack_d == pwr_ack_q) &&
+                    ((pwr_ack_d == pwr_req_q) || (state_q != PM_IDLE && maint_valid_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

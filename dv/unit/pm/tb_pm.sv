@@ -213,6 +213,7 @@ module tb_pm;
     bit first;
     bit req_sampled;
     bit ack_before;
+    m_phase_e phase_before;
 
     active = exp_active();
     off = exp_off();
@@ -221,6 +222,7 @@ module tb_pm;
     req_sampled = m_req_sampled;
     transfer = maint_valid && m_ready;
     ack_before = m_ack;
+    phase_before = m_phase;
     m_done = 0;
 
     // drop positions
@@ -296,8 +298,8 @@ module tb_pm;
     endcase
 
     // Ready only while idle with no power step due
-    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled) && !m_done &&
-        (m_ack == ack_before);
+    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && !m_done && (m_ack == ack_before) &&
+        ((m_ack == req_sampled) || (phase_before != M_IDLE && maint_valid));
     m_accepted = transfer;
     if (transfer) m_req = maint;
     m_req_sampled = pwr_req;
@@ -623,6 +625,41 @@ module tb_pm;
     check(took >= 0, "request after wake served");
   endtask
 
+  // A maintenance request and a power request that both wait for the post-reset sweep are served
+  // maintenance first
+  task automatic case_both_wait();
+    int took;
+    phase_name = "both wait for the sweep";
+    quiet();
+    pwr_req = 1'b0;
+    apply_reset(2);
+    cycles(100);
+    @(negedge clk);
+    pwr_req = 1'b1;
+    maint_valid = 1'b1;
+    maint.op = MAINT_FLUSH_ASID;
+    maint.asid = 16'h0042;
+    took = -1;
+    for (int n = 0; n < SweepCycles && took < 0; n++) begin
+      #1;
+      compare(phase_name);
+      @(posedge clk);
+      if (maint_ready) took = n;
+      @(negedge clk);
+    end
+    maint_valid = 1'b0;
+    #1;
+    compare(phase_name);
+    check(took >= 0 && !pwr_ack && sweep.off == '0, "maintenance accepted before parking");
+    wait_done(2 * DoneBound, took);
+    check(took >= 0 && !pwr_ack, "operation done before the acknowledge");
+    wait_ack(1'b1, 20, took);
+    check(took >= 0, "power request served after the operation");
+    @(negedge clk);
+    pwr_req = 1'b0;
+    wait_ack(1'b0, 2 * SweepCycles, took);
+  endtask
+
   // With the request high as reset ends, the power-down groups stay parked
   task automatic case_pwr_at_reset();
     int took;
@@ -750,6 +787,7 @@ module tb_pm;
     case_reduced();
     case_pairings();
     case_pwr_at_reset();
+    case_both_wait();
     case_reset_mid();
     case_random(150000);
 
