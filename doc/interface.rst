@@ -212,7 +212,7 @@ Entries allocated before the sweep ends write nothing to the swept tables. Those
    * - fence.i
      - invalidates the micro-BTB and the BTB, and clears the indirect tables
 
-The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after the transfer, so entries that commit in the transfer cycle count as earlier ones. Later entries that train before the sweep starts drop their writes to the operation's groups, because the sweep would clear them anyway. The sweep starts eight cycles after the first cycle, counted from the cycle after the transfer, in which the train pointer has reached the recorded position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either. It is also low in the cycle in which ``maint_done_o`` pulses and in the cycle in which ``pwr_ack_o`` changes, and rises in the cycle after. When a maintenance request and a power request both wait for a sweep to end, ``maint_ready_o`` rises in the first cycle after the sweep and the operation runs first.
+The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after the transfer, so entries that commit in the transfer cycle count as earlier ones. The sweep starts eight cycles after the first cycle, counted from the cycle after the transfer, in which the train pointer has reached the recorded position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either. It is also low in the cycle in which ``maint_done_o`` pulses and in the cycle in which ``pwr_ack_o`` changes, and rises in the cycle after. When a maintenance request and a power request both wait for a sweep to end, ``maint_ready_o`` rises in the first cycle after the sweep and the operation runs first.
 
 The recorded allocate position is the allocate pointer in the first cycle after the sweep, so every entry written to the FTQ up to the last sweep cycle drops its writes to the swept groups. Each group keeps its own position, and a later sweep of the group replaces it. A back-end redirect that moves the allocate pointer below a recorded position lowers the position to the new allocate pointer, because entries allocated from there on came after the sweep and train normally.
 

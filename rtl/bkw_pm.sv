@@ -314,12 +314,6 @@ module bkw_pm
   ftq_ptr_t [NumGroups-1:0] drop_pos_q;
   ftq_ptr_t [NumGroups-1:0] drop_pos;
   logic     [NumGroups-1:0] drop_now;
-  logic     [NumGroups-1:0] op_drop;
-
-  // Entries committed after the transfer write nothing to the groups of a pending operation,
-  // because its sweep would clear their writes anyway.
-  assign op_drop = ((req_valid_q || state_q == PM_DRAIN) && past_mark) ? (op_groups & ~off_now) :
-      '0;
 
   always_comb begin
     for (int g = 0; g < NumGroups; g++) begin
@@ -358,7 +352,7 @@ module bkw_pm
     sweep_o = '0;
     sweep_o.active = active_now;
     sweep_o.off = off_now;
-    sweep_o.drop = drop_now | op_drop;
+    sweep_o.drop = drop_now;
     sweep_o.asid_only = asid_only_q;
     sweep_o.asid_hash = asid_hash_q;
     sweep_o.row = row_q;

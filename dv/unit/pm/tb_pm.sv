@@ -186,16 +186,12 @@ module tb_pm;
     return (req.op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups;
   endfunction
 
-  // Entries allocated before a sweep ends, and entries committed after the transfer of a
-  // pending operation, drop their writes to the groups concerned
+  // Entries allocated before a sweep ends drop their writes to the swept groups
   function automatic logic [NumGroups-1:0] exp_drop();
     logic [NumGroups-1:0] drop;
     for (int g = 0; g < NumGroups; g++) begin
       drop[g] = (m_drop_set[g] || m_drop_taking[g]) && train_pos < exp_drop_pos(g);
     end
-    if ((m_accepted && train_pos >= commit_pos) ||
-        (m_phase == M_DRAIN && train_pos >= m_commit_mark))
-      drop |= exp_groups(m_req) & ~exp_off();
     return drop;
   endfunction
 
