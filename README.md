@@ -120,7 +120,7 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 
 - Not built: indirect predictor and return stack. Returns and indirect branches are predicted from the BTB's last target.
 - Maintenance and reduced mode are checked by the unit tests of the sweep controller, the BTB and the micro-BTB only. No top-level test issues a maintenance request or a power request yet, so the drop of late training writes, the TAGE power-down and the wake sweep have not been run with the pipeline, the FTQ and the update engine around them.
-- During a sweep of the BTB group alone (fence.i, flush by ASID) the pipeline skips the early read of the bimodal table as well, and an S2 write in a sweep cycle of the BTB or bimodal group saves initial BTB or bimodal values in place of those its block read. The notes do not settle whether the open bimodal table should still be read and the read values kept.
+- During a sweep of the BTB group alone (fence.i, flush by ASID) the pipeline skips the early read of the bimodal table as well, although that group is open. The notes do not settle whether the bimodal table should still be read then.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
