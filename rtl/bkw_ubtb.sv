@@ -7,12 +7,12 @@ module bkw_ubtb
     parameter type resp_t = bkw_ubtb_resp_t,
     parameter type train_t = bkw_ubtb_train_t
 ) (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  rd_req_t lookup_i,
-    output resp_t   resp_o,
-    input  train_t  train_i,
-    input  logic    flush_i
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  rd_req_t    lookup_i,
+    output resp_t      resp_o,
+    input  train_t     train_i,
+    input  bkw_sweep_t sweep_i
 );
 
   localparam int unsigned Entries = Cfg.ubtb_entries;
@@ -73,6 +73,23 @@ module bkw_ubtb
     resp_o.imli_inc = lookup_info.imli_inc;
   end
 
+  // SWEEP FLUSH
+  // Every cycle of a sweep of the BTB group clears every entry, or for a flush by ASID the
+  // entries with a matching hash. Blocks predicted before the sweep must not refill them, so
+  // the registered training of such an entry is dropped too.
+  logic flush_all;
+  logic flush_asid;
+  logic [Entries-1:0] flush_match;
+
+  assign flush_all  = sweep_i.active[GRP_BTB] && !sweep_i.asid_only;
+  assign flush_asid = sweep_i.active[GRP_BTB] && sweep_i.asid_only;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      flush_match[i] = flush_asid && (key_q[i].asid_hash == sweep_i.asid_hash);
+    end
+  end
+
   // TRAINING REGISTER
   // Training is registered before its lookup to keep the S2 prediction off the
   // write enables, so S0 sees a write two cycles after the S2 block.
@@ -86,7 +103,7 @@ module bkw_ubtb
     if (!rst_ni) begin
       train_valid_q <= 1'b0;
     end else begin
-      train_valid_q <= train_i.valid && !flush_i;
+      train_valid_q <= train_i.valid;
     end
   end
 
@@ -145,6 +162,9 @@ module bkw_ubtb
     victim[victim_q] = 1'b1;
   end
 
+  logic train_dropped;
+
+  assign train_dropped = flush_all || (flush_asid && (train_q.asid_hash == sweep_i.asid_hash));
   assign fill = train_valid_q && train_q.taken && !train_hit;
   assign use_victim = fill && (free == '0);
 
@@ -167,11 +187,13 @@ module bkw_ubtb
     if (!rst_ni) begin
       valid_q  <= '0;
       victim_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_all) begin
       valid_q  <= '0;
       victim_q <= '0;
+    end else if (train_dropped) begin
+      valid_q <= valid_q & ~flush_match & ~clear_en;
     end else begin
-      valid_q <= (valid_q | write_en) & ~clear_en;
+      valid_q <= ((valid_q & ~flush_match) | write_en) & ~clear_en;
       if (use_victim) begin
         victim_q <= victim_q + 1'b1;
       end
@@ -181,12 +203,17 @@ module bkw_ubtb
   // Payload flops have no reset because the valid bits guard every read of them.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Entries; i++) begin
-      if (write_en[i] && !flush_i) begin
+      if (write_en[i] && !train_dropped) begin
         key_q[i]  <= train_key;
         info_q[i] <= train_info;
       end
     end
   end
+
+  // Parking, training and row fields are for the tables
+  logic unused_sweep;
+
+  assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.row};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
