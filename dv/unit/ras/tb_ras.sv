@@ -94,6 +94,7 @@ module tb_ras;
   int cov_full = 0;
   int cov_trap = 0;
   int cov_indcall = 0;
+  int max_live = 0;
 
   function automatic bit live_from(sidx_t index, sidx_t wr, sidx_t oldest);
     return sidx_t'(index - oldest) < sidx_t'(wr - oldest);
@@ -473,6 +474,8 @@ module tb_ras;
     train <= 1'b0;
     m_state  = next;
     m_oldest = exp_train.oldest;
+    if (int'(sidx_t'(m_state.wr - m_oldest)) > max_live)
+      max_live = int'(sidx_t'(m_state.wr - m_oldest));
     @(negedge clk);
     cycle_checks();
     plan_clear();
@@ -869,6 +872,10 @@ module tb_ras;
     set_ops(50, 20, 10, 5);
     set_flow(5, 5, 8, 50, 35);
     run_phase(PhaseCycles);
+    // Slow training keeps the blocks in flight at their bound
+    set_ops(90, 5, 5, 0);
+    set_flow(2, 3, 1, 50, 15);
+    run_phase(PhaseCycles);
     // Many repairs, most with a chained S0 update
     set_ops(35, 35, 10, 5);
     set_flow(5, 20, 30, 80, 45);
@@ -891,10 +898,11 @@ module tb_ras;
              cov_commit_read, cov_wr_wrap, cov_depth_wrap, cov_commit_wrap);
     $display("snapshots freed in their cycle %0d, repairs of the oldest %0d, full %0d, traps %0d",
              cov_snap_freed, cov_oldest_repair, cov_full, cov_trap);
+    $display("most live entries %0d", max_live);
     if (cov_bypass_ret == 0 || cov_bypass_call == 0 || cov_repair_then_pop == 0 ||
         cov_stale_depth == 0 || cov_commit_read == 0 || cov_wr_wrap == 0 ||
         cov_depth_wrap == 0 || cov_commit_wrap == 0 || cov_snap_freed == 0 ||
-        cov_oldest_repair == 0 || cov_full == 0 || cov_trap == 0 || cov_indcall == 0) begin
+        cov_oldest_repair == 0 || cov_full == 0 || cov_trap == 0 || cov_indcall == 0 || max_live < MaxInflight - 1) begin
       failed++;
       $display("FAIL coverage: a scenario did not occur");
     end
