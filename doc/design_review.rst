@@ -28,8 +28,8 @@ First review
    * - R3
      - A call commits and frees its speculative return-stack entry, 64 pushes lap it, and every return above it mispredicts
      - high
-     - Checkpoints hold the stack depth. A top older than the oldest live entry is read from the committed array, and links are followed only between live entries
-     - specification only, the return stack is not built
+     - Checkpoints hold the stack depth. A top is used only while it is live and the depth stored with its entry equals the state's depth. Otherwise the committed array at the depth supplies the return address and no link is followed. The depth check was added when the case was worked through the built stack, because the lapping leaf call reuses the freed entry while that entry is live again
+     - ``unit-ras``, ``top_r3_ras_lap``
    * - R4
      - IMLI updated only by taken branches: a micro-BTB hit on a block whose slot 0 is a not-taken backward branch costs a bubble every iteration
      - high
@@ -44,7 +44,7 @@ First review
      - A taken indirect call that misses the micro-BTB had no target before S2, and a slot-1 indirect behind a taken slot 0 had none at all
      - high
      - The indirect base table is read with the early tables and the tagged tables whenever a slot is indirect
-     - specification only, the indirect predictor is not built
+     - ``unit-ind``, ``top_r6_ind_base``
    * - R7
      - Twenty committed ASID-5 entries wait for training when a flush by ASID 5 sweeps, then fill the BTB with ASID-5 targets
      - high
@@ -102,7 +102,7 @@ Second review
      - A mispredict after the enclosing call has committed restores the committed top of the checkpoint, and the return reads the caller's own return address
      - high
      - Checkpoints hold the speculative depth instead of the committed top. The committed array is indexed by depth modulo 32
-     - specification only, the return stack is not built
+     - ``unit-ras``, ``top_s2_ras_commit``
    * - S3
      - The outcome bit at (PC, j-1) is overwritten by the current outer iteration before j is predicted, so IMLI-OH reads the wrong iteration depending on commit timing
      - medium
