@@ -179,6 +179,14 @@ Connections
      - ``bkw_ras_ckpt_t``
      - pipe, ras
      - return-stack fields of S1's snapshot
+   * - ``ras_s2_snap``
+     - ``bkw_ras_ckpt_t``
+     - pipe, ras
+     - return-stack fields of S2's snapshot
+   * - ``ras_upd_src``
+     - ``bkw_upd_src_t``
+     - pipe, ras
+     - stage whose state is the base of ``hist_upd`` (one-hot ``s2``, ``s1``, ``s0``), given in every cycle. The stack forms a push, a pop and an unchanged state for each of the three bases and this source picks one of them
    * - ``ras_s0_addr``, ``ras_s1_addr``
      - ``vaddr_t``
      - ras, pipe
@@ -199,7 +207,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 
@@ -217,7 +225,7 @@ Ports of each unit
 
 ``bkw_ind``: ``early_rd_i`` (valid when the base is read), ``base_o``, ``rd_i``, ``s2_o``, ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
 
-``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
+``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps, of which the stack takes the valid bit and the operation), ``upd_src_i`` (the stage whose state is the base of ``upd_i``), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``s2_snap_i``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
 

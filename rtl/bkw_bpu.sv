@@ -134,6 +134,8 @@ module bkw_bpu
   logic                                  ind_busy;
   bkw_ras_ckpt_t                         ras_spec;
   bkw_ras_ckpt_t                         ras_s1_snap;
+  bkw_ras_ckpt_t                         ras_s2_snap;
+  bkw_upd_src_t                          ras_upd_src;
   vaddr_t                                ras_s0_addr;
   vaddr_t                                ras_s1_addr;
   bkw_ras_train_t                        ras_train;
@@ -181,6 +183,7 @@ module bkw_bpu
       .spec_i         (spec),
       .leave_i        (leave),
       .hist_upd_o     (hist_upd),
+      .ras_upd_src_o  (ras_upd_src),
       .alloc_ready_i  (alloc_ready),
       .alloc_idx_i    (alloc_idx),
       .ftq_wr_o       (ftq_wr),
@@ -201,6 +204,7 @@ module bkw_bpu
       .ras_s0_addr_i  (ras_s0_addr),
       .ras_s1_snap_o  (ras_s1_snap),
       .ras_s1_addr_i  (ras_s1_addr),
+      .ras_s2_snap_o  (ras_s2_snap),
       .s1_redirect_o  (s1_redirect),
       .s2_redirect_o  (s2_redirect),
       .s0_fire_o      (s0_fire),
@@ -237,10 +241,12 @@ module bkw_bpu
       .rst_ni   (rst_n),
       .repair_i (be_repair),
       .upd_i    (hist_upd),
+      .upd_src_i(ras_upd_src),
       .spec_o   (ras_spec),
       .s0_addr_o(ras_s0_addr),
       .s1_snap_i(ras_s1_snap),
       .s1_addr_o(ras_s1_addr),
+      .s2_snap_i(ras_s2_snap),
       .train_i  (rule_valid),
       .entry_i  (rule_entry),
       .train_o  (ras_train)

@@ -585,6 +585,13 @@ package bkw_pkg;
     bkw_spec_op_t op;
   } bkw_hist_upd_t;
 
+  // Stage whose state is the base of the update, one-hot
+  typedef struct packed {
+    logic s2;
+    logic s1;
+    logic s0;  // also for the vector writes alone
+  } bkw_upd_src_t;
+
   typedef struct packed {
     logic [NumGroups-1:0] active;     // rows are written to their initial state
     logic [NumGroups-1:0] off;        // parked for reduced mode, neither read nor written

@@ -23,6 +23,7 @@ module bkw_pred_pipe
     input  bkw_spec_t                         spec_i,
     input  bkw_leave_t                        leave_i,
     output bkw_hist_upd_t                     hist_upd_o,
+    output bkw_upd_src_t                      ras_upd_src_o,
     input  logic                              alloc_ready_i,
     input  ftq_idx_t                          alloc_idx_i,
     output ftq_wr_t                           ftq_wr_o,
@@ -43,6 +44,7 @@ module bkw_pred_pipe
     input  vaddr_t                            ras_s0_addr_i,
     output bkw_ras_ckpt_t                     ras_s1_snap_o,
     input  vaddr_t                            ras_s1_addr_i,
+    output bkw_ras_ckpt_t                     ras_s2_snap_o,
     output logic                              s1_redirect_o,
     output logic                              s2_redirect_o,
     output logic                              s0_fire_o,
@@ -305,6 +307,7 @@ module bkw_pred_pipe
 
   assign s1_base_hit   = s1_q.ind_base_read && ind_base_i.hit;
   assign ras_s1_snap_o = s1_q.snap.ras;
+  assign ras_s2_snap_o = s2_q.snap.ras;
 
   always_comb begin
     s1_ind_slot[0] = s1_slot[0].valid && is_indirect(s1_slot[0].br_type);
@@ -627,6 +630,13 @@ module bkw_pred_pipe
       default: hist_upd_o = '0;
     endcase
   end
+
+  // The return stack forms the result of every base ahead of this select
+  assign ras_upd_src_o = '{
+          s2: s2_redirect_o,
+          s1: !s2_redirect_o && s1_redirect_o,
+          s0: !s2_redirect_o && !s1_redirect_o
+      };
 
   // PC REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,6 +4,7 @@ module bkw_ras
 #(
     parameter bkw_cfg_t Cfg = BKW_CFG,
     parameter type upd_t = bkw_hist_upd_t,
+    parameter type src_t = bkw_upd_src_t,
     parameter type ckpt_t = bkw_ras_ckpt_t,
     parameter type entry_t = bkw_ftq_entry_t,
     parameter type train_t = bkw_ras_train_t
@@ -15,10 +16,12 @@ module bkw_ras
     input  upd_t   repair_i,   // back-end repair, applied before upd_i
     input  upd_t   upd_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  src_t   upd_src_i,
     output ckpt_t  spec_o,
     output vaddr_t s0_addr_o,
     input  ckpt_t  s1_snap_i,
     output vaddr_t s1_addr_o,
+    input  ckpt_t  s2_snap_i,
     input  logic   train_i,
     // Training reads the block, the outcomes and the return-stack checkpoint of the entry.
     // verilator lint_off UNUSEDSIGNAL
@@ -90,45 +93,104 @@ module bkw_ras
   );
 
   assign current = repair_i.valid ? repair_next : state_q;
+  assign spec_o = current;
+
+  // USABLE TOPS
+  // Every base is checked in parallel. The registered and the repaired state
+  // are checked apart and the repair picks one at the end.
+  logic held_usable;
+  logic repaired_usable;
+  logic snap_usable;
+  logic s2_usable;
+
+  assign held_usable = is_usable(state_q, oldest_q, stack_depth_q[state_q.top]);
+  assign repaired_usable = is_usable(repair_next, oldest_q, stack_depth_q[repair_next.top]);
+  assign snap_usable = is_usable(s1_snap_i, oldest_q, stack_depth_q[s1_snap_i.top]);
+  assign s2_usable = is_usable(s2_snap_i, oldest_q, stack_depth_q[s2_snap_i.top]);
 
   // STEP 1, UPDATE OF THIS CYCLE
-  // Only S0 updates in a repair cycle, and its base is the repaired state, so
-  // its top can be the entry that step 0 writes at the end of the cycle.
+  // The result of a push, a pop and no operation is formed for every base that
+  // the pipeline can pick, from early signals only. The update source and the
+  // operation decide late, so they only select a result.
+  typedef struct packed {
+    ckpt_t hold;
+    ckpt_t push;
+    ckpt_t pop;
+  } result_t;
+
+  function automatic result_t all_ops(ckpt_t base, logic usable, spec_idx_t link);
+    result_t result;
+    result.hold = base;
+    result.push = apply_op(base, 1'b1, 1'b0, usable, link);
+    result.pop  = apply_op(base, 1'b0, 1'b1, usable, link);
+    return result;
+  endfunction
+
+  // S0's base is current. After a repair call its top is the entry that step 0
+  // writes at the end of the cycle, so the link and depth come from the repair.
+  spec_idx_t s0_link;
+  logic s0_usable;
+  result_t s0_result;
+
+  always_comb begin
+    if (repair_push) begin
+      s0_link   = repair_base.top;
+      s0_usable = is_usable(repair_next, oldest_q, repair_push_depth);
+    end else if (repair_i.valid) begin
+      s0_link   = stack_link_q[repair_next.top];
+      s0_usable = repaired_usable;
+    end else begin
+      s0_link   = stack_link_q[state_q.top];
+      s0_usable = held_usable;
+    end
+  end
+
+  assign s0_result = all_ops(current, s0_usable, s0_link);
+
+  // S1 and S2 never update in a repair cycle, because their stages are empty
+  result_t s1_result;
+  result_t s2_result;
+
+  assign s1_result = all_ops(s1_snap_i, snap_usable, stack_link_q[s1_snap_i.top]);
+  assign s2_result = all_ops(s2_snap_i, s2_usable, stack_link_q[s2_snap_i.top]);
+
+  // Late selects
+  result_t picked;
   ckpt_t upd_base;
-  logic upd_bypass;
-  spec_idx_t upd_link;
-  spec_idx_t upd_top_depth;
-  logic upd_usable;
   logic upd_push;
   ckpt_t upd_next;
 
-  assign upd_base = upd_i.base.ras;
-  assign upd_bypass = repair_push && (upd_base.top == repair_base.wr);
-  assign upd_link = upd_bypass ? repair_base.top : stack_link_q[upd_base.top];
-  assign upd_top_depth = upd_bypass ? repair_push_depth : stack_depth_q[upd_base.top];
-  assign upd_usable = is_usable(upd_base, oldest_q, upd_top_depth);
-  assign upd_push = upd_i.valid && upd_i.op.call;
-  assign upd_next = apply_op(upd_base, upd_i.op.call, upd_i.op.ret, upd_usable, upd_link);
+  always_comb begin
+    picked = '0;
+    if (upd_src_i.s0) picked |= s0_result;
+    if (upd_src_i.s1) picked |= s1_result;
+    if (upd_src_i.s2) picked |= s2_result;
+  end
 
-  assign state_d = upd_i.valid ? upd_next : current;
-  assign spec_o = current;
+  always_comb begin
+    if (upd_i.op.call) begin
+      upd_next = picked.push;
+    end else if (upd_i.op.ret) begin
+      upd_next = picked.pop;
+    end else begin
+      upd_next = picked.hold;
+    end
+  end
+
+  assign upd_base = picked.hold;
+  assign upd_push = upd_i.valid && upd_i.op.call;
+  assign state_d  = upd_i.valid ? upd_next : current;
 
   // S0 RETURN ADDRESS
   // The registered state and the repaired state are read in parallel and the
   // repair picks one at the end, which keeps the registered path to one read
   // of the flops. After a repair call the address is the pushed one.
-  logic   held_usable;
   vaddr_t held_addr;
+  vaddr_t repaired_addr;
 
-  assign held_usable = is_usable(state_q, oldest_q, stack_depth_q[state_q.top]);
   assign held_addr = {
     held_usable ? stack_addr_q[state_q.top] : commit_q[commit_idx_t'(state_q.depth)], 1'b0
   };
-
-  logic   repaired_usable;
-  vaddr_t repaired_addr;
-
-  assign repaired_usable = is_usable(repair_next, oldest_q, stack_depth_q[repair_next.top]);
 
   always_comb begin
     if (repair_i.op.call) begin
@@ -143,9 +205,6 @@ module bkw_ras
   assign s0_addr_o = repair_i.valid ? repaired_addr : held_addr;
 
   // S1 RETURN ADDRESS
-  logic snap_usable;
-
-  assign snap_usable = is_usable(s1_snap_i, oldest_q, stack_depth_q[s1_snap_i.top]);
   assign s1_addr_o = {
     snap_usable ? stack_addr_q[s1_snap_i.top] : commit_q[commit_idx_t'(s1_snap_i.depth)], 1'b0
   };
@@ -266,9 +325,20 @@ module bkw_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     repair_i.valid && upd_i.valid |-> upd_i.base.ras == current);
 
+  a_upd_src_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i.valid |-> $onehot(upd_src_i));
+
+  // The source picks the base that the pipeline sends with the update
+  a_upd_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i.valid |-> upd_base == upd_i.base.ras);
+
+  a_repair_from_s0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid && upd_i.valid |-> upd_src_i.s0);
+
   // The entry pushed by the repair is live and at the repaired depth
   a_bypass_usable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i.valid && upd_bypass |-> upd_usable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_i.valid && repair_push |-> s0_usable);
 
   // A push that reached oldest would empty the live range and reuse the entry
   // of the oldest live push.

@@ -17,10 +17,12 @@ module tb_ras;
   logic rst_ni = 1'b0;
   bkw_hist_upd_t repair = '0;
   bkw_hist_upd_t upd = '0;
+  bkw_upd_src_t upd_src = '0;
   bkw_ras_ckpt_t spec;
   vaddr_t s0_addr;
   bkw_ras_ckpt_t s1_snap = '0;
   vaddr_t s1_addr;
+  bkw_ras_ckpt_t s2_snap = '0;
   logic train = 1'b0;
   bkw_ftq_entry_t entry = '0;
   bkw_ras_train_t train_out;
@@ -32,10 +34,12 @@ module tb_ras;
       .rst_ni   (rst_ni),
       .repair_i (repair),
       .upd_i    (upd),
+      .upd_src_i(upd_src),
       .spec_o   (spec),
       .s0_addr_o(s0_addr),
       .s1_snap_i(s1_snap),
       .s1_addr_o(s1_addr),
+      .s2_snap_i(s2_snap),
       .train_i  (train),
       .entry_i  (entry),
       .train_o  (train_out)
@@ -94,6 +98,8 @@ module tb_ras;
   int cov_full = 0;
   int cov_trap = 0;
   int cov_indcall = 0;
+  int cov_from_s1 = 0;
+  int cov_from_s2 = 0;
   int max_live = 0;
 
   function automatic bit live_from(sidx_t index, sidx_t wr, sidx_t oldest);
@@ -372,6 +378,7 @@ module tb_ras;
     bkw_ras_train_t exp_train;
     bkw_ras_ckpt_t next;
     bit pop_of_pushed;
+    logic [2:0] sources;  // S2, S1, S0
 
     repair = bkw_hist_upd_t'(noise());
     upd = bkw_hist_upd_t'(noise());
@@ -380,6 +387,8 @@ module tb_ras;
     train = 1'b0;
     entry = bkw_ftq_entry_t'(noise());
     s1_snap = plan_snap;
+    upd_src = bkw_upd_src_t'($urandom());
+    s2_snap = bkw_ras_ckpt_t'($urandom());
 
     // S1 reads the arrays as they are before this cycle's writes
     exp_s1 = m_return(plan_snap);
@@ -409,6 +418,22 @@ module tb_ras;
       upd.valid = 1'b1;
       upd.base.ras = plan_upd_base;
       upd.op = plan_upd_op;
+
+      // Any stage whose state equals the base can be the source, and S2 always
+      upd_src = '0;
+      if (plan_repair) begin
+        upd_src.s0 = 1'b1;
+      end else begin
+        sources = {1'b1, plan_upd_base == plan_snap, plan_upd_base == current};
+        do begin
+          upd_src = bkw_upd_src_t'(3'b001 << $urandom_range(2));
+        end while ((upd_src & sources) == '0);
+      end
+      if (upd_src.s1) cov_from_s1++;
+      if (upd_src.s2) begin
+        s2_snap = plan_upd_base;
+        cov_from_s2++;
+      end
       pop_of_pushed = plan_repair && plan_repair_block.op.call && plan_upd_op.ret;
       if (pop_of_pushed) cov_bypass_ret++;
       if (plan_repair && plan_repair_block.op.call && plan_upd_op.call) cov_bypass_call++;
@@ -898,11 +923,13 @@ module tb_ras;
              cov_commit_read, cov_wr_wrap, cov_depth_wrap, cov_commit_wrap);
     $display("snapshots freed in their cycle %0d, repairs of the oldest %0d, full %0d, traps %0d",
              cov_snap_freed, cov_oldest_repair, cov_full, cov_trap);
-    $display("most live entries %0d", max_live);
+    $display("most live entries %0d, updates from S1 %0d, from S2 %0d", max_live, cov_from_s1,
+             cov_from_s2);
     if (cov_bypass_ret == 0 || cov_bypass_call == 0 || cov_repair_then_pop == 0 ||
         cov_stale_depth == 0 || cov_commit_read == 0 || cov_wr_wrap == 0 ||
         cov_depth_wrap == 0 || cov_commit_wrap == 0 || cov_snap_freed == 0 ||
-        cov_oldest_repair == 0 || cov_full == 0 || cov_trap == 0 || cov_indcall == 0 || max_live < MaxInflight - 1) begin
+        cov_oldest_repair == 0 || cov_full == 0 || cov_trap == 0 || cov_indcall == 0 ||
+        cov_from_s1 == 0 || cov_from_s2 == 0 || max_live < MaxInflight - 1) begin
       failed++;
       $display("FAIL coverage: a scenario did not occur");
     end
