@@ -634,7 +634,7 @@ module bkw_pred_pipe
   // The return stack forms the result of every base ahead of this select
   assign ras_upd_src_o = '{
           s2: s2_redirect_o,
-          s1: !s2_redirect_o && s1_redirect_o,
+          s1: s1_redirect_o,
           s0: !s2_redirect_o && !s1_redirect_o
       };
 
