@@ -116,13 +116,16 @@ module bkw_ras
     ckpt_t hold;
     ckpt_t push;
     ckpt_t pop;
+    logic [SpecEntries-1:0] push_entry;  // one-hot wr
   } result_t;
 
   function automatic result_t all_ops(ckpt_t base, logic usable, spec_idx_t link);
     result_t result;
     result.hold = base;
     result.push = apply_op(base, 1'b1, 1'b0, usable, link);
-    result.pop  = apply_op(base, 1'b0, 1'b1, usable, link);
+    result.pop = apply_op(base, 1'b0, 1'b1, usable, link);
+    result.push_entry = '0;
+    result.push_entry[base.wr] = 1'b1;
     return result;
   endfunction
 
@@ -294,10 +297,13 @@ module bkw_ras
       stack_link_q[repair_base.wr]  <= repair_base.top;
       stack_depth_q[repair_base.wr] <= repair_push_depth;
     end
-    if (upd_push) begin
-      stack_addr_q[upd_base.wr]  <= upd_i.op.ret_addr[VaW-1:HalfW];
-      stack_link_q[upd_base.wr]  <= upd_base.top;
-      stack_depth_q[upd_base.wr] <= upd_base.depth + spec_idx_t'(1);
+    // The push entry is decoded before the late select
+    for (int unsigned e = 0; e < SpecEntries; e++) begin
+      if (upd_push && picked.push_entry[e]) begin
+        stack_addr_q[e]  <= upd_i.op.ret_addr[VaW-1:HalfW];
+        stack_link_q[e]  <= picked.hold.top;
+        stack_depth_q[e] <= picked.push.depth;
+      end
     end
   end
 
