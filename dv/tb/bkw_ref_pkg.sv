@@ -634,6 +634,10 @@ package bkw_ref_pkg;
       repl[1] = '0;
     endfunction
 
+    // The indirect tables are not modelled here yet, so their sweep has nothing to clear
+    function void init_ind();
+    endfunction
+
     function void init_bim();
       foreach (bim[r]) bim[r] = bim_row_init();
     endfunction
@@ -740,7 +744,6 @@ package bkw_ref_pkg;
 
     // TAGE
     bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
-    bit tage_parked;  // reduced mode requested or active
     tage_state_t tage_state;
 
     // Corrector and IMLI outcome history
@@ -778,7 +781,31 @@ package bkw_ref_pkg;
     bit maint_pending;
     bkw_maint_req_t maint_req;
     longint unsigned maint_mark;
-    bit drop_alloc_before_sweep_end = 1'b1;  // maintenance sweeps only
+    bit drop_alloc_before_sweep_end = 1'b1;  // maintenance and wake sweeps only
+
+    // MAINTENANCE AND REDUCED MODE STATE
+    bkw_sweep_t sweep_seen;
+    bit off_now[NumGroups];
+    bit closed_now[NumGroups];  // swept or parked in this cycle
+    longint closed_at[NumGroups];  // last cycle the group was swept or parked
+    bit was_off[NumGroups];  // parked since the group's last sweep, so its next sweep is a wake
+    bit waking[NumGroups];
+    bit maint_sweeping[NumGroups];
+    bit maint_sweep_seen;  // the pending operation's sweep has started
+    bit r7_armed;  // BTB writes of entries allocated before a flush by ASID ended are due
+    asid_hash_t r7_hash;
+    longint unsigned r7_alloc_limit;
+    longint r7_until;
+    bit kept_way[BKW_CFG.btb_sets][BKW_CFG.btb_ways];  // kept by the last flush by ASID
+    int unsigned maint_sweeps;
+    int unsigned wake_sweeps;
+    int unsigned parkings;
+    int unsigned parked_drops;  // queued tagged writes dropped at parking
+    int unsigned r7_entries;  // taken entries of the flushed hash trained after the flush
+    int unsigned r7_fills_checked;
+    int unsigned maint_untrained;  // committed and untrained entries at acceptance
+    int unsigned maint_untrained_match;  // of them, of the flushed ASID hash
+    int unsigned kept_hits;  // reads that hit a way kept by a flush by ASID
 
     // Results
     longint cycle;
@@ -858,7 +885,15 @@ package bkw_ref_pkg;
       tage_columns_ctr = 0;
       tage_columns_useful = 0;
       tage_columns_aging = 0;
-      tage_parked = 1'b0;
+      maint_sweeps = 0;
+      wake_sweeps = 0;
+      parkings = 0;
+      parked_drops = 0;
+      r7_entries = 0;
+      r7_fills_checked = 0;
+      maint_untrained = 0;
+      maint_untrained_match = 0;
+      kept_hits = 0;
       cycle = 0;
       reset();
     endfunction
@@ -895,6 +930,23 @@ package bkw_ref_pkg;
       end
       last_write_cycle = cycle;
       maint_pending = 1'b0;
+      reset_maint_state();
+    endfunction
+
+    function void reset_maint_state();
+      sweep_seen = '0;
+      foreach (off_now[g]) begin
+        off_now[g] = 1'b0;
+        closed_now[g] = 1'b0;
+        closed_at[g] = -100;
+        was_off[g] = 1'b0;
+        waking[g] = 1'b0;
+        maint_sweeping[g] = 1'b0;
+      end
+      maint_sweep_seen = 1'b0;
+      r7_armed = 1'b0;
+      r7_until = -1;
+      foreach (kept_way[s, w]) kept_way[s][w] = 1'b0;
     endfunction
 
     // REPORTING
@@ -928,6 +980,10 @@ package bkw_ref_pkg;
                taken_slot1, truncations, traps);
       $display("ref: %0d BTB fills, %0d replacements, %0d forwarded, %0d dropped by a sweep",
                btb_fills, btb_replacements, forwarded, dropped_by_sweep);
+      $display("ref: %0d maintenance sweeps, %0d parkings, %0d wake sweeps, %0d tagged writes dropped at parking",
+               maint_sweeps, parkings, wake_sweeps, parked_drops);
+      $display("ref: %0d BTB writes checked against R7, %0d flushed-hash entries trained after the flush",
+               r7_fills_checked, r7_entries);
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
       $display(
@@ -1222,7 +1278,8 @@ package bkw_ref_pkg;
       end
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
-      snap.sc_read = sc_on && !sweep_now[GRP_SC];
+      snap.sc_read = sc_on && !closed_now[GRP_SC];
+      if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
       inflight.push_back(snap);
     endfunction
 
@@ -1258,6 +1315,9 @@ package bkw_ref_pkg;
       int last = inflight.size() - 1;
       bkw_btb_resp_t resp;
       if (!tage_on) return;
+      if (closed_now[GRP_TAGE])
+        mismatch(off_now[GRP_TAGE] ? "late_rd while the TAGE group is parked" :
+                     "late_rd while the TAGE group is swept", -1, rd.pc, 0, 1);
       if (last < 0 || inflight[last].late || inflight[last].cycle >= cycle) begin
         mismatch("late_rd without a block in S1", -1, rd.pc, 1, 0);
         return;
@@ -1347,7 +1407,7 @@ package bkw_ref_pkg;
             entry.meta.sc.slot[s].above)
           sc_thr_late++;
       end
-      if (tage_on && cond != 0 && !snap.late && !tage_parked && swept_at[GRP_TAGE] < snap.cycle - 1)
+      if (tage_on && cond != 0 && !snap.late && closed_at[GRP_TAGE] < snap.cycle - 1)
         mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
@@ -1542,35 +1602,115 @@ package bkw_ref_pkg;
       maint_pending = 1'b1;
       maint_req = req;
       maint_mark = commit_n;
+      maint_sweep_seen = 1'b0;
+      for (longint unsigned n = train_n; n < commit_n; n++) begin
+        maint_untrained++;
+        if (ftq[slot_of(n)].entry.block.asid_hash == asid_hash(req.asid)) maint_untrained_match++;
+      end
     endfunction
 
     function void maint_done();
+      if (!maint_pending) mismatch("maint_done without an accepted operation", -1, '0, 0, 1);
+      else if (!maint_sweep_seen) mismatch("maint_done before the operation swept", -1, '0, 0, 1);
       maint_pending = 1'b0;
     endfunction
 
+    // Groups that an operation reinitializes. The return stack is path state.
     function bit maint_covers(table_grp_e group);
       if (!maint_pending) return 1'b0;
-      if (maint_req.op == MAINT_FLUSH_ALL) return 1'b1;
-      return group == GRP_BTB;
+      if (maint_req.op == MAINT_FLUSH_ALL) return group != GRP_RAS;
+      return group == GRP_BTB || group == GRP_IND;
     endfunction
 
+    function bit group_closed_now(table_grp_e group);
+      return closed_now[group];
+    endfunction
+
+    // First cycle of an operation's sweep. Every entry committed before the operation was
+    // accepted must be trained and its writes landed, and parked groups stay out.
+    function void maint_sweep_begin(bkw_sweep_t state);
+      logic [NumGroups-1:0] want = '0;
+      maint_sweep_seen = 1'b1;
+      maint_sweeps++;
+      for (int g = 0; g < NumGroups; g++)
+      if (maint_covers(table_grp_e'(g)) && !state.off[g]) want[g] = 1'b1;
+      check("sweep.active of the operation", -1, '0, want, state.active);
+      if (state.active[GRP_BTB]) begin
+        check("sweep.asid_only", -1, '0, maint_req.op == MAINT_FLUSH_ASID, state.asid_only);
+        if (maint_req.op == MAINT_FLUSH_ASID)
+          check("sweep.asid_hash", -1, '0, asid_hash(maint_req.asid), state.asid_hash);
+      end
+      if (train_n < maint_mark)
+        mismatch("R7: sweep before the entries committed ahead of the operation trained", -1, '0,
+                 maint_mark, train_n);
+      if (state.active[GRP_BTB] && btb_expected.size() > 0)
+        mismatch("R7: the sweep loses btb_wr of entries committed before the operation",
+                 btb_expected[0].ftq_idx, btb_expected[0].start_pc, btb_expected.size(), 0);
+      if (state.active[GRP_BIM] && bim_expected.size() > 0)
+        mismatch("R7: the sweep loses bim_wr of entries committed before the operation",
+                 bim_expected[0].ftq_idx, bim_expected[0].start_pc, bim_expected.size(), 0);
+      if (state.active[GRP_TAGE])
+        foreach (tage_expected[t])
+        if (tage_expected[t].size() > 0)
+          mismatch("R7: the sweep loses tage_wr of entries committed before the operation",
+                   tage_expected[t][0].ftq_idx, tage_expected[t][0].start_pc, t, 0);
+    endfunction
+
+    // First parked cycle. Queued writes of the parked groups are dropped.
+    function void park(table_grp_e group);
+      if (group == GRP_TAGE) begin
+        parkings++;
+        foreach (tage_expected[t]) parked_drops += tage_expected[t].size();
+        foreach (tage_expected[t]) tage_expected[t].delete();
+        foreach (queue[i]) queue[i].tage = '0;
+      end
+    endfunction
+
+    // Effect of a sweep on the tables, decided from the accepted operation
+    function void sweep_tables(table_grp_e group);
+      bit by_asid = maint_sweeping[group] && maint_req.op == MAINT_FLUSH_ASID;
+      case (group)
+        GRP_BTB: begin
+          if (by_asid) begin
+            tables.flush_btb_asid(asid_hash(maint_req.asid));
+            foreach (kept_way[s, w]) kept_way[s][w] = btb_entry_valid(tables.btb[s][w]);
+          end else begin
+            tables.init_btb();
+            foreach (kept_way[s, w]) kept_way[s][w] = 1'b0;
+          end
+        end
+        GRP_BIM: tables.init_bim();
+        GRP_TAGE: tables.init_tage();
+        GRP_SC: tables.init_sc(cycle);
+        GRP_IND: tables.init_ind();
+        default: ;
+      endcase
+    endfunction
+
+    // Sweep net of this cycle
     function void sweep(bkw_sweep_t state);
+      bit maint_start = 1'b0;
+      sweep_seen = state;
+      for (int g = 0; g < NumGroups; g++)
+      if (state.active[g] && !sweep_now[g] && maint_pending && !was_off[g]) maint_start = 1'b1;
+      if (maint_start && !maint_sweep_seen) maint_sweep_begin(state);
+
       for (int g = 0; g < NumGroups; g++) begin
         bit active = state.active[g];
+        bit off = state.off[g];
+        if (off && active) mismatch($sformatf("group %0d swept and parked at once", g), -1, '0, 0, 1);
+        if (off && !off_now[g]) park(table_grp_e'(g));
         if (active && !sweep_now[g]) begin
           sweep_start[g] = cycle;
-          if (g == GRP_BTB) begin
-            if (maint_pending && maint_req.op == MAINT_FLUSH_ASID)
-              tables.flush_btb_asid(asid_hash(maint_req.asid));
-            else tables.init_btb();
-          end
-          if (g == GRP_BIM) tables.init_bim();
-          if (g == GRP_TAGE) tables.init_tage();
-          if (g == GRP_SC) tables.init_sc(cycle);
+          waking[g] = was_off[g];
+          maint_sweeping[g] = maint_pending && !was_off[g];
+          if (waking[g] && g == GRP_TAGE) wake_sweeps++;
+          sweep_tables(table_grp_e'(g));
         end
+        if (!active && sweep_now[g]) sweep_end(table_grp_e'(g));
         if (active) begin
           swept_at[g] = cycle;
-          if (maint_pending) sweep_last[g] = cycle;
+          if (maint_sweeping[g] || waking[g]) sweep_last[g] = cycle;
           foreach (queue[i]) begin
             if (g == GRP_BTB) queue[i].btb.valid = 1'b0;
             if (g == GRP_BIM) queue[i].bim.valid = 1'b0;
@@ -1583,17 +1723,56 @@ package bkw_ref_pkg;
             tage_state = TageStateInit;
           end
         end
+        if (off) was_off[g] = 1'b1;
+        if (active || off) closed_at[g] = cycle;
         sweep_now[g] = active;
+        off_now[g] = off;
+        closed_now[g] = active || off;
       end
       mark_swept_reads();
+      if (r7_armed && r7_until >= 0 && cycle >= r7_until) r7_armed = 1'b0;
     endfunction
 
+    // The sweep of the group ended in the cycle before. After a flush by ASID, writes of
+    // entries allocated up to now must not fill the flushed hash.
+    function void sweep_end(table_grp_e group);
+      if (waking[group]) was_off[group] = 1'b0;
+      if (maint_sweeping[group] && group == GRP_BTB && maint_req.op == MAINT_FLUSH_ASID) begin
+        r7_armed = 1'b1;
+        r7_hash = asid_hash(maint_req.asid);
+        r7_alloc_limit = alloc_n;
+        r7_until = -1;
+      end
+      waking[group] = 1'b0;
+      maint_sweeping[group] = 1'b0;
+    endfunction
+
+    // The entry at the train pointer writes nothing to the group
     function bit group_dropped(table_grp_e group, ftq_slot_t slot);
-      if (sweep_now[group]) return 1'b1;
+      if (closed_now[group]) return 1'b1;
       if (drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
           slot.alloc_cycle <= sweep_last[group])
         return 1'b1;
       return maint_covers(group) && slot.commit_seq >= maint_mark;
+    endfunction
+
+    // The design's drop decision for the groups the model follows
+    function void check_drop(int idx, vaddr_t pc, table_grp_e group, bit dropped);
+      bit seen = sweep_seen.active[group] || sweep_seen.off[group] || sweep_seen.drop[group];
+      check($sformatf("writes dropped for group %0d", group), idx, pc, dropped, seen);
+    endfunction
+
+    // Reads of the BTB that hit a way kept by a flush by ASID
+    function void note_kept_hits(bkw_rd_req_t rd);
+      logic [BtbSetW-1:0] set = btb_set(rd.pc);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bkw_btb_entry_t entry = tables.btb[set][w];
+        if (kept_way[set][w] && btb_entry_valid(entry) && entry.tag == btb_tag(rd.pc) &&
+            entry.priv == rd.priv && entry.asid_hash == rd.asid_hash) begin
+          kept_hits++;
+          return;
+        end
+      end
     endfunction
 
     // SAVED VALUES KEPT CURRENT
@@ -2065,6 +2244,20 @@ package bkw_ref_pkg;
       end
     endfunction
 
+    // The design's drop decision matches the model's, and the R7 window closes once
+    // an entry allocated after the flush has trained
+    function void train_drop_checks(int idx, ftq_slot_t slot);
+      vaddr_t pc = slot.entry.block.start_pc;
+      check_drop(idx, pc, GRP_BTB, group_dropped(GRP_BTB, slot));
+      check_drop(idx, pc, GRP_BIM, group_dropped(GRP_BIM, slot));
+      if (tage_on) check_drop(idx, pc, GRP_TAGE, group_dropped(GRP_TAGE, slot));
+      if (sc_on) check_drop(idx, pc, GRP_SC, group_dropped(GRP_SC, slot));
+      if (r7_armed && train_n < r7_alloc_limit && slot.entry.block.taken &&
+          slot.entry.block.asid_hash == r7_hash)
+        r7_entries++;
+      if (r7_armed && r7_until < 0 && train_n >= r7_alloc_limit) r7_until = cycle + FirstWrite;
+    endfunction
+
     function void train(bkw_ftq_entry_t seen);
       int idx = slot_of(train_n);
       ftq_slot_t slot = ftq[idx];
@@ -2098,6 +2291,7 @@ package bkw_ref_pkg;
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
       sc_accept(slot.entry, idx);
+      rule_swept = sc_on && group_dropped(GRP_SC, slot);
 
       cond_trained += trained_conds(slot.entry);
       record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
@@ -2106,6 +2300,7 @@ package bkw_ref_pkg;
       btb_dropped = group_dropped(GRP_BTB, slot);
       bim_dropped = group_dropped(GRP_BIM, slot);
       tage_dropped = !tage_on || group_dropped(GRP_TAGE, slot);
+      train_drop_checks(idx, slot);
       if (btb_dropped || bim_dropped || (tage_on && tage_dropped)) dropped_by_sweep++;
       if (!btb_dropped) record.btb = train_btb(slot.entry, 1'b1);
       if (!bim_dropped) record.bim = train_bim(slot.entry, 1'b1);
@@ -2223,6 +2418,8 @@ package bkw_ref_pkg;
         sc_thr_ctr = 0;
         return;
       end
+      if (off_now[GRP_SC] && (seen_sc != '0 || seen_imli != '0))
+        mismatch("sc_wr or imli_wr while the corrector group is parked", ftq_idx, pc, 0, 1);
       if (active && !rule_swept) train_sc(rule_entry, want_sc, want_imli);
 
       for (int t = 0; t < NumScTables; t++)
@@ -2316,6 +2513,13 @@ package bkw_ref_pkg;
       int unsigned duplicates;
       if (sweep_now[GRP_BTB]) return;
       writes++;
+      kept_way[seen.set][seen.way] = 1'b0;
+      if (r7_armed) begin
+        r7_fills_checked++;
+        if (btb_entry_valid(seen.entry) && seen.entry.asid_hash == r7_hash)
+          mismatch("R7: btb_wr fills the flushed ASID hash from an entry allocated before the sweep ended",
+                   -1, '0, 0, seen);
+      end
       if (btb_expected.size() == 0 || cycle < btb_expected[0].cycle + FirstWrite) begin
         mismatch("btb_wr not expected", -1, '0, 0, seen);
       end else begin
@@ -2383,6 +2587,7 @@ package bkw_ref_pkg;
       };
       string name = $sformatf("tage_wr[%0d]", table_idx);
       int number = table_idx + 1;
+      if (off_now[GRP_TAGE]) mismatch({name, " while the TAGE group is parked"}, -1, '0, 0, seen);
       if (sweep_now[GRP_TAGE]) return;
       writes++;
       tage_writes++;

@@ -103,7 +103,6 @@ module bkw_tb_monitor
         model.tage_on = $test$plusargs("tage") || !$isunknown(tage_valid());
         model.sc_on   = $test$plusargs("sc") || !$isunknown(sc_wr_i);
       end
-      model.tage_parked = pwr_req_i || pwr_ack_i;
 
       // SWEEPS AND MAINTENANCE
       model.sweep(sweep_i);

@@ -7,6 +7,27 @@ package bkw_tb_pkg;
 
   localparam int unsigned FtqEntries = BKW_CFG.ftq_entries;
 
+  // MACRO WATCH
+  longint unsigned macro_enables_reduced[NumGroups];  // macro enables while pwr_ack_o is high
+
+  function automatic bit path_has(string path, string part);
+    for (int k = 0; k + part.len() <= path.len(); k++)
+    if (path.substr(k, k + part.len() - 1) == part) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Table group of a macro instance, read from its path, or -1
+  function automatic int macro_group(string path);
+    path = path.tolower();
+    if (path_has(path, "tage")) return GRP_TAGE;
+    if (path_has(path, "btb")) return GRP_BTB;
+    if (path_has(path, "bim")) return GRP_BIM;
+    if (path_has(path, "ind")) return GRP_IND;
+    if (path_has(path, "ras")) return GRP_RAS;
+    if (path_has(path, "sc")) return GRP_SC;
+    return -1;
+  endfunction
+
   // CHECK COUNTERS
   int unsigned checks_passed = 0;
   int unsigned checks_failed = 0;
@@ -1633,6 +1654,7 @@ package bkw_tb_pkg;
     logic           fetch_valid;
     logic           fetch_ready;
     bkw_fetch_t     fetch;
+    logic           maint_valid;
     logic           maint_ready;
     logic           maint_done;
     logic           pwr_ack;
@@ -2004,6 +2026,12 @@ package bkw_tb_pkg;
       versions.delete();
     endfunction
 
+    function void clear_hash(asid_hash_t hash);
+      ubtb_key_t keys[$];
+      foreach (versions[k]) if (k[AsidHashW-1:0] == hash) keys.push_back(k);
+      foreach (keys[i]) versions.delete(keys[i]);
+    endfunction
+
     function void train(bkw_block_t block, int cycle);
       bkw_ubtb_version_t version;
       ubtb_key_t index = key(block.start_pc, block.priv, block.asid_hash);
@@ -2151,7 +2179,8 @@ package bkw_tb_pkg;
           seen.be_redirect.valid;
       history.push_back(now);
       if (history.size() > 3) void'(history.pop_front());
-      if (seen.sweep.active[GRP_BTB]) ubtb.clear();
+      if (seen.sweep.active[GRP_BTB] && seen.sweep.asid_only) ubtb.clear_hash(seen.sweep.asid_hash);
+      else if (seen.sweep.active[GRP_BTB]) ubtb.clear();
 
       if (open && now.disturbed) open_disturbed = 1;
       if (seen.be_redirect.valid) begin
@@ -2474,6 +2503,7 @@ package bkw_tb_pkg;
 
       // Handshakes of the idle partners
       if (seen.pwr_req) pwr_ever = 1;
+      if (seen.maint_valid) maint_ever = 1;
       if (!pwr_ever) check(!seen.pwr_ack, "pwr_ack_o is high without a power request");
       if (!maint_ever) check(!seen.maint_done, "maint_done_o pulses without a request");
       if (seen.since_release < 500)
@@ -2759,24 +2789,320 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
-  // Reduced mode and maintenance are not exercised yet, so both requesters stay idle.
-  class bkw_pwr_ctrl;
-    bit req = 0;
-    function bit drive();
-      return req;
+  // MAINTENANCE AND REDUCED-MODE PARTNERS
+  localparam logic [NumGroups-1:0] PowerGroups = (1 << GRP_TAGE) | (1 << GRP_SC) | (1 << GRP_IND);
+  localparam int MaintDoneLimit = 1100;
+
+  // Post-reset sweep as the partners see it. It runs from the first cycle after reset until
+  // the BTB group is no longer swept.
+  class bkw_reset_sweep;
+    bit running = 0;
+    bit seen_active = 0;
+
+    function void step(bkw_sample_t seen);
+      if (!seen.rst_n || seen.since_release < 2) begin
+        running = 1;
+        seen_active = 0;
+        return;
+      end
+      if (seen.sweep.active[GRP_BTB]) seen_active = 1;
+      else if (seen_active) running = 0;
     endfunction
   endclass
 
+  // Four-phase power controller. It raises pwr_req only after it has seen pwr_ack low and
+  // lowers it only after it has seen pwr_ack high, and checks the acknowledge rules.
+  typedef enum {
+    PWR_IDLE,
+    PWR_ENTER,
+    PWR_REDUCED,
+    PWR_WAKE
+  } pwr_state_e;
+
+  class bkw_pwr_ctrl;
+    bit         req = 0;
+    pwr_state_e state = PWR_IDLE;
+    bkw_reset_sweep reset_sweep = new();
+
+    // Requests from the test, or at random when random_on is set
+    int         entries_wanted = 0;
+    bit         random_on = 0;
+    int         random_pct = 2;  // per mille of cycles in which an idle controller asks
+    int         hold_low = 100;
+    int         hold_high = 1500;
+    int         hold_left = 0;
+
+    // What was seen
+    bit         ack_prev = 0;
+    bit         req_prev = 0;
+    bit         wake_swept = 0;  // the wake sweep ran since pwr_req fell
+    int         wake_last = -1;  // last cycle of the wake sweep
+    int         cycle = 0;
+    int         entries = 0;
+    int         wakes = 0;
+    int         reduced_cycles = 0;
+    int         req_in_sweep = 0;  // raised while a sweep runs
+    int         req_in_reset_sweep = 0;
+    int         req_in_maint = 0;  // raised while an operation is pending
+    int         raised_now = 0;  // raised by raise_now
+    int         req_first_cycle = 0;  // high in the first cycle after reset
+    int         resets_in_handshake = 0;
+    int         resets_in_wake = 0;
+    int         inflight_entries = 0;  // entries with blocks in flight or untrained
+    int         reduced_writes = 0;  // FTQ writes while pwr_ack is high
+    int         ack_rise_cycle = -1;
+
+    function void ask();
+      entries_wanted++;
+    endfunction
+
+    // Raises pwr_req in the next cycle. Only while pwr_ack is low, as in reset.
+    function void raise_now();
+      if (state != PWR_IDLE) return;
+      req   = 1;
+      state = PWR_ENTER;
+      raised_now++;
+    endfunction
+
+    function bit drive();
+      return req;
+    endfunction
+
+    function bit busy();
+      return state != PWR_IDLE || entries_wanted > 0;
+    endfunction
+
+    // Called once per cycle with the sample of the cycle whose inputs were just driven
+    function void observe(bkw_sample_t seen, bit maint_pending);
+      bit in_reset = !seen.rst_n || seen.since_release < 2;
+      bit ack = seen.pwr_ack;
+      logic [NumGroups-1:0] parked = seen.sweep.off & PowerGroups;
+      logic [NumGroups-1:0] closed = (seen.sweep.off | seen.sweep.active) & PowerGroups;
+      cycle++;
+      reset_sweep.step(seen);
+
+      if (in_reset) begin
+        if (state == PWR_REDUCED || state == PWR_ENTER) resets_in_handshake++;
+        if (state == PWR_WAKE) resets_in_wake++;
+        state = req ? PWR_ENTER : PWR_IDLE;
+        wake_swept = 0;
+        ack_prev = 0;
+        req_prev = req;
+        return;
+      end
+      if (seen.since_release == 2 && seen.pwr_req) req_first_cycle++;
+
+      // Acknowledge rules
+      if (reset_sweep.running)
+        check(!ack, "pwr_ack_o is high before the post-reset sweep has ended");
+      if (ack && !ack_prev) begin
+        check(req_prev, "pwr_ack_o rose without a power request");
+        check(!maint_pending, "pwr_ack_o rose while a maintenance operation is pending");
+        check(parked == PowerGroups, $sformatf(
+              "pwr_ack_o rose with the power-down groups not parked (off %b)", seen.sweep.off));
+        ack_rise_cycle = cycle;
+      end
+      if (ack && req_prev)
+        check(parked == PowerGroups, $sformatf(
+              "pwr_ack_o is high with the power-down groups not parked (off %b)", seen.sweep.off));
+      if (ack && !req_prev && wake_last != cycle - 1)
+        check(closed == PowerGroups, $sformatf(
+              "pwr_ack_o is high during wake with a power-down group open (off %b active %b)",
+              seen.sweep.off, seen.sweep.active));
+      if (!ack && ack_prev) begin
+        check(!req_prev, "pwr_ack_o fell while pwr_req_i is high");
+        check(wake_swept, "pwr_ack_o fell without a wake sweep of the power-down groups");
+        check(wake_last >= cycle - 2, $sformatf(
+              "pwr_ack_o fell %0d cycles after the wake sweep ended", cycle - wake_last));
+        wakes++;
+      end
+      if (!ack && !req_prev && !ack_prev)
+        check(parked == '0, $sformatf("groups parked without a power request (off %b)",
+                                      seen.sweep.off));
+
+      // Wake sweep
+      if (!req_prev && ack && (seen.sweep.active & PowerGroups) != '0) begin
+        check((seen.sweep.active & PowerGroups) == PowerGroups, $sformatf(
+              "the wake sweep leaves out a power-down group (active %b)", seen.sweep.active));
+        wake_swept = 1;
+        wake_last  = cycle;
+      end
+      if (ack) reduced_cycles++;
+      if (ack && seen.ftq_wr.valid) reduced_writes++;
+
+      // Handshake of the controller
+      case (state)
+        PWR_IDLE: begin
+          if (!ack && (entries_wanted > 0 || (random_on && $urandom_range(999, 0) < random_pct)))
+          begin
+            if (entries_wanted > 0) entries_wanted--;
+            req   = 1;
+            state = PWR_ENTER;
+            if (|seen.sweep.active) req_in_sweep++;
+            if (reset_sweep.running) req_in_reset_sweep++;
+            if (maint_pending) req_in_maint++;
+          end
+        end
+        PWR_ENTER: begin
+          if (ack) begin
+            entries++;
+            state = PWR_REDUCED;
+            hold_left = $urandom_range(hold_high, hold_low);
+          end
+        end
+        PWR_REDUCED: begin
+          if (hold_left > 0) hold_left--;
+          else begin
+            req = 0;
+            state = PWR_WAKE;
+            wake_swept = 0;
+          end
+        end
+        PWR_WAKE: begin
+          if (!ack) state = PWR_IDLE;
+        end
+      endcase
+      ack_prev = ack;
+      req_prev = seen.pwr_req;
+    endfunction
+  endclass
+
+  // Maintenance requester. It holds maint_valid until the transfer and checks ready and done.
   class bkw_maint_requester;
-    bit valid = 0;
+    bit             valid = 0;
     bkw_maint_req_t request = '0;
+    bkw_maint_req_t queued[$];
+    bit             random_on = 0;
+    int             random_pct = 1;  // per mille of cycles in which an idle requester asks
+    asid_t          random_asids[$];
+
+    bit             pending = 0;  // accepted and not finished
+    int             accepted_at = 0;
+    bkw_maint_req_t running;
+    logic [NumGroups-1:0] swept_groups = '0;  // swept since acceptance
+    int             sweep_last = -1;
+    bit             req_prev = 0;
+    bit             req_prev2 = 0;
+    int             cycle = 0;
+    bkw_reset_sweep reset_sweep = new();
+    logic [NumGroups-1:0] last_swept[3] = '{'0, '0, '0};  // groups swept by the last of each op
+    logic [NumGroups-1:0] reduced_swept = '0;  // swept by operations accepted in reduced mode
+    bit             accepted_reduced = 0;
+
+    // What was seen
+    int             accepted[3] = '{0, 0, 0};
+    int             done[3] = '{0, 0, 0};
+    int             max_latency = 0;
+    int             in_reduced = 0;  // accepted with pwr_ack high
+    int             resets_pending = 0;  // reset while an operation was pending
+    int             first_cycle_requests = 0;  // valid in the first cycle after reset
+    int             waited_on_pwr = 0;  // valid while reduced mode was entered or left
+
+    function void issue(maint_op_e op, asid_t asid = '0);
+      bkw_maint_req_t req;
+      req.op   = op;
+      req.asid = asid;
+      queued.push_back(req);
+    endfunction
+
+    function bit busy();
+      return valid || pending || queued.size() > 0;
+    endfunction
+
     function void drive(output logic maint_valid, output bkw_maint_req_t maint);
+      if (!valid && queued.size() > 0) begin
+        valid   = 1;
+        request = queued.pop_front();
+      end
       maint_valid = valid;
       maint = request;
+    endfunction
+
+    function void random_request();
+      asid_t asid = random_asids.size() > 0 ? random_asids[$urandom_range(
+          random_asids.size() - 1, 0)] : asid_t'($urandom());
+      issue(maint_op_e'($urandom_range(2, 0)), asid);
+    endfunction
+
+    // Called once per cycle with the sample of the cycle whose inputs were just driven
+    function void observe(bkw_sample_t seen);
+      bit in_reset = !seen.rst_n || seen.since_release < 2;
+      bit entering = req_prev && req_prev2 && !seen.pwr_ack;
+      bit leaving = !req_prev && !req_prev2 && seen.pwr_ack;
+      cycle++;
+      reset_sweep.step(seen);
+      if (in_reset) begin
+        if (pending) resets_pending++;
+        pending   = 0;
+        req_prev2 = req_prev;
+        req_prev  = seen.pwr_req;
+        return;
+      end
+      if (seen.since_release == 2 && valid) first_cycle_requests++;
+
+      // Ready only while idle
+      if (seen.maint_ready) begin
+        check(!reset_sweep.running, "maint_ready_o is high during the post-reset sweep");
+        check(!(|seen.sweep.active), "maint_ready_o is high while a sweep runs");
+        check(!pending, "maint_ready_o is high while an operation is pending");
+        check(!entering, "maint_ready_o is high while reduced mode is entered");
+        check(!leaving, "maint_ready_o is high while reduced mode is left");
+      end
+      if (valid && (entering || leaving)) waited_on_pwr++;
+
+      // Done follows the operation's sweep
+      if (pending) begin
+        swept_groups |= seen.sweep.active;
+        if (|seen.sweep.active) sweep_last = cycle;
+      end
+      if (seen.maint_done) begin
+        check(pending, "maint_done_o pulses without an accepted operation");
+        if (pending) begin
+          int latency = cycle - accepted_at;
+          check(swept_groups[GRP_BTB], "maint_done_o before the operation's sweep");
+          check(!(|seen.sweep.active) && sweep_last >= cycle - 2, $sformatf(
+                "maint_done_o %0d cycles after the sweep ended", cycle - sweep_last));
+          check(latency <= MaintDoneLimit, $sformatf(
+                "maint_done_o %0d cycles after acceptance", latency));
+          if (latency > max_latency) max_latency = latency;
+          done[running.op]++;
+          last_swept[running.op] = swept_groups;
+          if (accepted_reduced) reduced_swept |= swept_groups;
+          pending = 0;
+        end
+      end
+      if (pending && cycle - accepted_at > MaintDoneLimit + 10)
+        abort("maint_done_o missing 1,100 cycles after acceptance");
+
+      // Transfer at the next rising edge
+      if (valid && seen.maint_ready) begin
+        pending = 1;
+        running = request;
+        accepted_at = cycle;
+        swept_groups = '0;
+        sweep_last = -1;
+        accepted[request.op]++;
+        accepted_reduced = seen.pwr_ack;
+        if (seen.pwr_ack) in_reduced++;
+        valid = 0;
+      end
+      if (random_on && !busy() && $urandom_range(999, 0) < random_pct) random_request();
+      req_prev2 = req_prev;
+      req_prev  = seen.pwr_req;
+    endfunction
+
+    function int total_accepted();
+      return accepted[0] + accepted[1] + accepted[2];
+    endfunction
+
+    function int total_done();
+      return done[0] + done[1] + done[2];
     endfunction
   endclass
 
   // TESTS
+  typedef class bkw_env;
+
   class bkw_test_knobs;
     rand int unsigned ready_pct;
     rand int unsigned latency_max;
@@ -2801,6 +3127,7 @@ package bkw_tb_pkg;
     bit            switch_ctx    = 0;
     int            reset_at      = -1;  // cycle of a reset in mid-traffic
     bit            unit_reset    = 0;  // the back end keeps its stale indices
+    bit            reset_request = 0;  // set by on_cycle for a reset before the next cycle
     bkw_test_knobs knobs;
 
     function new(string test_name);
@@ -2823,6 +3150,10 @@ package bkw_tb_pkg;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+    endfunction
+
+    // Called every cycle after the sample, to schedule requests and resets
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
     endfunction
   endclass
 
@@ -3291,6 +3622,332 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // MAINTENANCE, REDUCED MODE AND RESET
+  // Each test schedules its requests from the samples and checks at the end that its
+  // scenario took place. A reset of the unit alone is followed by a request on the
+  // maintenance and power ports in the first cycle after reset ends.
+  class bkw_test_pm extends bkw_test;
+    bkw_env    env;
+    int        cycle = 0;
+    int        next_at = 3000;
+    int        issued = 0;
+    bit        reset_done = 0;
+    bit        after_reset_asked = 0;
+    maint_op_e after_reset_op = MAINT_FLUSH_ASID;
+    int        done_before_reset = 0;
+    int        entries_before_reset = 0;
+
+    function new(string name);
+      super.new(name);
+      traps = 1;
+      switch_ctx = 1;
+      trap_gap_low = 300;
+      trap_gap_high = 1500;
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      env = env_now;
+      cycle++;
+      if (reset_done && !after_reset_asked && seen.rst_n && seen.since_release == 1) begin
+        after_reset_asked = 1;
+        env.maint.issue(after_reset_op, env.backend.user_ctx.asid);
+        env.pwr.raise_now();
+      end
+      if (seen.rst_n && seen.since_release >= 2 && env.model != null) step(seen);
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+    endfunction
+
+    function int untrained_committed();
+      int count = 0;
+      foreach (env.scoreboard.alloc[k]) if (env.scoreboard.alloc[k].committed) count++;
+      return count;
+    endfunction
+
+    // An operation goes out once committed entries wait for training, or after a while
+    function bit maint_due(int count);
+      if (issued >= count || env.maint.busy() || cycle < next_at) return 0;
+      return untrained_committed() >= 2 || cycle > next_at + 2000;
+    endfunction
+
+    function void reset_now();
+      reset_request = 1;
+      reset_done = 1;
+      done_before_reset = env.maint.total_done();
+      entries_before_reset = env.pwr.entries;
+    endfunction
+
+    function void check_all_done();
+      check(env.maint.total_accepted() == env.maint.total_done() + env.maint.resets_pending +
+                env.maint.pending, $sformatf("%0d operations accepted, %0d finished, %0d ended by reset",
+                env.maint.total_accepted(), env.maint.total_done(), env.maint.resets_pending));
+    endfunction
+
+    // After the reset, both ports saw a request in the first cycle and both were served
+    function void check_after_reset(bkw_backend backend);
+      check(reset_done, "the mid-test reset did not happen");
+      check(backend.stale_sent > 0, "no stale resolve or commit was sent after the reset");
+      check(env.maint.first_cycle_requests > 0,
+            "no maintenance request in the first cycle after reset");
+      check(env.pwr.req_first_cycle > 0, "no power request in the first cycle after reset");
+      check(env.maint.total_done() > done_before_reset,
+            "the maintenance request after reset did not finish");
+      check(env.pwr.entries > entries_before_reset,
+            "reduced mode was not entered after the reset");
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      check(env != null && env.model != null, "the test never saw the model");
+      check_all_done();
+    endfunction
+  endclass
+
+  class bkw_test_maint_op extends bkw_test_pm;
+    maint_op_e op;
+
+    function new(string name, maint_op_e test_op);
+      super.new(name);
+      op = test_op;
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      if (maint_due(3)) begin
+        env.maint.issue(op, env.backend.user_ctx.asid);
+        issued++;
+        next_at = cycle + 4000;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      logic [NumGroups-1:0] swept = env.maint.last_swept[op];
+      logic [NumGroups-1:0] want = (1 << GRP_BTB) | (1 << GRP_IND);
+      if (op == MAINT_FLUSH_ALL) want |= (1 << GRP_BIM) | (1 << GRP_TAGE) | (1 << GRP_SC);
+      super.final_checks(backend, scoreboard);
+      check(env.maint.done[op] >= 3, $sformatf("%0d of 3 operations finished", env.maint.done[op]));
+      check(swept[GRP_RAS-1:0] == want[GRP_RAS-1:0], $sformatf(
+            "the operation swept groups %b, not %b", swept, want));
+      check(env.model.maint_untrained > 0,
+            "no operation was accepted while committed entries waited for training");
+      check(env.model.dropped_by_sweep > 0, "no entry had its writes dropped by a sweep");
+      if (op == MAINT_FLUSH_ASID) begin
+        check(env.model.maint_untrained_match > 0,
+              "no committed entry of the flushed ASID waited for training at acceptance");
+        check(env.model.r7_entries > 0,
+              "no taken entry of the flushed ASID trained after the flush");
+        check(env.model.kept_hits > 0, "no read hit an entry of another ASID kept by the flush");
+        check(backend.ctx_switches > 0, "no context switch took place");
+      end
+    endfunction
+  endclass
+
+  class bkw_test_pwr_inflight extends bkw_test_pm;
+    int in_flight = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      if (issued < 3 && cycle >= next_at && !env.pwr.busy() && env.scoreboard.alloc.size() > 8)
+      begin
+        env.pwr.ask();
+        env.pwr.hold_low = 1000;
+        env.pwr.hold_high = 2000;
+        in_flight += env.scoreboard.alloc.size();
+        issued++;
+        next_at = cycle + 4500;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(env.pwr.entries >= 3 && env.pwr.wakes >= 3, $sformatf(
+            "%0d entries into reduced mode and %0d wakes, not 3", env.pwr.entries, env.pwr.wakes));
+      check(in_flight > 0, "reduced mode was requested with no block in flight");
+      check(env.pwr.reduced_writes > 200, $sformatf(
+            "only %0d blocks predicted in reduced mode", env.pwr.reduced_writes));
+      check(env.model.wake_sweeps >= 3 && env.model.parkings >= 3, $sformatf(
+            "%0d parkings and %0d wake sweeps", env.model.parkings, env.model.wake_sweeps));
+    endfunction
+  endclass
+
+  class bkw_test_pwr_during_sweep extends bkw_test_pm;
+    bit asked_in_reset_sweep = 0;
+    bit asked_in_maint_sweep = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      if (!asked_in_reset_sweep && seen.since_release == 100) begin
+        env.pwr.ask();
+        env.pwr.hold_low = 300;
+        env.pwr.hold_high = 600;
+        asked_in_reset_sweep = 1;
+      end
+      if (maint_due(1)) begin
+        env.maint.issue(MAINT_FLUSH_ALL);
+        issued++;
+      end
+      if (!asked_in_maint_sweep && env.maint.pending && seen.sweep.active[GRP_BTB] &&
+          seen.sweep.row > 20 && !env.pwr.busy()) begin
+        env.pwr.ask();
+        asked_in_maint_sweep = 1;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(env.pwr.req_in_reset_sweep > 0, "no power request during the post-reset sweep");
+      check(asked_in_maint_sweep && env.pwr.req_in_maint > 0,
+            "no power request during a maintenance sweep");
+      check(env.pwr.entries >= 2 && env.pwr.wakes >= 2, $sformatf(
+            "%0d entries into reduced mode and %0d wakes, not 2", env.pwr.entries, env.pwr.wakes));
+      check(env.maint.done[MAINT_FLUSH_ALL] >= 1, "the flush did not finish");
+    endfunction
+  endclass
+
+  class bkw_test_pwr_during_maint extends bkw_test_pm;
+    bit asked_in_drain = 0;
+    bit pair_sent = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // First a power request while a fence.i drains, then a power and a maintenance request
+    // in the same cycle while idle
+    virtual function void step(bkw_sample_t seen);
+      env.pwr.hold_low  = 300;
+      env.pwr.hold_high = 600;
+      if (issued == 0 && maint_due(1)) begin
+        env.maint.issue(MAINT_FENCE_I);
+        issued++;
+      end
+      if (!asked_in_drain && env.maint.pending && !(|seen.sweep.active) && !env.pwr.busy()) begin
+        env.pwr.ask();
+        asked_in_drain = 1;
+        next_at = cycle + 4000;
+      end
+      if (asked_in_drain && !pair_sent && cycle >= next_at && seen.maint_ready &&
+          !env.maint.busy() && !env.pwr.busy() && !seen.pwr_ack) begin
+        env.maint.issue(MAINT_FLUSH_ALL);
+        env.pwr.raise_now();
+        pair_sent = 1;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(asked_in_drain && env.pwr.req_in_maint > 0,
+            "no power request while an operation waited for training");
+      check(pair_sent, "the power and maintenance requests of one cycle were not sent");
+      check(env.maint.done[MAINT_FLUSH_ALL] >= 1 && env.maint.done[MAINT_FENCE_I] >= 1,
+            "an operation did not finish");
+      check(env.maint.in_reduced == 0, "an operation was accepted in reduced mode");
+      check(env.pwr.entries >= 2 && env.pwr.wakes >= 2, $sformatf(
+            "%0d entries into reduced mode and %0d wakes, not 2", env.pwr.entries, env.pwr.wakes));
+    endfunction
+  endclass
+
+  class bkw_test_maint_in_reduced extends bkw_test_pm;
+    maint_op_e ops[3] = '{MAINT_FLUSH_ALL, MAINT_FLUSH_ASID, MAINT_FENCE_I};
+
+    function new(string name);
+      super.new(name);
+      cycles = 24000;
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      if (cycle == 2000) begin
+        env.pwr.ask();
+        env.pwr.hold_low  = 6000;
+        env.pwr.hold_high = 6000;
+      end
+      if (issued < 3 && seen.pwr_ack && env.pwr.state == PWR_REDUCED && !env.maint.busy()) begin
+        env.maint.issue(ops[issued], env.backend.user_ctx.asid);
+        issued++;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(env.maint.in_reduced >= 3, $sformatf(
+            "%0d operations accepted in reduced mode, not 3", env.maint.in_reduced));
+      check(env.maint.total_done() >= 3, "an operation in reduced mode did not finish");
+      check((env.maint.reduced_swept & PowerGroups) == '0, $sformatf(
+            "an operation in reduced mode swept a parked group (%b)", env.maint.reduced_swept));
+      check(env.maint.reduced_swept[GRP_BTB] && env.maint.reduced_swept[GRP_BIM],
+            "the flush all in reduced mode did not sweep the BTB and bimodal groups");
+      check(env.pwr.wakes >= 1 && env.model.wake_sweeps >= 1, "reduced mode was not left");
+    endfunction
+  endclass
+
+  typedef enum {
+    RESET_IN_MAINT,
+    RESET_IN_PWR,
+    RESET_IN_WAKE
+  } reset_point_e;
+
+  class bkw_test_reset_mid_pm extends bkw_test_pm;
+    reset_point_e point;
+    int           waited = 0;
+
+    function new(string name, reset_point_e reset_point);
+      super.new(name);
+      point = reset_point;
+      unit_reset = 1;
+      cycles = 16000;
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      if (reset_done) return;
+      case (point)
+        RESET_IN_MAINT: begin
+          if (maint_due(1)) begin
+            env.maint.issue(MAINT_FLUSH_ALL);
+            issued++;
+          end
+          if (env.maint.pending && seen.sweep.active[GRP_BTB] && seen.sweep.row > 100) reset_now();
+        end
+        RESET_IN_PWR: begin
+          if (cycle >= 3000 && issued == 0) begin
+            env.pwr.ask();
+            env.pwr.hold_low  = 2000;
+            env.pwr.hold_high = 2000;
+            issued++;
+          end
+          if (seen.pwr_ack && env.pwr.state == PWR_REDUCED && ++waited > 50) reset_now();
+        end
+        default: begin
+          if (cycle >= 3000 && issued == 0) begin
+            env.pwr.ask();
+            env.pwr.hold_low  = 300;
+            env.pwr.hold_high = 300;
+            issued++;
+          end
+          if (env.pwr.state == PWR_WAKE && seen.pwr_ack && seen.sweep.active[GRP_TAGE] &&
+              seen.sweep.row > 100)
+            reset_now();
+        end
+      endcase
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check_after_reset(backend);
+      case (point)
+        RESET_IN_MAINT:
+        check(env.maint.resets_pending > 0, "the reset did not meet a pending operation");
+        RESET_IN_PWR:
+        check(env.pwr.resets_in_handshake > 0, "the reset did not meet the power handshake");
+        default: check(env.pwr.resets_in_wake > 0, "the reset did not meet the wake sweep");
+      endcase
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -3317,6 +3974,16 @@ package bkw_tb_pkg;
       "s3_vector": test = bkw_test_vector::new(name);
       "imli_loop_exit": test = bkw_test_imli_exit::new(name);
       "sc_override": test = bkw_test_sc_override::new(name);
+      "maint_flush_all": test = bkw_test_maint_op::new(name, MAINT_FLUSH_ALL);
+      "maint_flush_asid": test = bkw_test_maint_op::new(name, MAINT_FLUSH_ASID);
+      "maint_fence_i": test = bkw_test_maint_op::new(name, MAINT_FENCE_I);
+      "pwr_inflight": test = bkw_test_pwr_inflight::new(name);
+      "pwr_during_sweep": test = bkw_test_pwr_during_sweep::new(name);
+      "pwr_during_maint": test = bkw_test_pwr_during_maint::new(name);
+      "maint_in_reduced": test = bkw_test_maint_in_reduced::new(name);
+      "reset_mid_maint": test = bkw_test_reset_mid_pm::new(name, RESET_IN_MAINT);
+      "reset_mid_pwr": test = bkw_test_reset_mid_pm::new(name, RESET_IN_PWR);
+      "reset_mid_wake": test = bkw_test_reset_mid_pm::new(name, RESET_IN_WAKE);
       default: test = null;
     endcase
     return test;
@@ -3336,6 +4003,8 @@ package bkw_tb_pkg;
     bkw_pwr_ctrl          pwr;
     bkw_maint_requester   maint;
     bkw_ctx_t             ctx;
+    bkw_ref_pkg::bkw_ref_model model;  // the monitor's model, for the tests' final checks
+    bit                   maint_pwr_random;
 
     function new(bkw_test selected, int seed);
       test = selected;
@@ -3374,6 +4043,39 @@ package bkw_tb_pkg;
       backend.switch_ctx = test.switch_ctx;
       if (test.unit_reset) backend.stale_pct = 60;
       scoreboard = new(backend, test.name);
+
+      // Maintenance and power requests at random times
+      maint_pwr_random = $test$plusargs("maint_pwr");
+      maint.random_on = maint_pwr_random;
+      pwr.random_on = maint_pwr_random;
+      maint.random_asids.push_back(backend.user_ctx.asid);
+      maint.random_asids.push_back(backend.handler_ctx.asid);
+    endfunction
+
+    function void final_checks_pm();
+      if (!maint_pwr_random) return;
+      check(maint.total_done() > 0, "no random maintenance operation finished");
+      check(pwr.wakes > 0, "reduced mode was never entered and left");
+    endfunction
+
+    function void report_pm();
+      string groups[NumGroups] = '{"btb", "bim", "tage", "sc", "ind", "ras"};
+      $display("METRIC maint_accepted %0d %0d %0d", maint.accepted[MAINT_FLUSH_ALL],
+               maint.accepted[MAINT_FLUSH_ASID], maint.accepted[MAINT_FENCE_I]);
+      $display("METRIC maint_done %0d", maint.total_done());
+      $display("METRIC maint_max_latency %0d", maint.max_latency);
+      $display("METRIC maint_in_reduced %0d", maint.in_reduced);
+      $display("METRIC pwr_entries %0d", pwr.entries);
+      $display("METRIC pwr_wakes %0d", pwr.wakes);
+      $display("METRIC pwr_reduced_cycles %0d", pwr.reduced_cycles);
+      $display("METRIC pwr_reduced_ftq_writes %0d", pwr.reduced_writes);
+      foreach (groups[g])
+      $display("METRIC macro_enables_reduced %s %0d", groups[g], macro_enables_reduced[g]);
+      if (model != null) begin
+        $display("METRIC maint_sweeps %0d", model.maint_sweeps);
+        $display("METRIC wake_sweeps %0d", model.wake_sweeps);
+        $display("METRIC r7_fills_checked %0d", model.r7_fills_checked);
+      end
     endfunction
 
     function bit trace_consumed();
@@ -3464,6 +4166,7 @@ package bkw_tb_pkg;
       $display("METRIC restores %0d", scoreboard.restores);
       $display("METRIC restores_late %0d", scoreboard.restores_late);
       $display("METRIC first_write_edge %0d", scoreboard.first_write_since + 1);
+      report_pm();
 
       // Targets are reported and never fail the run
       if (trace_oracle != null) begin

@@ -3,4 +3,5 @@
 bkw_ref_pkg.sv
 bkw_tb_monitor.sv
 bkw_tb_pkg.sv
+bkw_tb_macro_watch.sv
 tb_bpu.sv

@@ -108,9 +108,27 @@ module tb_bpu;
   ))
   else check(0, "the fetch entry was withdrawn or changed before its transfer");
 
-  a_idle_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_req |-> !pwr_ack && !maint_done)
-  else check(0, "pwr_ack_o or maint_done_o is high while both requesters are idle");
+  // REDUCED MODE
+  // Macros of the power-down groups must see no enable while the acknowledge is high. Every
+  // macro instance reports here through the bound watch.
+  bind fakeram7_128x64 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_2048x39 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_256x256 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_256x32 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_256x34 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_64x21 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_64x25 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_64x256 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram7_64x28 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_256x128 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_256x64 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_32x46 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_512x8 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_64x20 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeram_64x22 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
+  bind fakeregfile_128x64 bkw_tb_macro_watch macro_watch (.enable_i(wen_in | ren_in));
+  bind fakeregfile_32x46 bkw_tb_macro_watch macro_watch (.enable_i(wen_in | ren_in));
+  bind fakeregfile_64x64 bkw_tb_macro_watch macro_watch (.enable_i(wen_in | ren_in));
 
   // CLOCK
   initial begin
@@ -132,6 +150,7 @@ module tb_bpu;
     seen.fetch_valid = fetch_valid;
     seen.fetch_ready = fetch_ready;
     seen.fetch = fetch;
+    seen.maint_valid = maint_valid;
     seen.maint_ready = maint_ready;
     seen.maint_done = maint_done;
     seen.pwr_ack = pwr_ack;
@@ -202,6 +221,10 @@ module tb_bpu;
     seen = observe();
     if (trace_on) print_cycle(seen);
     env.scoreboard.step(seen);
+    if (env.model == null) env.model = monitor.model;
+    env.maint.observe(seen);
+    env.pwr.observe(seen, env.maint.pending);
+    test.on_cycle(env, seen);
     env.backend.observe(rst_n && since_release >= 2 && fetch_valid && fetch_ready, fetch);
   endtask
 
@@ -259,6 +282,10 @@ module tb_bpu;
         apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
         reset_due = 1'b0;
       end
+      if (test.reset_request) begin
+        test.reset_request = 1'b0;
+        apply_reset(3 + $urandom_range(4, 0), test.unit_reset);
+      end
       run_cycle(1'b0);
       if (env.trace_consumed()) break;
     end
@@ -274,6 +301,7 @@ module tb_bpu;
     check(env.scoreboard.trains > 100, "fewer than 100 entries trained");
     check(mismatches == 0, $sformatf("the monitor reports %0d mismatches", mismatches));
     test.final_checks(env.backend, env.scoreboard);
+    env.final_checks_pm();
     env.report();
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "test %s failed", name);
