@@ -2820,37 +2820,37 @@ package bkw_tb_pkg;
   } pwr_state_e;
 
   class bkw_pwr_ctrl;
-    bit         req = 0;
+    bit req = 0;
     pwr_state_e state = PWR_IDLE;
     bkw_reset_sweep reset_sweep = new();
 
     // Requests from the test, or at random when random_on is set
-    int         entries_wanted = 0;
-    bit         random_on = 0;
-    int         random_pct = 2;  // per mille of cycles in which an idle controller asks
-    int         hold_low = 100;
-    int         hold_high = 1500;
-    int         hold_left = 0;
+    int entries_wanted = 0;
+    bit random_on = 0;
+    int random_pct = 2;  // per mille of cycles in which an idle controller asks
+    int hold_low = 100;
+    int hold_high = 1500;
+    int hold_left = 0;
 
     // What was seen
-    bit         ack_prev = 0;
-    bit         req_prev = 0;
-    bit         wake_swept = 0;  // the wake sweep ran since pwr_req fell
-    int         wake_last = -1;  // last cycle of the wake sweep
-    int         cycle = 0;
-    int         entries = 0;
-    int         wakes = 0;
-    int         reduced_cycles = 0;
-    int         req_in_sweep = 0;  // raised while a sweep runs
-    int         req_in_reset_sweep = 0;
-    int         req_in_maint = 0;  // raised while an operation is pending
-    int         raised_now = 0;  // raised by raise_now
-    int         req_first_cycle = 0;  // high in the first cycle after reset
-    int         resets_in_handshake = 0;
-    int         resets_in_wake = 0;
-    int         inflight_entries = 0;  // entries with blocks in flight or untrained
-    int         reduced_writes = 0;  // FTQ writes while pwr_ack is high
-    int         ack_rise_cycle = -1;
+    bit ack_prev = 0;
+    bit req_prev = 0;
+    bit wake_swept = 0;  // the wake sweep ran since pwr_req fell
+    int wake_last = -1;  // last cycle of the wake sweep
+    int cycle = 0;
+    int entries = 0;
+    int wakes = 0;
+    int reduced_cycles = 0;
+    int req_in_sweep = 0;  // raised while a sweep runs
+    int req_in_reset_sweep = 0;
+    int req_in_maint = 0;  // raised while an operation is pending
+    int raised_now = 0;  // raised by raise_now
+    int req_first_cycle = 0;  // high in the first cycle after reset
+    int resets_in_handshake = 0;
+    int resets_in_wake = 0;
+    int inflight_entries = 0;  // entries with blocks in flight or untrained
+    int reduced_writes = 0;  // FTQ writes while pwr_ack is high
+    int ack_rise_cycle = -1;
 
     function void ask();
       entries_wanted++;
@@ -2908,7 +2908,9 @@ package bkw_tb_pkg;
       if (ack && !req_prev && wake_last != cycle - 1)
         check(closed == PowerGroups, $sformatf(
               "pwr_ack_o is high during wake with a power-down group open (off %b active %b)",
-              seen.sweep.off, seen.sweep.active));
+              seen.sweep.off,
+              seen.sweep.active
+              ));
       if (!ack && ack_prev) begin
         check(!req_prev, "pwr_ack_o fell while pwr_req_i is high");
         check(wake_swept, "pwr_ack_o fell without a wake sweep of the power-down groups");
@@ -2917,8 +2919,8 @@ package bkw_tb_pkg;
         wakes++;
       end
       if (!ack && !req_prev && !ack_prev)
-        check(parked == '0, $sformatf("groups parked without a power request (off %b)",
-                                      seen.sweep.off));
+        check(parked == '0, $sformatf(
+              "groups parked without a power request (off %b)", seen.sweep.off));
 
       // Wake sweep
       if (!req_prev && ack && (seen.sweep.active & PowerGroups) != '0) begin
@@ -2933,8 +2935,8 @@ package bkw_tb_pkg;
       // Handshake of the controller
       case (state)
         PWR_IDLE: begin
-          if (!ack && (entries_wanted > 0 || (random_on && $urandom_range(999, 0) < random_pct)))
-          begin
+          bit random_ask = random_on && $urandom_range(999, 0) < random_pct;
+          if (!ack && (entries_wanted > 0 || random_ask)) begin
             if (entries_wanted > 0) entries_wanted--;
             req   = 1;
             state = PWR_ENTER;
@@ -2969,34 +2971,34 @@ package bkw_tb_pkg;
 
   // Maintenance requester. It holds maint_valid until the transfer and checks ready and done.
   class bkw_maint_requester;
-    bit             valid = 0;
+    bit valid = 0;
     bkw_maint_req_t request = '0;
     bkw_maint_req_t queued[$];
-    bit             random_on = 0;
-    int             random_pct = 1;  // per mille of cycles in which an idle requester asks
-    asid_t          random_asids[$];
+    bit random_on = 0;
+    int random_pct = 1;  // per mille of cycles in which an idle requester asks
+    asid_t random_asids[$];
 
-    bit             pending = 0;  // accepted and not finished
-    int             accepted_at = 0;
+    bit pending = 0;  // accepted and not finished
+    int accepted_at = 0;
     bkw_maint_req_t running;
     logic [NumGroups-1:0] swept_groups = '0;  // swept since acceptance
-    int             sweep_last = -1;
-    bit             req_prev = 0;
-    bit             req_prev2 = 0;
-    int             cycle = 0;
+    int sweep_last = -1;
+    bit req_prev = 0;
+    bit req_prev2 = 0;
+    int cycle = 0;
     bkw_reset_sweep reset_sweep = new();
     logic [NumGroups-1:0] last_swept[3] = '{'0, '0, '0};  // groups swept by the last of each op
     logic [NumGroups-1:0] reduced_swept = '0;  // swept by operations accepted in reduced mode
-    bit             accepted_reduced = 0;
+    bit accepted_reduced = 0;
 
     // What was seen
-    int             accepted[3] = '{0, 0, 0};
-    int             done[3] = '{0, 0, 0};
-    int             max_latency = 0;
-    int             in_reduced = 0;  // accepted with pwr_ack high
-    int             resets_pending = 0;  // reset while an operation was pending
-    int             first_cycle_requests = 0;  // valid in the first cycle after reset
-    int             waited_on_pwr = 0;  // valid while reduced mode was entered or left
+    int accepted[3] = '{0, 0, 0};
+    int done[3] = '{0, 0, 0};
+    int max_latency = 0;
+    int in_reduced = 0;  // accepted with pwr_ack high
+    int resets_pending = 0;  // reset while an operation was pending
+    int first_cycle_requests = 0;  // valid in the first cycle after reset
+    int waited_on_pwr = 0;  // valid while reduced mode was entered or left
 
     function void issue(maint_op_e op, asid_t asid = '0);
       bkw_maint_req_t req;
@@ -3019,9 +3021,8 @@ package bkw_tb_pkg;
     endfunction
 
     function void random_request();
-      asid_t asid = random_asids.size() > 0 ? random_asids[$urandom_range(
-          random_asids.size() - 1, 0)] : asid_t'($urandom());
-      issue(maint_op_e'($urandom_range(2, 0)), asid);
+      int pick = $urandom_range(random_asids.size() - 1, 0);
+      issue(maint_op_e'($urandom_range(2, 0)), random_asids[pick]);
     endfunction
 
     // Called once per cycle with the sample of the cycle whose inputs were just driven
@@ -3628,13 +3629,13 @@ package bkw_tb_pkg;
   // maintenance and power ports in the first cycle after reset ends.
   class bkw_test_pm extends bkw_test;
     bkw_env    env;
-    int        cycle = 0;
-    int        next_at = 3000;
-    int        issued = 0;
-    bit        reset_done = 0;
-    bit        after_reset_asked = 0;
-    maint_op_e after_reset_op = MAINT_FLUSH_ASID;
-    int        done_before_reset = 0;
+    int        cycle                = 0;
+    int        next_at              = 3000;
+    int        issued               = 0;
+    bit        reset_done           = 0;
+    bit        after_reset_asked    = 0;
+    maint_op_e after_reset_op       = MAINT_FLUSH_ASID;
+    int        done_before_reset    = 0;
     int        entries_before_reset = 0;
 
     function new(string name);
@@ -3679,9 +3680,15 @@ package bkw_tb_pkg;
     endfunction
 
     function void check_all_done();
-      check(env.maint.total_accepted() == env.maint.total_done() + env.maint.resets_pending +
-                env.maint.pending, $sformatf("%0d operations accepted, %0d finished, %0d ended by reset",
-                env.maint.total_accepted(), env.maint.total_done(), env.maint.resets_pending));
+      check(
+          env.maint.total_accepted() == env.maint.total_done() + env.maint.resets_pending +
+                env.maint.pending,
+          $sformatf(
+          "%0d operations accepted, %0d finished, %0d ended by reset",
+          env.maint.total_accepted(),
+          env.maint.total_done(),
+          env.maint.resets_pending
+          ));
     endfunction
 
     // After the reset, both ports saw a request in the first cycle and both were served
@@ -3693,8 +3700,7 @@ package bkw_tb_pkg;
       check(env.pwr.req_first_cycle > 0, "no power request in the first cycle after reset");
       check(env.maint.total_done() > done_before_reset,
             "the maintenance request after reset did not finish");
-      check(env.pwr.entries > entries_before_reset,
-            "reduced mode was not entered after the reset");
+      check(env.pwr.entries > entries_before_reset, "reduced mode was not entered after the reset");
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
@@ -3752,7 +3758,7 @@ package bkw_tb_pkg;
       if (issued < 3 && cycle >= next_at && !env.pwr.busy() && env.scoreboard.alloc.size() > 8)
       begin
         env.pwr.ask();
-        env.pwr.hold_low = 1000;
+        env.pwr.hold_low  = 1000;
         env.pwr.hold_high = 2000;
         in_flight += env.scoreboard.alloc.size();
         issued++;
@@ -3990,6 +3996,8 @@ package bkw_tb_pkg;
   endfunction
 
   // ENVIRONMENT
+  typedef bkw_ref_pkg::bkw_ref_model bkw_model_t;
+
   class bkw_env;
     bkw_test              test;
     bkw_rng               rng;
@@ -4003,7 +4011,8 @@ package bkw_tb_pkg;
     bkw_pwr_ctrl          pwr;
     bkw_maint_requester   maint;
     bkw_ctx_t             ctx;
-    bkw_ref_pkg::bkw_ref_model model;  // the monitor's model, for the tests' final checks
+
+    bkw_model_t           model;  // the monitor's model, for the tests' final checks
     bit                   maint_pwr_random;
 
     function new(bkw_test selected, int seed);
