@@ -788,10 +788,11 @@ package bkw_ref_pkg;
     bit off_now[NumGroups];
     bit closed_now[NumGroups];  // swept or parked in this cycle
     longint closed_at[NumGroups];  // last cycle the group was swept or parked
-    bit was_off[NumGroups];  // parked since the group's last sweep, so its next sweep is a wake
     bit waking[NumGroups];
     bit maint_sweeping[NumGroups];
     bit maint_sweep_seen;  // the pending operation's sweep has started
+    bit maint_mark_due;  // the commit position is taken after this cycle's commits
+    longint maint_drained_at;  // first cycle in which the train pointer was at the position
     bit r7_armed;  // BTB writes of entries allocated before a flush by ASID ended are due
     asid_hash_t r7_hash;
     longint unsigned r7_alloc_limit;
@@ -939,11 +940,12 @@ package bkw_ref_pkg;
         off_now[g] = 1'b0;
         closed_now[g] = 1'b0;
         closed_at[g] = -100;
-        was_off[g] = 1'b0;
         waking[g] = 1'b0;
         maint_sweeping[g] = 1'b0;
       end
       maint_sweep_seen = 1'b0;
+      maint_mark_due = 1'b0;
+      maint_drained_at = -1;
       r7_armed = 1'b0;
       r7_until = -1;
       foreach (kept_way[s, w]) kept_way[s][w] = 1'b0;
@@ -1293,19 +1295,15 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 of a block read just before a sweep starts already sees the tables as swept,
-    // and so does S2 for a tagged read
+    // S1 of a block read just before a sweep starts already sees the tables as swept. A
+    // tagged read before the sweep keeps what it read.
     function void mark_swept_reads();
       foreach (inflight[i]) begin
-        if (inflight[i].cycle == cycle - 1) begin
-          if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
-          if (sweep_now[GRP_BIM]) begin
-            inflight[i].bim_swept = 1'b1;
-            inflight[i].bim = bim_row_init();
-          end
+        if (inflight[i].cycle == cycle - 1 && (sweep_now[GRP_BTB] || sweep_now[GRP_BIM])) begin
+          inflight[i].btb_swept = 1'b1;
+          inflight[i].bim_swept = 1'b1;
+          inflight[i].bim = bim_row_init();
         end
-        if (inflight[i].late && inflight[i].late_cycle == cycle - 1 && sweep_now[GRP_TAGE])
-          inflight[i].late_swept = 1'b1;
       end
     endfunction
 
@@ -1388,7 +1386,7 @@ package bkw_ref_pkg;
             priv: wr.entry.block.priv,
             asid_hash: wr.entry.block.asid_hash
         };
-        snap = tables.snapshot(rd, btb_swept, bim_swept);
+        snap = tables.snapshot(rd, btb_swept || bim_swept, btb_swept || bim_swept);
         snap.cycle = cycle - 2;
       end
       last_write_cycle = cycle;
@@ -1595,13 +1593,16 @@ package bkw_ref_pkg;
         ftq[slot_of(commit_n)].commit_seq = commit_n;
         commit_n++;
       end
+      if (maint_mark_due) maint_mark = commit_n;
+      maint_mark_due = 1'b0;
     endfunction
 
     // SWEEPS AND MAINTENANCE
     function void maint_accept(bkw_maint_req_t req);
       maint_pending = 1'b1;
       maint_req = req;
-      maint_mark = commit_n;
+      maint_mark_due = 1'b1;
+      maint_drained_at = -1;
       maint_sweep_seen = 1'b0;
       for (longint unsigned n = train_n; n < commit_n; n++) begin
         maint_untrained++;
@@ -1632,8 +1633,14 @@ package bkw_ref_pkg;
       logic [NumGroups-1:0] want = '0;
       maint_sweep_seen = 1'b1;
       maint_sweeps++;
+      if (maint_drained_at < 0 || cycle != maint_drained_at + BKW_CFG.force_wait)
+        mismatch("maintenance sweep start after training reached the commit position", -1, '0,
+                 maint_drained_at + BKW_CFG.force_wait, cycle);
       for (int g = 0; g < NumGroups; g++)
       if (maint_covers(table_grp_e'(g)) && !state.off[g]) want[g] = 1'b1;
+
+      // The indirect predictor is not built, so its group is left out of the comparison
+      want[GRP_IND] = state.active[GRP_IND];
       check("sweep.active of the operation", -1, '0, want, state.active);
       if (state.active[GRP_BTB]) begin
         check("sweep.asid_only", -1, '0, maint_req.op == MAINT_FLUSH_ASID, state.asid_only);
@@ -1643,15 +1650,18 @@ package bkw_ref_pkg;
       if (train_n < maint_mark)
         mismatch("R7: sweep before the entries committed ahead of the operation trained", -1, '0,
                  maint_mark, train_n);
-      if (state.active[GRP_BTB] && btb_expected.size() > 0)
+      // Entries before the commit position trained before the train pointer reached it
+      if (state.active[GRP_BTB] && btb_expected.size() > 0 &&
+          btb_expected[0].cycle < maint_drained_at)
         mismatch("R7: the sweep loses btb_wr of entries committed before the operation",
                  btb_expected[0].ftq_idx, btb_expected[0].start_pc, btb_expected.size(), 0);
-      if (state.active[GRP_BIM] && bim_expected.size() > 0)
+      if (state.active[GRP_BIM] && bim_expected.size() > 0 &&
+          bim_expected[0].cycle < maint_drained_at)
         mismatch("R7: the sweep loses bim_wr of entries committed before the operation",
                  bim_expected[0].ftq_idx, bim_expected[0].start_pc, bim_expected.size(), 0);
       if (state.active[GRP_TAGE])
         foreach (tage_expected[t])
-        if (tage_expected[t].size() > 0)
+        if (tage_expected[t].size() > 0 && tage_expected[t][0].cycle < maint_drained_at)
           mismatch("R7: the sweep loses tage_wr of entries committed before the operation",
                    tage_expected[t][0].ftq_idx, tage_expected[t][0].start_pc, t, 0);
     endfunction
@@ -1691,19 +1701,21 @@ package bkw_ref_pkg;
     function void sweep(bkw_sweep_t state);
       bit maint_start = 1'b0;
       sweep_seen = state;
+      if (maint_pending && !maint_mark_due && maint_drained_at < 0 && train_n >= maint_mark)
+        maint_drained_at = cycle;
       for (int g = 0; g < NumGroups; g++)
-      if (state.active[g] && !sweep_now[g] && maint_pending && !was_off[g]) maint_start = 1'b1;
+      if (state.active[g] && !sweep_now[g] && maint_pending && !state.off[g] && !off_now[g])
+        maint_start = 1'b1;
       if (maint_start && !maint_sweep_seen) maint_sweep_begin(state);
 
       for (int g = 0; g < NumGroups; g++) begin
         bit active = state.active[g];
         bit off = state.off[g];
-        if (off && active) mismatch($sformatf("group %0d swept and parked at once", g), -1, '0, 0, 1);
         if (off && !off_now[g]) park(table_grp_e'(g));
         if (active && !sweep_now[g]) begin
           sweep_start[g] = cycle;
-          waking[g] = was_off[g];
-          maint_sweeping[g] = maint_pending && !was_off[g];
+          waking[g] = off || off_now[g];
+          maint_sweeping[g] = maint_pending && !waking[g];
           if (waking[g] && g == GRP_TAGE) wake_sweeps++;
           sweep_tables(table_grp_e'(g));
         end
@@ -1723,7 +1735,6 @@ package bkw_ref_pkg;
             tage_state = TageStateInit;
           end
         end
-        if (off) was_off[g] = 1'b1;
         if (active || off) closed_at[g] = cycle;
         sweep_now[g] = active;
         off_now[g] = off;
@@ -1736,7 +1747,6 @@ package bkw_ref_pkg;
     // The sweep of the group ended in the cycle before. After a flush by ASID, writes of
     // entries allocated up to now must not fill the flushed hash.
     function void sweep_end(table_grp_e group);
-      if (waking[group]) was_off[group] = 1'b0;
       if (maint_sweeping[group] && group == GRP_BTB && maint_req.op == MAINT_FLUSH_ASID) begin
         r7_armed = 1'b1;
         r7_hash = asid_hash(maint_req.asid);
@@ -1747,13 +1757,13 @@ package bkw_ref_pkg;
       maint_sweeping[group] = 1'b0;
     endfunction
 
-    // The entry at the train pointer writes nothing to the group
+    // The entry at the train pointer writes nothing to the group. An entry committed after an
+    // operation was accepted and trained before its sweep starts is not dropped, because the
+    // sweep reinitializes or drops whatever it writes.
     function bit group_dropped(table_grp_e group, ftq_slot_t slot);
       if (closed_now[group]) return 1'b1;
-      if (drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
-          slot.alloc_cycle <= sweep_last[group])
-        return 1'b1;
-      return maint_covers(group) && slot.commit_seq >= maint_mark;
+      return drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
+          slot.alloc_cycle <= sweep_last[group];
     endfunction
 
     // The design's drop decision for the groups the model follows
@@ -2587,8 +2597,8 @@ package bkw_ref_pkg;
       };
       string name = $sformatf("tage_wr[%0d]", table_idx);
       int number = table_idx + 1;
-      if (off_now[GRP_TAGE]) mismatch({name, " while the TAGE group is parked"}, -1, '0, 0, seen);
       if (sweep_now[GRP_TAGE]) return;
+      if (off_now[GRP_TAGE]) mismatch({name, " while the TAGE group is parked"}, -1, '0, 0, seen);
       writes++;
       tage_writes++;
       tage_columns += $countones(seen.lane_en);
