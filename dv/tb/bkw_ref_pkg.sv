@@ -72,6 +72,7 @@ package bkw_ref_pkg;
 
   typedef struct {
     bkw_bim_wr_t wr;
+    bit          blind;     // the block read no bimodal row
     longint      cycle;
     int unsigned ftq_idx;
     vaddr_t      start_pc;
@@ -134,6 +135,7 @@ package bkw_ref_pkg;
     longint          alloc_cycle;
     longint unsigned commit_seq;
     longint          patch_from[3];
+    bit              bim_unread;  // predicted while the BTB or bimodal group was swept
   } ftq_slot_t;
 
   // Table write as it landed
@@ -795,7 +797,7 @@ package bkw_ref_pkg;
     longint maint_drained_at;  // first cycle in which the train pointer was at the position
     bit r7_armed;  // BTB writes of entries allocated before a flush by ASID ended are due
     asid_hash_t r7_hash;
-    longint unsigned r7_alloc_limit;
+    longint r7_sweep_last;  // entries allocated up to this cycle must not fill the hash
     longint r7_until;
     bit kept_way[BKW_CFG.btb_sets][BKW_CFG.btb_ways];  // kept by the last flush by ASID
     int unsigned maint_sweeps;
@@ -911,7 +913,7 @@ package bkw_ref_pkg;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
       foreach (ftq[i])
-      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}};
+      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}, bim_unread: 0};
       landed.delete();
       alloc_n = 0;
       issue_n = 0;
@@ -1228,7 +1230,10 @@ package bkw_ref_pkg;
         bit oh_j1;
         bit sc_dir;
         if (!slot.valid) continue;
-        oh_j = tables.oh_at(imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli), snap.cycle);
+        // The outcome history belongs to the corrector group and is not read while the group
+        // is swept or parked
+        oh_j = snap.sc_read &&
+            tables.oh_at(imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli), snap.cycle);
         oh_j1 = entry.ckpt.imli_vec[imli_vec_index(pc, slot.off[3:1])];
         entry.meta.sc.slot[s].oh_j = oh_j;
         entry.meta.sc.slot[s].oh_j1 = oh_j1;
@@ -1416,6 +1421,7 @@ package bkw_ref_pkg;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
+      ftq[idx].bim_unread = snap.bim_swept;
       ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.cycle);
       ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
       ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
@@ -1750,7 +1756,7 @@ package bkw_ref_pkg;
       if (maint_sweeping[group] && group == GRP_BTB && maint_req.op == MAINT_FLUSH_ASID) begin
         r7_armed = 1'b1;
         r7_hash = asid_hash(maint_req.asid);
-        r7_alloc_limit = alloc_n;
+        r7_sweep_last = sweep_last[group];
         r7_until = -1;
       end
       waking[group] = 1'b0;
@@ -2262,10 +2268,11 @@ package bkw_ref_pkg;
       check_drop(idx, pc, GRP_BIM, group_dropped(GRP_BIM, slot));
       if (tage_on) check_drop(idx, pc, GRP_TAGE, group_dropped(GRP_TAGE, slot));
       if (sc_on) check_drop(idx, pc, GRP_SC, group_dropped(GRP_SC, slot));
-      if (r7_armed && train_n < r7_alloc_limit && slot.entry.block.taken &&
+      if (r7_armed && slot.alloc_cycle <= r7_sweep_last && slot.entry.block.taken &&
           slot.entry.block.asid_hash == r7_hash)
         r7_entries++;
-      if (r7_armed && r7_until < 0 && train_n >= r7_alloc_limit) r7_until = cycle + FirstWrite;
+      if (r7_armed && r7_until < 0 && slot.alloc_cycle > r7_sweep_last)
+        r7_until = cycle + FirstWrite;
     endfunction
 
     function void train(bkw_ftq_entry_t seen);
@@ -2329,7 +2336,8 @@ package bkw_ref_pkg;
         btb_expected.push_back('{wr: record.btb, blind: btb_blind, cycle: cycle, ftq_idx: idx,
                                start_pc: pc});
       if (record.bim.valid)
-        bim_expected.push_back('{wr: record.bim, cycle: cycle, ftq_idx: idx, start_pc: pc});
+        bim_expected.push_back('{wr: record.bim, blind: slot.bim_unread, cycle: cycle, ftq_idx: idx,
+                               start_pc: pc});
       for (int t = 0; t < TageTables; t++)
       if (record.tage[t].valid)
         tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], blind: tage_blinds[t],
@@ -2428,8 +2436,13 @@ package bkw_ref_pkg;
         sc_thr_ctr = 0;
         return;
       end
-      if (off_now[GRP_SC] && (seen_sc != '0 || seen_imli != '0))
-        mismatch("sc_wr or imli_wr while the corrector group is parked", ftq_idx, pc, 0, 1);
+      if (off_now[GRP_SC]) begin
+        logic [NumScTables-1:0][1:0] enables;
+        foreach (enables[t, lane]) enables[t][lane] = seen_sc[t][lane].en;
+        if (enables != '0 || seen_imli.en != '0)
+          mismatch("sc_wr or imli_wr while the corrector group is parked", ftq_idx, pc, 0,
+                   {enables, seen_imli.en});
+      end
       if (active && !rule_swept) train_sc(rule_entry, want_sc, want_imli);
 
       for (int t = 0; t < NumScTables; t++)
@@ -2565,7 +2578,7 @@ package bkw_ref_pkg;
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
-      exp_bim_t expected = '{wr: '0, cycle: 0, ftq_idx: -1, start_pc: '0};
+      exp_bim_t expected = '{wr: '0, blind: 0, cycle: 0, ftq_idx: -1, start_pc: '0};
       if (sweep_now[GRP_BIM]) return;
       writes++;
       if (bim_expected.size() == 0 || cycle < bim_expected[0].cycle + FirstWrite) begin
@@ -2581,7 +2594,7 @@ package bkw_ref_pkg;
                 expected.wr.data[lane], seen.data[lane]);
       end
       if (!tables.bim_write_changes(seen))
-        unchanged_write("bim_wr", expected.ftq_idx, expected.start_pc, seen, 1'b0);
+        unchanged_write("bim_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
       note_landed(GRP_BIM, 0, '0, seen, '0);
       tables.write_bim(seen);
     endfunction

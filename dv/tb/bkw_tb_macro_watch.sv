@@ -18,12 +18,12 @@ module bkw_tb_macro_watch
 
   // ENABLES IN REDUCED MODE
   always @(posedge tb_bpu.clk)
-    if (tb_bpu.rst_n && tb_bpu.pwr_ack === 1'b1 && enable_i === 1'b1 && group >= 0)
+    if (tb_bpu.rst_n && tb_bpu.macros_down === 1'b1 && enable_i === 1'b1 && group >= 0)
       macro_enables_reduced[group]++;
 
   a_parked_macro_idle :
   assert property (@(posedge tb_bpu.clk) disable iff (!tb_bpu.rst_n)
-    !(tb_bpu.pwr_ack && power_down && enable_i))
+    !(tb_bpu.macros_down && power_down && enable_i))
   else check(0, $sformatf("%m: a powered-down macro is enabled while pwr_ack_o is high"));
 
 endmodule

@@ -2792,6 +2792,14 @@ package bkw_tb_pkg;
 
   // MAINTENANCE AND REDUCED-MODE PARTNERS
   localparam logic [NumGroups-1:0] PowerGroups = (1 << GRP_TAGE) | (1 << GRP_SC) | (1 << GRP_IND);
+
+  // The indirect group is judged once the design sweeps or parks it. The indirect predictor is
+  // not built yet, and its group then stays idle.
+  bit ind_group_seen = 0;
+
+  function automatic logic [NumGroups-1:0] power_groups();
+    return ind_group_seen ? PowerGroups : PowerGroups & ~(NumGroups'(1) << GRP_IND);
+  endfunction
   localparam int MaintDoneLimit = 1100;
 
   // Post-reset sweep as the partners see it. It runs from the first cycle after reset until
@@ -2852,6 +2860,7 @@ package bkw_tb_pkg;
     int inflight_entries = 0;  // entries with blocks in flight or untrained
     int reduced_writes = 0;  // FTQ writes while pwr_ack is high
     int ack_rise_cycle = -1;
+    int req_raised_at = -1;  // first cycle in which the present request is driven
 
     function void ask();
       entries_wanted++;
@@ -2860,8 +2869,9 @@ package bkw_tb_pkg;
     // Raises pwr_req in the next cycle. Only while pwr_ack is low, as in reset.
     function void raise_now();
       if (state != PWR_IDLE) return;
-      req   = 1;
+      req = 1;
       state = PWR_ENTER;
+      req_raised_at = cycle + 1;
       raised_now++;
     endfunction
 
@@ -2874,11 +2884,18 @@ package bkw_tb_pkg;
     endfunction
 
     // Called once per cycle with the sample of the cycle whose inputs were just driven
-    function void observe(bkw_sample_t seen, bit maint_pending);
+    // maint_pending: an operation was pending before this cycle. maint_waiting_since: cycle in
+    // which the waiting maintenance request was first driven, or -1.
+    function void observe(bkw_sample_t seen, bit maint_pending, int maint_waiting_since);
       bit in_reset = !seen.rst_n || seen.since_release < 2;
       bit ack = seen.pwr_ack;
-      logic [NumGroups-1:0] parked = seen.sweep.off & PowerGroups;
-      logic [NumGroups-1:0] closed = (seen.sweep.off | seen.sweep.active) & PowerGroups;
+      logic [NumGroups-1:0] groups;
+      logic [NumGroups-1:0] parked;
+      logic [NumGroups-1:0] closed;
+      if (seen.sweep.active[GRP_IND] || seen.sweep.off[GRP_IND]) ind_group_seen = 1;
+      groups = power_groups();
+      parked = seen.sweep.off & groups;
+      closed = (seen.sweep.off | seen.sweep.active) & groups;
       cycle++;
       reset_sweep.step(seen);
 
@@ -2899,15 +2916,17 @@ package bkw_tb_pkg;
       if (ack && !ack_prev) begin
         check(req_prev, "pwr_ack_o rose without a power request");
         check(!maint_pending, "pwr_ack_o rose while a maintenance operation is pending");
-        check(parked == PowerGroups, $sformatf(
+        check(maint_waiting_since < 0 || maint_waiting_since > req_raised_at,
+              "pwr_ack_o rose before a maintenance request that waited at least as long");
+        check(parked == groups, $sformatf(
               "pwr_ack_o rose with the power-down groups not parked (off %b)", seen.sweep.off));
         ack_rise_cycle = cycle;
       end
       if (ack && req_prev)
-        check(parked == PowerGroups, $sformatf(
+        check(parked == groups, $sformatf(
               "pwr_ack_o is high with the power-down groups not parked (off %b)", seen.sweep.off));
       if (ack && !req_prev && wake_last != cycle - 1)
-        check(closed == PowerGroups, $sformatf(
+        check(closed == groups, $sformatf(
               "pwr_ack_o is high during wake with a power-down group open (off %b active %b)",
               seen.sweep.off,
               seen.sweep.active
@@ -2924,8 +2943,8 @@ package bkw_tb_pkg;
               "groups parked without a power request (off %b)", seen.sweep.off));
 
       // Wake sweep
-      if (!req_prev && ack && (seen.sweep.active & PowerGroups) != '0) begin
-        check((seen.sweep.active & PowerGroups) == PowerGroups, $sformatf(
+      if (!req_prev && ack && (seen.sweep.active & groups) != '0) begin
+        check((seen.sweep.active & groups) == groups, $sformatf(
               "the wake sweep leaves out a power-down group (active %b)", seen.sweep.active));
         wake_swept = 1;
         wake_last  = cycle;
@@ -2939,8 +2958,9 @@ package bkw_tb_pkg;
           bit random_ask = random_on && $urandom_range(999, 0) < random_pct;
           if (!ack && (entries_wanted > 0 || random_ask)) begin
             if (entries_wanted > 0) entries_wanted--;
-            req   = 1;
+            req = 1;
             state = PWR_ENTER;
+            req_raised_at = cycle + 1;
             if (|seen.sweep.active) req_in_sweep++;
             if (reset_sweep.running) req_in_reset_sweep++;
             if (maint_pending) req_in_maint++;
@@ -2980,6 +3000,8 @@ package bkw_tb_pkg;
     asid_t random_asids[$];
 
     bit pending = 0;  // accepted and not finished
+    bit pending_before = 0;  // pending before the present sample
+    int waiting_since = -1;  // cycle in which the waiting request was first driven
     int accepted_at = 0;
     bkw_maint_req_t running;
     logic [NumGroups-1:0] swept_groups = '0;  // swept since acceptance
@@ -3014,8 +3036,9 @@ package bkw_tb_pkg;
 
     function void drive(output logic maint_valid, output bkw_maint_req_t maint);
       if (!valid && queued.size() > 0) begin
-        valid   = 1;
+        valid = 1;
         request = queued.pop_front();
+        waiting_since = cycle + 1;
       end
       maint_valid = valid;
       maint = request;
@@ -3032,6 +3055,7 @@ package bkw_tb_pkg;
       bit entering = req_prev && req_prev2 && !seen.pwr_ack;
       bit leaving = !req_prev && !req_prev2 && seen.pwr_ack;
       cycle++;
+      pending_before = pending;
       reset_sweep.step(seen);
       if (in_reset) begin
         if (pending) resets_pending++;
@@ -3087,6 +3111,7 @@ package bkw_tb_pkg;
         accepted_reduced = seen.pwr_ack;
         if (seen.pwr_ack) in_reduced++;
         valid = 0;
+        waiting_since = -1;
       end
       if (random_on && !busy() && $urandom_range(999, 0) < random_pct) random_request();
       req_prev2 = req_prev;

@@ -109,8 +109,18 @@ module tb_bpu;
   else check(0, "the fetch entry was withdrawn or changed before its transfer");
 
   // REDUCED MODE
-  // Macros of the power-down groups must see no enable while the acknowledge is high. Every
-  // macro instance reports here through the bound watch.
+  // The parked groups' macros are down from the rise of the acknowledge until the first cycle
+  // of the wake sweep, and must see no enable then. Every macro instance checks this through
+  // the bound watch.
+  logic macros_down;
+  logic wake_seen;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) wake_seen <= 1'b0;
+    else wake_seen <= pwr_ack && (wake_seen || dut.sweep.active[GRP_TAGE]);
+
+  assign macros_down = pwr_ack && !wake_seen && !dut.sweep.active[GRP_TAGE];
+
   bind fakeram7_128x64 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
   bind fakeram7_2048x39 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
   bind fakeram7_256x256 bkw_tb_macro_watch macro_watch (.enable_i(ce_in));
@@ -223,7 +233,7 @@ module tb_bpu;
     env.scoreboard.step(seen);
     if (env.model == null) env.model = monitor.model;
     env.maint.observe(seen);
-    env.pwr.observe(seen, env.maint.pending);
+    env.pwr.observe(seen, env.maint.pending_before, env.maint.waiting_since);
     test.on_cycle(env, seen);
     env.backend.observe(rst_n && since_release >= 2 && fetch_valid && fetch_ready, fetch);
   endtask
