@@ -2443,7 +2443,8 @@ package bkw_ref_pkg;
           mismatch("sc_wr or imli_wr while the corrector group is parked", ftq_idx, pc, 0,
                    {enables, seen_imli.en});
       end
-      if (active && !rule_swept) train_sc(rule_entry, want_sc, want_imli);
+      // The rule stage writes nothing from the first parked cycle on
+      if (active && !rule_swept && !off_now[GRP_SC]) train_sc(rule_entry, want_sc, want_imli);
 
       for (int t = 0; t < NumScTables; t++)
       for (int lane = 0; lane < 2; lane++) begin

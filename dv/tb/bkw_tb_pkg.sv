@@ -3001,6 +3001,7 @@ package bkw_tb_pkg;
 
     bit pending = 0;  // accepted and not finished
     bit pending_before = 0;  // pending before the present sample
+    int waiting_before = -1;  // waiting_since before the present sample
     int waiting_since = -1;  // cycle in which the waiting request was first driven
     int accepted_at = 0;
     bkw_maint_req_t running;
@@ -3056,6 +3057,7 @@ package bkw_tb_pkg;
       bit leaving = !req_prev && !req_prev2 && seen.pwr_ack;
       cycle++;
       pending_before = pending;
+      waiting_before = waiting_since;
       reset_sweep.step(seen);
       if (in_reset) begin
         if (pending) resets_pending++;

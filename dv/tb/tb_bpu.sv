@@ -233,7 +233,7 @@ module tb_bpu;
     env.scoreboard.step(seen);
     if (env.model == null) env.model = monitor.model;
     env.maint.observe(seen);
-    env.pwr.observe(seen, env.maint.pending_before, env.maint.waiting_since);
+    env.pwr.observe(seen, env.maint.pending_before, env.maint.waiting_before);
     test.on_cycle(env, seen);
     env.backend.observe(rst_n && since_release >= 2 && fetch_valid && fetch_ready, fetch);
   endtask
