@@ -2807,15 +2807,22 @@ package bkw_tb_pkg;
   class bkw_reset_sweep;
     bit running = 0;
     bit seen_active = 0;
+    int cycle = 0;
+    int last_cycle = -1;
 
     function void step(bkw_sample_t seen);
+      cycle++;
       if (!seen.rst_n || seen.since_release < 2) begin
         running = 1;
         seen_active = 0;
         return;
       end
-      if (seen.sweep.active[GRP_BTB]) seen_active = 1;
-      else if (seen_active) running = 0;
+      if (running && seen.sweep.active[GRP_BTB]) begin
+        seen_active = 1;
+        last_cycle  = cycle;
+      end else if (seen_active) begin
+        running = 0;
+      end
     endfunction
   endclass
 
@@ -2861,6 +2868,7 @@ package bkw_tb_pkg;
     int reduced_writes = 0;  // FTQ writes while pwr_ack is high
     int ack_rise_cycle = -1;
     int req_raised_at = -1;  // first cycle in which the present request is driven
+    bit parked_at_reset = 0;  // pwr_req_i high in the last cycle of reset
 
     function void ask();
       entries_wanted++;
@@ -2900,6 +2908,7 @@ package bkw_tb_pkg;
       reset_sweep.step(seen);
 
       if (in_reset) begin
+        parked_at_reset = seen.pwr_req;
         if (state == PWR_REDUCED || state == PWR_ENTER) resets_in_handshake++;
         if (state == PWR_WAKE) resets_in_wake++;
         state = req ? PWR_ENTER : PWR_IDLE;
@@ -2914,6 +2923,11 @@ package bkw_tb_pkg;
       if (reset_sweep.running)
         check(!ack, "pwr_ack_o is high before the post-reset sweep has ended");
       if (ack && !ack_prev) begin
+        if (parked_at_reset)
+          check(cycle == reset_sweep.last_cycle + 1, $sformatf(
+                "pwr_ack_o rose %0d cycles after the post-reset sweep of groups parked at reset",
+                cycle - reset_sweep.last_cycle));
+        parked_at_reset = 0;
         check(req_prev, "pwr_ack_o rose without a power request");
         check(!maint_pending, "pwr_ack_o rose while a maintenance operation is pending");
         check(maint_waiting_since < 0 || maint_waiting_since > req_raised_at,
@@ -2934,7 +2948,7 @@ package bkw_tb_pkg;
       if (!ack && ack_prev) begin
         check(!req_prev, "pwr_ack_o fell while pwr_req_i is high");
         check(wake_swept, "pwr_ack_o fell without a wake sweep of the power-down groups");
-        check(wake_last >= cycle - 2, $sformatf(
+        check(wake_last == cycle - 1, $sformatf(
               "pwr_ack_o fell %0d cycles after the wake sweep ended", cycle - wake_last));
         wakes++;
       end
@@ -3078,7 +3092,7 @@ package bkw_tb_pkg;
         if (pending) begin
           int latency = cycle - accepted_at;
           check(swept_groups[GRP_BTB], "maint_done_o before the operation's sweep");
-          check(!(|seen.sweep.active) && sweep_last >= cycle - 2, $sformatf(
+          check(!(|seen.sweep.active) && sweep_last == cycle - 1, $sformatf(
                 "maint_done_o %0d cycles after the sweep ended", cycle - sweep_last));
           check(latency <= MaintDoneLimit, $sformatf(
                 "maint_done_o %0d cycles after acceptance", latency));
