@@ -1100,12 +1100,13 @@ module tb_ref_model;
     expect_eq("vector writes of both slots", op.vec_en, 2'b11);
     expect_eq("slot 1 vector index", op.vec_idx[1], 4'd4);
 
-    // An unread corrector leaves lane, sum and flag at zero and keeps the outcome bits
+    // An unread corrector leaves lane, sum and flag at zero, reads no outcome history bit of its
+    // closed group and keeps the j-1 bit of the snapshot
     snap.sc_read = 1'b0;
     model.predict(snap, entry, op);
     expect_eq("unread", entry.meta.sc.read, 0);
     expect_eq("unread slot 0", entry.meta.sc.slot[0], bkw_sc_slot_meta_t'{used: 1'b0, lane: 2'b00, sum: 10'sd0,
-              above: 1'b0, oh_j: 1'b1, oh_j1: 1'b1});
+              above: 1'b0, oh_j: 1'b0, oh_j1: 1'b1});
     expect_eq("unread taken", entry.block.taken, 0);
 
     // Without the tagged read the slot does not use it
