@@ -119,7 +119,13 @@ The immediate-training model leaves untrained the trace records that the design 
 Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
 
 - Not built: indirect predictor and return stack. Returns and indirect branches are predicted from the BTB's last target.
-- Maintenance and reduced mode are checked by the unit tests of the sweep controller, the BTB and the micro-BTB only. No top-level test issues a maintenance request or a power request yet, so the drop of late training writes, the TAGE power-down and the wake sweep have not been run with the pipeline, the FTQ and the update engine around them.
+- Maintenance and reduced mode have ten directed top-level tests and three random lines with `+maint_pwr`, which issue operations and power requests at random times (the other random lines leave both ports idle). Only `top_pwr_during_sweep` passes. The other twelve are listed `known` and fail on four findings, each with its case for the designers:
+  - A block that fires from S1 in the first cycle of a maintenance sweep of the BTB group still uses the BTB ways it read before the sweep, and the block in S2 is written with its saved BTB and bimodal values cleared (prediction note, Sweeps, says the S1 block sees no valid way and the S2 block keeps what it read).
+  - S0 reads the IMLI outcome history while the corrector group is parked or swept, and writes what it reads into the j-1 vector. The model reads nothing from a closed group.
+  - In reduced mode a maintenance sweep starts nine cycles after training reaches the recorded commit position, not eight.
+  - When a maintenance request and a power request both wait for the post-reset sweep, reduced mode is entered first and the operation runs in reduced mode.
+- The drop of late training writes (R7) is checked by the model in every run: the flush by ASID test trains taken entries of the flushed hash after the sweep and sees none of their fills. An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash can survive the flush.
+- A BTB-only sweep (fence.i, or the 1,024 cycles of a flush by ASID) keeps the bimodal group open, but blocks fired during it read no bimodal row and see initial lanes. Their bimodal training then starts from those lanes and can rewrite trained counters. In `top_maint_flush_asid` 10 of these writes, over three flushes, left the row unchanged. The ones that change a counter are not counted.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
@@ -128,7 +134,7 @@ Each line is a missed target, a feature not yet built, or a weakness found by a 
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.7 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
 - The corrector's threshold is read in the cycle S1 fires. Taking it one cycle later would change at most two threshold flags per top-level test, so the tests barely check that timing.
-- The reference model clears the corrector tables in the first cycle of a sweep, while the design clears them row by row. The two differ only for a read during a sweep of the corrector group alone, which needs reduced mode.
+- The reference model clears the corrector tables in the first cycle of a sweep, while the design clears them row by row. The two would differ only for a read during a sweep of the corrector group, and the model reads nothing from the group then.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing. The corrector reads its tables at training and has no such exception.
 - A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
 - Timing meets 2.5 ns by synthesis's layout estimate with 98 ps to spare (`make synth`), and edits have moved that margin by up to 70 ps between runs. The worst paths run from the resolve port into the registered back-end repair (98 ps, which the j-1 vector writes of the repair joined), from the BTB macro output through slot selection and the S1 prediction into the history registers (98 ps) and into the tagged read address (107 ps), from the resolve port into the history registers (114 ps), and from the FTQ entries to the fetch port (122 ps). A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
