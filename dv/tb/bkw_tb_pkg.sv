@@ -2792,6 +2792,7 @@ package bkw_tb_pkg;
 
   // MAINTENANCE AND REDUCED-MODE PARTNERS
   localparam logic [NumGroups-1:0] PowerGroups = (1 << GRP_TAGE) | (1 << GRP_SC) | (1 << GRP_IND);
+  localparam int MaintDoneLimit = 1100;
 
   // The indirect group is judged once the design sweeps or parks it. The indirect predictor is
   // not built yet, and its group then stays idle.
@@ -2800,7 +2801,6 @@ package bkw_tb_pkg;
   function automatic logic [NumGroups-1:0] power_groups();
     return ind_group_seen ? PowerGroups : PowerGroups & ~(NumGroups'(1) << GRP_IND);
   endfunction
-  localparam int MaintDoneLimit = 1100;
 
   // Post-reset sweep as the partners see it. It runs from the first cycle after reset until
   // the BTB group is no longer swept.
@@ -2860,13 +2860,10 @@ package bkw_tb_pkg;
     int req_in_sweep = 0;  // raised while a sweep runs
     int req_in_reset_sweep = 0;
     int req_in_maint = 0;  // raised while an operation is pending
-    int raised_now = 0;  // raised by raise_now
     int req_first_cycle = 0;  // high in the first cycle after reset
     int resets_in_handshake = 0;
     int resets_in_wake = 0;
-    int inflight_entries = 0;  // entries with blocks in flight or untrained
     int reduced_writes = 0;  // FTQ writes while pwr_ack is high
-    int ack_rise_cycle = -1;
     int req_raised_at = -1;  // first cycle in which the present request is driven
     bit parked_at_reset = 0;  // pwr_req_i high in the last cycle of reset
 
@@ -2880,7 +2877,6 @@ package bkw_tb_pkg;
       req = 1;
       state = PWR_ENTER;
       req_raised_at = cycle + 1;
-      raised_now++;
     endfunction
 
     function bit drive();
@@ -2891,9 +2887,10 @@ package bkw_tb_pkg;
       return state != PWR_IDLE || entries_wanted > 0;
     endfunction
 
-    // Called once per cycle with the sample of the cycle whose inputs were just driven
-    // maint_pending: an operation was pending before this cycle. maint_waiting_since: cycle in
-    // which the waiting maintenance request was first driven, or -1.
+    // Called once per cycle with the sample of the cycle whose inputs were just driven.
+    // maint_pending tells that an operation was pending before this cycle, and
+    // maint_waiting_since gives the cycle in which the waiting maintenance request was first
+    // driven, or -1.
     function void observe(bkw_sample_t seen, bit maint_pending, int maint_waiting_since);
       bit in_reset = !seen.rst_n || seen.since_release < 2;
       bit ack = seen.pwr_ack;
@@ -2923,10 +2920,9 @@ package bkw_tb_pkg;
       if (reset_sweep.running)
         check(!ack, "pwr_ack_o is high before the post-reset sweep has ended");
       if (ack && !ack_prev) begin
+        int lag = cycle - reset_sweep.last_cycle;
         if (parked_at_reset)
-          check(cycle == reset_sweep.last_cycle + 1, $sformatf(
-                "pwr_ack_o rose %0d cycles after the post-reset sweep of groups parked at reset",
-                cycle - reset_sweep.last_cycle));
+          check(lag == 1, $sformatf("pwr_ack_o rose %0d cycles after the post-reset sweep", lag));
         parked_at_reset = 0;
         check(req_prev, "pwr_ack_o rose without a power request");
         check(!maint_pending, "pwr_ack_o rose while a maintenance operation is pending");
@@ -2934,17 +2930,13 @@ package bkw_tb_pkg;
               "pwr_ack_o rose before a maintenance request that waited at least as long");
         check(parked == groups, $sformatf(
               "pwr_ack_o rose with the power-down groups not parked (off %b)", seen.sweep.off));
-        ack_rise_cycle = cycle;
       end
       if (ack && req_prev)
         check(parked == groups, $sformatf(
               "pwr_ack_o is high with the power-down groups not parked (off %b)", seen.sweep.off));
       if (ack && !req_prev && wake_last != cycle - 1)
         check(closed == groups, $sformatf(
-              "pwr_ack_o is high during wake with a power-down group open (off %b active %b)",
-              seen.sweep.off,
-              seen.sweep.active
-              ));
+              "pwr_ack_o is high in the wake with a group open (closed %b)", closed));
       if (!ack && ack_prev) begin
         check(!req_prev, "pwr_ack_o fell while pwr_req_i is high");
         check(wake_swept, "pwr_ack_o fell without a wake sweep of the power-down groups");
@@ -4125,6 +4117,8 @@ package bkw_tb_pkg;
       $display("METRIC pwr_wakes %0d", pwr.wakes);
       $display("METRIC pwr_reduced_cycles %0d", pwr.reduced_cycles);
       $display("METRIC pwr_reduced_ftq_writes %0d", pwr.reduced_writes);
+      $display("METRIC pwr_requests_in_sweep %0d", pwr.req_in_sweep);
+      $display("METRIC maint_waits_on_pwr %0d", maint.waited_on_pwr);
       foreach (groups[g])
       $display("METRIC macro_enables_reduced %s %0d", groups[g], macro_enables_reduced[g]);
       if (model != null) begin
