@@ -212,7 +212,7 @@ Entries allocated before the sweep ends write nothing to the swept tables. Those
    * - fence.i
      - invalidates the micro-BTB and the BTB, and clears the indirect tables
 
-The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after acceptance. The sweep starts eight cycles after the first cycle in which the train pointer equals that position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either.
+The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after the transfer, so entries that commit in the transfer cycle count as earlier ones. The sweep starts eight cycles after the first cycle, counted from the cycle after the transfer, in which the train pointer has reached the recorded position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either. It is also low in the cycle in which ``maint_done_o`` pulses and in the cycle in which ``pwr_ack_o`` changes, and rises in the cycle after. When a maintenance request and a power request both wait for a sweep to end, ``maint_ready_o`` rises in the first cycle after the sweep and the operation runs first.
 
 The recorded allocate position is the allocate pointer in the first cycle after the sweep, so every entry written to the FTQ up to the last sweep cycle drops its writes to the swept groups. Each group keeps its own position, and a later sweep of the group replaces it. A back-end redirect that moves the allocate pointer below a recorded position lowers the position to the new allocate pointer, because entries allocated from there on came after the sweep and train normally.
 
@@ -227,7 +227,7 @@ Reduced mode
 
 A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops and keep their contents in simulation, which the wake sweep overwrites.
 
-The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The three groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep. The three groups stay marked as parked (``sweep.off``) through the wake sweep as well, and the mark clears with the acknowledge. Entries allocated before the wake sweep ends drop their writes to the three groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
+The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The three groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the three groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the three groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
 
 Meeting requests
 ----------------

@@ -28,16 +28,13 @@ module bkw_pm
                                                  (NumGroups'(1) << GRP_BIM) |
                                                  (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC);
-  localparam logic [NumGroups-1:0] PowerGroups = BuiltGroups & ((NumGroups'(1) << GRP_TAGE) |
-                                                                (NumGroups'(1) << GRP_SC) |
-                                                                (NumGroups'(1) << GRP_IND));
-  localparam logic [NumGroups-1:0] FlushAllGroups = BuiltGroups & ((NumGroups'(1) << GRP_BTB) |
-                                                                   (NumGroups'(1) << GRP_BIM) |
-                                                                   (NumGroups'(1) << GRP_TAGE) |
-                                                                   (NumGroups'(1) << GRP_SC) |
-                                                                   (NumGroups'(1) << GRP_IND));
-  localparam logic [NumGroups-1:0] TargetGroups = BuiltGroups & ((NumGroups'(1) << GRP_BTB) |
-                                                                 (NumGroups'(1) << GRP_IND));
+  localparam logic [NumGroups-1:0] PowerGroups = (NumGroups'(1) << GRP_TAGE) |
+                                                 (NumGroups'(1) << GRP_SC) |
+                                                 (NumGroups'(1) << GRP_IND);
+  localparam logic [NumGroups-1:0] TargetGroups = (NumGroups'(1) << GRP_BTB) |
+                                                  (NumGroups'(1) << GRP_IND);
+  localparam logic [NumGroups-1:0] FlushAllGroups = PowerGroups | TargetGroups |
+                                                    (NumGroups'(1) << GRP_BIM);
   localparam logic [SweepRowW-1:0] LastRow = '1;
 
   // A record formed in cycle e lands by e+8. The train pointer reaches the recorded commit
@@ -85,8 +82,24 @@ module bkw_pm
     end
   end
 
-  // The request is sampled also during reset, like the context, so the post-reset sweep knows
-  // in its first cycle whether the power-down groups stay parked.
+  // The commit position is the commit pointer in the cycle after the transfer, so entries that
+  // commit in the transfer cycle come before the operation.
+  ftq_ptr_t commit_pos_q;
+  ftq_ptr_t commit_pos;
+
+  assign commit_pos = req_valid_q ? commit_ptr_i : commit_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pos_q <= '0;
+    end else begin
+      commit_pos_q <= commit_pos;
+    end
+  end
+
+  // The request is sampled also during reset, like the context, and has no reset of its own.
+  // The synchronizer holds the logic in reset for two edges after release, so the first cycle
+  // of the post-reset sweep already knows whether the power-down groups stay parked.
   always_ff @(posedge clk_i) begin
     pwr_req_q <= pwr_req_i;
   end
@@ -109,8 +122,6 @@ module bkw_pm
   logic                        second_q;  // second cycle of a row of the ASID sweep
   logic                        second_d;
   logic                        fresh_q;  // first cycle after reset
-  ftq_ptr_t                    commit_pos_q;
-  ftq_ptr_t                    commit_pos_d;
   logic                        drained_q;
   logic                        drained_d;
   logic        [    WaitW-1:0] wait_q;
@@ -147,6 +158,11 @@ module bkw_pm
     endcase
   end
 
+  // The train pointer lies between the commit position and the commit pointer
+  logic past_mark;
+
+  assign past_mark = ptr_dist(train_ptr_i, commit_pos) <= ptr_dist(commit_ptr_i, commit_pos);
+
   // NEXT STATE
   logic sweep_last;
   logic may_start;  // no transfer can happen at this edge
@@ -163,7 +179,6 @@ module bkw_pm
     asid_hash_d = asid_hash_q;
     row_d = row_q;
     second_d = 1'b0;
-    commit_pos_d = commit_pos_q;
     drained_d = drained_q;
     wait_d = wait_q;
     pwr_off_d = pwr_off_q || park_at_reset;
@@ -194,8 +209,7 @@ module bkw_pm
               maint_done_d = 1'b1;
             end
             default: begin
-              record_d = active_now;
-              off_d = '0;
+              record_d  = active_now;
               pwr_ack_d = 1'b0;
             end
           endcase
@@ -204,9 +218,9 @@ module bkw_pm
 
       PM_IDLE: begin
         if (req_valid_q) begin
-          state_d = PM_DRAIN;
-          commit_pos_d = commit_ptr_i;
-          drained_d = 1'b0;
+          state_d   = PM_DRAIN;
+          drained_d = past_mark;
+          wait_d    = WaitW'(LandWait);
         end else if (may_start && !pwr_ack_q && pwr_req_q) begin
           state_d = PM_PARK;
           off_d   = off_now | PowerGroups;
@@ -214,13 +228,14 @@ module bkw_pm
           state_d = PM_SWEEP;
           kind_d = SWEEP_WAKE;
           active_d = off_now;
+          off_d = '0;
           pwr_off_d = 1'b0;
         end
       end
 
       PM_DRAIN: begin
         if (!drained_q) begin
-          if (train_ptr_i == commit_pos_q) begin
+          if (past_mark) begin
             drained_d = 1'b1;
             wait_d = WaitW'(LandWait);
           end
@@ -244,9 +259,13 @@ module bkw_pm
       end
     endcase
 
-    // Ready only while idle with no power step due, so a transfer never meets a power step
-    maint_ready_d = (state_d == PM_IDLE) && !(maint_valid_i && maint_ready_q) &&
-                    (pwr_ack_d == pwr_req_q) && !req_valid_q;
+    // Ready only while idle with no power step due, so a transfer never meets a power step. It
+    // rises a cycle after a done pulse or an acknowledge edge, so no transfer shares their cycle.
+    // A maintenance request that waited for a sweep goes ahead of a power request that waited
+    // as long.
+    maint_ready_d = (state_d == PM_IDLE) && !(maint_valid_i && maint_ready_q) && !req_valid_q &&
+                    !maint_done_d && (pwr_ack_d == pwr_ack_q) &&
+                    ((pwr_ack_d == pwr_req_q) || (state_q != PM_IDLE && maint_valid_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,7 +279,6 @@ module bkw_pm
       row_q <= '0;
       second_q <= 1'b0;
       fresh_q <= 1'b1;
-      commit_pos_q <= '0;
       drained_q <= 1'b0;
       wait_q <= '0;
       pwr_off_q <= 1'b0;
@@ -277,7 +295,6 @@ module bkw_pm
       row_q <= row_d;
       second_q <= second_d;
       fresh_q <= 1'b0;
-      commit_pos_q <= commit_pos_d;
       drained_q <= drained_d;
       wait_q <= wait_d;
       pwr_off_q <= pwr_off_d;
@@ -351,9 +368,9 @@ module bkw_pm
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_built_groups_only :
+  a_known_groups_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((active_now | off_now) & ~BuiltGroups) == '0);
+                   ((active_now | off_now) & ~(BuiltGroups | FlushAllGroups)) == '0);
 
   a_sweep_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -387,7 +404,8 @@ module bkw_pm
                    pwr_off_q |-> off_q[GRP_TAGE] && !active_q[GRP_TAGE]);
 
   a_ack_when_down :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pwr_ack_q |-> off_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pwr_ack_q |-> off_q != '0 || (state_q == PM_SWEEP && kind_q == SWEEP_WAKE));
 
   a_ready_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -9,9 +9,9 @@ module tb_pm;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxReports = 20;
   localparam logic [NumGroups-1:0] Built = 6'b001111;  // BTB, bimodal, TAGE and corrector
-  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100 & Built;  // TAGE, corrector, indirect
-  localparam logic [NumGroups-1:0] AllGroups = 6'b011111 & Built;
-  localparam logic [NumGroups-1:0] TargetGroups = 6'b010001 & Built;  // BTB and indirect
+  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100;  // TAGE, corrector, indirect
+  localparam logic [NumGroups-1:0] AllGroups = 6'b011111;
+  localparam logic [NumGroups-1:0] TargetGroups = 6'b010001;  // BTB and indirect
 
   // DUT
   logic                           clk;
@@ -182,6 +182,11 @@ module tb_pm;
     return (alloc_pos < m_drop_pos[g]) ? alloc_pos : m_drop_pos[g];
   endfunction
 
+  function automatic logic [NumGroups-1:0] exp_groups(bkw_maint_req_t req);
+    return (req.op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups;
+  endfunction
+
+  // Entries allocated before a sweep ends drop their writes to the swept groups
   function automatic logic [NumGroups-1:0] exp_drop();
     logic [NumGroups-1:0] drop;
     for (int g = 0; g < NumGroups; g++) begin
@@ -194,10 +199,6 @@ module tb_pm;
     return m_asid_only ? m_cycle / 2 : m_cycle;
   endfunction
 
-  function automatic logic [NumGroups-1:0] exp_groups(bkw_maint_req_t req);
-    return (req.op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups;
-  endfunction
-
   // Advances the model over a rising edge, with the inputs of the ending cycle
   function automatic void model_edge();
     bit transfer;
@@ -207,6 +208,8 @@ module tb_pm;
     logic [NumGroups-1:0] drop;
     bit first;
     bit req_sampled;
+    bit ack_before;
+    m_phase_e phase_before;
 
     active = exp_active();
     off = exp_off();
@@ -214,6 +217,8 @@ module tb_pm;
     first = m_first;
     req_sampled = m_req_sampled;
     transfer = maint_valid && m_ready;
+    ack_before = m_ack;
+    phase_before = m_phase;
     m_done = 0;
 
     // drop positions
@@ -253,22 +258,23 @@ module tb_pm;
         if (m_accepted) begin
           m_phase = M_DRAIN;
           m_commit_mark = commit_pos;
-          m_landed_at = -1;
+          m_landed_at = (train_pos >= m_commit_mark) ? m_now + 8 : -1;
         end else if (power_step && !m_ack && req_sampled) begin
           m_phase = M_PARK;
           m_off   = off | PowerGroups;
         end else if (power_step && m_ack && !req_sampled) begin
-          m_phase  = M_SWEEP;
-          m_kind   = K_WAKE;
+          m_phase = M_SWEEP;
+          m_kind = K_WAKE;
           m_active = off;
+          m_off = '0;
           m_length = SweepCycles;
-          m_down   = 0;
+          m_down = 0;
         end
       end
       M_DRAIN: begin
         // Every write of an entry accepted in cycle e has landed by e+8, and the train
         // pointer passes the mark in the cycle after the last acceptance.
-        if (m_landed_at < 0 && train_pos == m_commit_mark) m_landed_at = m_now + 8;
+        if (m_landed_at < 0 && train_pos >= m_commit_mark) m_landed_at = m_now + 8;
         if (m_landed_at >= 0 && m_now + 1 == m_landed_at) begin
           m_phase = M_SWEEP;
           m_kind = K_MAINT;
@@ -288,7 +294,8 @@ module tb_pm;
     endcase
 
     // Ready only while idle with no power step due
-    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && (m_ack == req_sampled);
+    m_ready = m_phase == M_IDLE && !transfer && !m_accepted && !m_done && (m_ack == ack_before) &&
+        ((m_ack == req_sampled) || (phase_before != M_IDLE && maint_valid));
     m_accepted = transfer;
     if (transfer) m_req = maint;
     m_req_sampled = pwr_req;
@@ -614,6 +621,41 @@ module tb_pm;
     check(took >= 0, "request after wake served");
   endtask
 
+  // A maintenance request and a power request that both wait for the post-reset sweep are served
+  // maintenance first
+  task automatic case_both_wait();
+    int took;
+    phase_name = "both wait for the sweep";
+    quiet();
+    pwr_req = 1'b0;
+    apply_reset(2);
+    cycles(100);
+    @(negedge clk);
+    pwr_req = 1'b1;
+    maint_valid = 1'b1;
+    maint.op = MAINT_FLUSH_ASID;
+    maint.asid = 16'h0042;
+    took = -1;
+    for (int n = 0; n < SweepCycles && took < 0; n++) begin
+      #1;
+      compare(phase_name);
+      @(posedge clk);
+      if (maint_ready) took = n;
+      @(negedge clk);
+    end
+    maint_valid = 1'b0;
+    #1;
+    compare(phase_name);
+    check(took >= 0 && !pwr_ack && sweep.off == '0, "maintenance accepted before parking");
+    wait_done(2 * DoneBound, took);
+    check(took >= 0 && !pwr_ack, "operation done before the acknowledge");
+    wait_ack(1'b1, 20, took);
+    check(took >= 0, "power request served after the operation");
+    @(negedge clk);
+    pwr_req = 1'b0;
+    wait_ack(1'b0, 2 * SweepCycles, took);
+  endtask
+
   // With the request high as reset ends, the power-down groups stay parked
   task automatic case_pwr_at_reset();
     int took;
@@ -741,6 +783,7 @@ module tb_pm;
     case_reduced();
     case_pairings();
     case_pwr_at_reset();
+    case_both_wait();
     case_reset_mid();
     case_random(150000);
 
