@@ -1300,14 +1300,16 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 of a block read just before a sweep starts already sees the tables as swept. A
+    // S1 of a block read just before a sweep starts already sees the swept tables as swept. A
     // tagged read before the sweep keeps what it read.
     function void mark_swept_reads();
       foreach (inflight[i]) begin
-        if (inflight[i].cycle == cycle - 1 && (sweep_now[GRP_BTB] || sweep_now[GRP_BIM])) begin
-          inflight[i].btb_swept = 1'b1;
-          inflight[i].bim_swept = 1'b1;
-          inflight[i].bim = bim_row_init();
+        if (inflight[i].cycle == cycle - 1) begin
+          if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
+          if (sweep_now[GRP_BIM]) begin
+            inflight[i].bim_swept = 1'b1;
+            inflight[i].bim = bim_row_init();
+          end
         end
       end
     endfunction

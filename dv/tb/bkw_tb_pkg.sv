@@ -3015,6 +3015,8 @@ package bkw_tb_pkg;
     int sweep_last = -1;
     bit req_prev = 0;
     bit req_prev2 = 0;
+    bit parked_before = 0;
+    bit ready_before = 0;
     int cycle = 0;
     bkw_reset_sweep reset_sweep = new();
     logic [NumGroups-1:0] last_swept[3] = '{'0, '0, '0};  // groups swept by the last of each op
@@ -3059,7 +3061,7 @@ package bkw_tb_pkg;
     // Called once per cycle with the sample of the cycle whose inputs were just driven
     function void observe(bkw_sample_t seen);
       bit in_reset = !seen.rst_n || seen.since_release < 2;
-      bit entering = req_prev && req_prev2 && !seen.pwr_ack;
+      bit entering = (seen.sweep.off & power_groups()) != '0 && !seen.pwr_ack;
       bit leaving = !req_prev && !req_prev2 && seen.pwr_ack;
       cycle++;
       pending_before = pending;
@@ -3067,9 +3069,11 @@ package bkw_tb_pkg;
       reset_sweep.step(seen);
       if (in_reset) begin
         if (pending) resets_pending++;
-        pending   = 0;
+        pending = 0;
+        parked_before = 0;
+        ready_before = 0;
         req_prev2 = req_prev;
-        req_prev  = seen.pwr_req;
+        req_prev = seen.pwr_req;
         return;
       end
       if (seen.since_release == 2 && valid) first_cycle_requests++;
@@ -3096,7 +3100,11 @@ package bkw_tb_pkg;
         end
       end
 
-      // Ready only while idle
+      // Ready only while idle, and low in the cycle before parking starts
+      if (entering && !parked_before)
+        check(!ready_before, "maint_ready_o is high in the cycle before reduced mode is entered");
+      parked_before = entering;
+      ready_before  = seen.maint_ready;
       if (seen.maint_ready) begin
         check(!reset_sweep.running, "maint_ready_o is high during the post-reset sweep");
         check(!(|seen.sweep.active), "maint_ready_o is high while a sweep runs");
