@@ -13,6 +13,7 @@ bkw_bim_train.sv
 bkw_tage.sv
 bkw_tage_train.sv
 bkw_sc.sv
+bkw_ind.sv
 bkw_imli.sv
 bkw_ftq_patch.sv
 bkw_ftq_record.sv
@@ -21,6 +22,9 @@ bkw_ftq.sv
 bkw_train_fwd.sv
 bkw_update.sv
 bkw_pm.sv
+bkw_ras.sv
 bkw_pred_form.sv
+bkw_pred_options.sv
+bkw_pred_dir.sv
 bkw_pred_pipe.sv
 bkw_bpu.sv

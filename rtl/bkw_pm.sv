@@ -27,7 +27,8 @@ module bkw_pm
   localparam logic [NumGroups-1:0] BuiltGroups = (NumGroups'(1) << GRP_BTB) |
                                                  (NumGroups'(1) << GRP_BIM) |
                                                  (NumGroups'(1) << GRP_TAGE) |
-                                                 (NumGroups'(1) << GRP_SC);
+                                                 (NumGroups'(1) << GRP_SC) |
+                                                 (NumGroups'(1) << GRP_IND);
   localparam logic [NumGroups-1:0] PowerGroups = (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC) |
                                                  (NumGroups'(1) << GRP_IND);

@@ -8,7 +8,7 @@ module tb_pm;
   localparam int unsigned Depth = 48;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxReports = 20;
-  localparam logic [NumGroups-1:0] Built = 6'b001111;  // BTB, bimodal, TAGE and corrector
+  localparam logic [NumGroups-1:0] Built = 6'b011111;  // BTB, bimodal, TAGE, corrector and indirect
   localparam logic [NumGroups-1:0] PowerGroups = 6'b011100;  // TAGE, corrector, indirect
   localparam logic [NumGroups-1:0] AllGroups = 6'b011111;
   localparam logic [NumGroups-1:0] TargetGroups = 6'b010001;  // BTB and indirect
