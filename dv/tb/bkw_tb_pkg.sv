@@ -1839,6 +1839,9 @@ package bkw_tb_pkg;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
           seen.be_redirect.valid;
       now.history = history;
+
+      // S0 reads every bit as 0 while the corrector group is swept or parked
+      if (seen.sweep.active[GRP_SC] || seen.sweep.off[GRP_SC]) now.history = '0;
       views.push_back(now);
       if (views.size() > 3) void'(views.pop_front());
 
@@ -3049,6 +3052,8 @@ package bkw_tb_pkg;
     int sweep_last = -1;
     bit req_prev = 0;
     bit req_prev2 = 0;
+    bit parked_before = 0;
+    bit ready_before = 0;
     int cycle = 0;
     bkw_reset_sweep reset_sweep = new();
     logic [NumGroups-1:0] last_swept[3] = '{'0, '0, '0};  // groups swept by the last of each op
@@ -3093,7 +3098,7 @@ package bkw_tb_pkg;
     // Called once per cycle with the sample of the cycle whose inputs were just driven
     function void observe(bkw_sample_t seen);
       bit in_reset = !seen.rst_n || seen.since_release < 2;
-      bit entering = req_prev && req_prev2 && !seen.pwr_ack;
+      bit entering = (seen.sweep.off & power_groups()) != '0 && !seen.pwr_ack;
       bit leaving = !req_prev && !req_prev2 && seen.pwr_ack;
       cycle++;
       pending_before = pending;
@@ -3101,9 +3106,11 @@ package bkw_tb_pkg;
       reset_sweep.step(seen);
       if (in_reset) begin
         if (pending) resets_pending++;
-        pending   = 0;
+        pending = 0;
+        parked_before = 0;
+        ready_before = 0;
         req_prev2 = req_prev;
-        req_prev  = seen.pwr_req;
+        req_prev = seen.pwr_req;
         return;
       end
       if (seen.since_release == 2 && valid) first_cycle_requests++;
@@ -3130,7 +3137,11 @@ package bkw_tb_pkg;
         end
       end
 
-      // Ready only while idle
+      // Ready only while idle, and low in the cycle before parking starts
+      if (entering && !parked_before)
+        check(!ready_before, "maint_ready_o is high in the cycle before reduced mode is entered");
+      parked_before = entering;
+      ready_before  = seen.maint_ready;
       if (seen.maint_ready) begin
         check(!reset_sweep.running, "maint_ready_o is high during the post-reset sweep");
         check(!(|seen.sweep.active), "maint_ready_o is high while a sweep runs");
