@@ -791,6 +791,16 @@ package bkw_ref_pkg;
       tage_undo.delete();
     endfunction
 
+    // A sweep clears every row in its first cycle. The old rows stay readable for blocks
+    // whose tagged read came before it.
+    function void sweep_tage(longint cycle);
+      foreach (tage[t, r])
+      if (tage[t][r] != '0) begin
+        tage_undo.push_back('{cycle: cycle, table_idx: t, row: r, old: tage[t][r]});
+        tage[t][r] = '0;
+      end
+    endfunction
+
     // A negative cycle keeps no undo record
     function void write_tage(int table_idx, bkw_tage_wr_t wr, longint cycle);
       tage_row_t old = tage[table_idx][wr.row];
@@ -1985,7 +1995,7 @@ package bkw_ref_pkg;
           end
         end
         GRP_BIM: tables.init_bim();
-        GRP_TAGE: tables.init_tage();
+        GRP_TAGE: tables.sweep_tage(cycle);
         GRP_SC: tables.init_sc(cycle);
         default: ;
       endcase
