@@ -119,13 +119,11 @@ The immediate-training model leaves untrained the trace records that the design 
 Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
 
 - Not built: indirect predictor and return stack. Returns and indirect branches are predicted from the BTB's last target.
-- Maintenance and reduced mode have ten directed top-level tests and three random lines with `+maint_pwr`, which issue operations and power requests at random times (the other random lines leave both ports idle). Only `top_pwr_during_sweep` passes. The other twelve are listed `known` and fail on four findings, each with its case for the designers:
-  - A block that fires from S1 in the first cycle of a maintenance sweep of the BTB group still uses the BTB ways it read before the sweep, and the block in S2 is written with its saved BTB and bimodal values cleared (prediction note, Sweeps, says the S1 block sees no valid way and the S2 block keeps what it read).
-  - S0 reads the IMLI outcome history while the corrector group is parked or swept, and writes what it reads into the j-1 vector. The model reads nothing from a closed group.
-  - In reduced mode a maintenance sweep starts nine cycles after training reaches the recorded commit position, not eight.
-  - When a maintenance request and a power request both wait for the post-reset sweep, reduced mode is entered first and the operation runs in reduced mode.
-- The drop of late training writes (R7) is checked by the model in every run: the flush by ASID test trains taken entries of the flushed hash after the sweep and sees none of their fills. An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash can survive the flush.
-- A BTB-only sweep (fence.i, or the 1,024 cycles of a flush by ASID) keeps the bimodal group open, but blocks fired during it read no bimodal row and see initial lanes. Their bimodal training then starts from those lanes and can rewrite trained counters. In `top_maint_flush_asid` 10 of these writes, over three flushes, left the row unchanged. The ones that change a counter are not counted.
+- Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the ten directed tests run one seed each.
+- The longest time from acceptance to `maint_done_o` was 1,035 cycles, for a flush by ASID, against the limit of 1,100. No test holds commits back to approach the limit.
+- The drop of late training writes (R7) is checked by the model in every run. The flush by ASID test trains taken entries of the flushed hash after the sweep (4 in `top_maint_flush_asid`) and sees none of their fills. An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush.
+- A BTB-only sweep (fence.i, or the 1,024 cycles of a flush by ASID) keeps the bimodal group open, but blocks fired during it read no bimodal row and see initial lanes. Their bimodal training then starts from those lanes and can rewrite trained counters. `top_maint_flush_asid` shows 11 writes that change nothing on contents training could not see over three flushes. Writes that do change a counter this way are not counted.
+- The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
 - During a sweep of the BTB group alone (fence.i, flush by ASID) the pipeline skips the early read of the bimodal table as well, although that group is open. The notes do not settle whether the bimodal table should still be read then.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
