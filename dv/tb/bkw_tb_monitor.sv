@@ -112,7 +112,6 @@ module bkw_tb_monitor
         model.sc_on   = $test$plusargs("sc") || !$isunknown(sc_wr_i);
         model.tgt_on  = $test$plusargs("tgt") || !$isunknown(ras_train_i.valid);
       end
-      model.tage_parked = pwr_req_i || pwr_ack_i;
 
       // SWEEPS AND MAINTENANCE
       model.sweep(sweep_i);
