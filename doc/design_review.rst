@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench. A finding in a unit that is not built yet is covered by the specification alone, and the table says so.
+The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench.
 
 First review
 ------------
@@ -49,7 +49,7 @@ First review
      - Twenty committed ASID-5 entries wait for training when a flush by ASID 5 sweeps, then fill the BTB with ASID-5 targets
      - high
      - An operation waits until every entry committed before it is trained and written, and entries allocated before the sweep ends write nothing to swept tables
-     - specification only, maintenance is not built
+     - ``unit-pm``, ``top_maint_flush_asid``, ``top_maint_flush_all``, ``top_maint_fence_i``
    * - R8
      - A user jump commits, an ecall switches to supervisor, and the fill lands with the kernel's privilege and ASID hash
      - high
@@ -59,11 +59,11 @@ First review
      - After a lone reset the back end commits an entry the empty FTQ never held, and training copies stale metadata
      - high
      - A lone reset voids every FTQ index and resolves or commits for entries that are not live are ignored. The acknowledge is low in reset
-     - ``unit-ftq``, ``top_r9``, ``top_reset_mid``
+     - ``unit-ftq``, ``unit-pm``, ``top_r9``, ``top_reset_mid``, and for a reset in the middle of a maintenance operation, a power handshake and a wake sweep ``top_reset_mid_maint``, ``top_reset_mid_pwr`` and ``top_reset_mid_wake``
    * - R10
      - Storage of 55.8 KB against about 45 KB
      - high
-     - Short-target BTB ways, narrower TAGE tags and corrector counters, smaller indirect tables with a region table. 47.9 KB
+     - Short-target BTB ways, narrower TAGE tags and corrector counters, smaller indirect tables with a region table. 47.9 KB, and 47.9 KB still with the valid bits that the tagged indirect entries gained (target note)
      - storage table in the README
    * - R11
      - Resolve port to restored history took 4.5 ns through a 48-to-1 checkpoint multiplexer and a 1,024-to-1 ring read
