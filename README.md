@@ -15,7 +15,9 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
           | S1  BTB slots,   |<--| BTB 4K      |<-----+
           |     bimodal dirs,|<--| bimodal 8K  |<--------------+
           |     corrector    |<--| corrector   |<--------------+
-          |     sums, hashes |   +-------------+               |
+          |     sums, return |<--| indirect    |<--------------+
+          |     and base     |   | base,tagged |               |
+          |     targets      |   +-------------+               |
           +--------+---------+   +-------------+               |
                    | read        | TAGE 8 x 2K |<--------------+
           +--------v---------+   | two banks   |               |
@@ -28,9 +30,11 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
           +--------v---------+   | commit x2   |   | bank steering   |
           | history manager  |   +------+------+   +-----------------+
           | ring, path, folds|<---------+  back-end redirect, checkpoint
-          | IMLI count and   |
-          | j-1 vector       |
-          +------------------+
+          | IMLI count and   |          |
+          | j-1 vector       |   +------v-------------------+
+          +------------------+   | return stack, 64 linked  |
+                                 | speculative, 32 committed|
+                                 +--------------------------+
 ```
 The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, reset), `prediction.rst` (pipeline, tables, histories, FTQ and training), `direction.rst` and `targets.rst` (TAGE, corrector, IMLI, indirect predictor and return stack), `units.rst` (unit boundaries) and `design_review.rst` (review findings).
 
@@ -47,10 +51,11 @@ The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, 
 | post-reset sweep and clock enables of the table groups | built |
 | eight-table TAGE with use-alternate, throttled allocation and paced aging | built |
 | statistical corrector with bias, four global-history tables, IMLI-SIC and IMLI-OH, adaptive threshold and S2 override, IMLI outcome history | built |
-| indirect predictor | not built |
-| repairing return stack | not built |
+| indirect predictor with base, four tagged tables and a region table, base target in S1 and tagged target in S2 | built |
+| repairing return stack, 64 linked speculative entries with depth check, 32 committed entries, checkpointed in every FTQ entry | built |
+| maintenance operations (flush all, flush by ASID with an ASID-selective BTB sweep, fence.i) with the drain of committed entries | built |
+| reduced mode with TAGE macro power-down, clock gating and wake sweep, and the four-phase power handshake | built |
 | early-correction buffer | left out after measurement (direction note, Early correction) |
-| maintenance operations (flush all, flush by ASID, fence.i) and reduced mode with TAGE power-down | built |
 
 Software does not address the unit. It is controlled through the maintenance port, driven by the back end on fence.i and address-space flushes, so the block has no software-visible register and no register header.
 
@@ -63,10 +68,11 @@ Software does not address the unit. It is controlled through the maintenance por
 | bimodal | 8,192 prediction bits and 2,048 hysteresis bits | 10,240 |
 | corrector | 2,560 counters of 5 bits | 10,240 |
 | IMLI outcome history | 256 entries of 1 bit | 256 |
-| indirect | base 64, four tagged tables of 64, region table 16 | 11,168 |
-| total | | 392,352 (47.9 KB) |
+| indirect | base 64 entries of 27 bits, four tagged tables of 64 entries of 37 bits, region table 16 entries of 18 bits | 11,488 |
+| return stack | 64 speculative entries of 50 bits, 32 committed entries of 38 bits (path state, outside the plan's table budget) | 4,416 |
+| total of the tables | | 392,672 (47.9 KB) |
 
-The built tables (BTB, bimodal, tagged TAGE, corrector and IMLI outcome history) hold 381,184 of these bits. The corrector and the outcome history are below the macro threshold and are built from flops. The FTQ, with 48 entries of 1,125 bits (54,000 flops), is not part of the table budget. Of each entry, the corrector's metadata takes 33 bits and the j-1 vector 16 bits of the checkpoint.
+The tagged indirect entries carry a valid bit that the plan did not have, which adds 256 bits (target note). The corrector, the outcome history, the indirect tables and the return stack are below the macro threshold and are built from flops. The FTQ, with 48 entries of 1,118 bits (53,664 flops), is not part of the table budget. Of each entry, the corrector's metadata takes 33 bits, the indirect metadata 6 bits, and the checkpoint 16 bits of j-1 vector and 18 bits of return-stack pointers.
 
 ## Build and test
 
@@ -91,54 +97,55 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in all 30 top-level tests | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | 0.57 over the trace suite (per trace 0.31 to 0.94) | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 30 top-level tests, no block over its bound | `make test` |
-| conditional MPKI within 4% of the immediate-training model on every trace | missed on recursion (1.07), met on the other four traces (0.94 to 1.02) | `make test` |
-| first prediction after a mispredict in the next cycle | no late restart in any test, without exception | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | missed: 0.74 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.64 to 0.89). The bubbles after taken blocks alone give 0.38 (per trace 0.27 to 0.45) | `make test` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 49 top-level tests, no block over its bound | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.18), met on the other four traces (0.94 to 1.01) | `make test` |
+| first prediction after a mispredict in the next cycle, return stack restored | no late restart in any test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
-| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.27 over the trace suite (per trace 0.03 to 0.34) | `make test` |
-| mutants killed or proved equivalent | 29 killed, 3 proved equivalent, 2 waived of 34 | `make mutants` |
-| formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`) | `make formal` |
-| line and branch coverage at least 90% | 99.0% of lines and 99.2% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point reached, the corrector's and IMLI's included | `make coverage` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 98 ps to spare, 476,800 cells, 87,100 um2. No layout was run on this netlist | `make synth` |
-| synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
+| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.26 over the trace suite (per trace 0.03 to 0.33) | `make test` |
+| no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
+| mutants killed or proved equivalent | MUTANTS | `make mutants` |
+| formal checks at small sizes | FORMAL | `make formal` |
+| line and branch coverage at least 90% | COVERAGE | `make coverage` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 89 ps to spare, 581,280 cells, 102,500 um2. No layout was run on this netlist | `make synth` |
+| synthesized netlist equal to the RTL | EQUIV | `make synth-equiv` |
 
-| trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | bubbles per taken branch | tagged columns per branch |
-|---|---|---|---|---|---|---|---|
-| nested_loops | 59,995 | 40.8 | 40.4 | 1.01 | 54.8 | 0.74 | 0.33 |
-| outer_history | 36,817 | 70.7 | 72.0 | 0.98 | 74.7 | 0.94 | 0.34 |
-| recursion | 50,796 | 10.6 | 9.9 | 1.07 | 10.0 | 0.71 | 0.16 |
-| dispatch | 59,996 | 2.3 | 2.3 | 1.02 | 3.6 | 0.31 | 0.03 |
-| random_branches | 59,996 | 73.0 | 77.8 | 0.94 | 85.1 | 0.65 | 0.31 |
+| trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
+|---|---|---|---|---|---|---|---|---|---|
+| nested_loops | 59,995 | 40.8 | 40.7 | 1.00 | 54.8 | 0.00 (0.00) | 0.00 (0.00) | 0.79 | 0.29 |
+| outer_history | 36,817 | 69.9 | 72.0 | 0.97 | 74.8 | 0.03 (0.03) | 0.00 (0.00) | 0.89 | 0.32 |
+| recursion | 50,796 | 10.0 | 9.9 | 1.01 | 10.0 | 2.07 (2.03) | 0.00 (0.00) | 0.68 | 0.15 |
+| dispatch | 59,996 | 2.5 | 2.1 | 1.18 | 3.5 | 1.68 (2.95) | 13.3 (13.4) | 0.64 | 0.03 |
+| random_branches | 59,996 | 73.5 | 78.6 | 0.94 | 85.7 | 0.00 (0.00) | 0.00 (0.00) | 0.73 | 0.33 |
 
-The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 37.8 conditional MPKI, against 41.9 with TAGE alone and the earlier TAGE training rules. The bubble figures count the bubbles after every block against the taken blocks.
+The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 37.7 conditional MPKI. Return and indirect MPKI count mispredicted returns and indirect jumps and calls, with the immediate-training model's figure in parentheses. In that model every call is trained before the next block, so no speculative entry is live and returns come from the committed array alone. The bubble column counts the bubbles after every block against the taken blocks, as the suite figure above does.
 
 ## Known issues
 
-Each line is a missed target, a feature not yet built, or a weakness found by a test, a probe or by reasoning.
+Each line is a missed target or a weakness found by a test, a probe or by reasoning.
 
-- Not built: indirect predictor and return stack. Returns and indirect branches are predicted from the BTB's last target.
-- Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the ten directed tests run one seed each.
-- The longest time from acceptance to `maint_done_o` was 1,035 cycles, for a flush by ASID, against the limit of 1,100. No test holds commits back to approach the limit.
-- The drop of late training writes (R7) is checked by the model in every run. The flush by ASID test trains taken entries of the flushed hash after the sweep (4 in `top_maint_flush_asid`) and sees none of their fills. An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush.
-- A BTB-only sweep (fence.i, or the 1,024 cycles of a flush by ASID) keeps the bimodal group open, but blocks fired during it read no bimodal row and see initial lanes. Their bimodal training then starts from those lanes and can rewrite trained counters. `top_maint_flush_asid` shows 11 writes that change nothing on contents training could not see over three flushes. Writes that do change a counter this way are not counted.
-- The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
-- During a sweep of the BTB group alone (fence.i, flush by ASID) the pipeline skips the early read of the bimodal table as well, although that group is open. The notes do not settle whether the bimodal table should still be read then.
-- The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
-- The MPKI ratio to the immediate-training model misses the 4% target on recursion (1.07). The differences are training delay and allocation randomness. Changing only the seed of the allocation LFSR moved the immediate-training model's MPKI on recursion between 9.0 and 11.0 (20 seeds, scratch runs of the model before the present index hashes and TAGE training rules), so one seed can meet or miss the target by chance.
+- Bubbles per taken branch miss the 0.6 target over the suite (0.74) when every bubble after any block is counted against the taken blocks. Most of them follow S2 overrides, by TAGE, the corrector or the tagged indirect target, which cost two bubbles, and many follow overrides that turn a block to not taken. Counted after taken blocks only the figure is 0.38. The testbench's partner models draw their random numbers differently since the maintenance and power partners were added, and the same traces now run with fewer wrong-path blocks and more cycles with a full FTQ, so the figure cannot be compared with earlier runs.
+- The tagged indirect tables are read as late tables, so a correct tagged target that differs from the base target costs two bubbles (dispatch: 3,668 taken blocks overridden in S2). Reading them with the early tables would let S1 take the tagged target for one bubble. It is not built.
+- The MPKI ratio to the immediate-training model misses the 4% target on dispatch (1.18, 147 against 125 mispredicted conditional branches in 60,000 instructions). The few conditional branches of dispatch make the ratio sensitive. The same trace gave 1.06 in a run before the maintenance changes, with other back-end timing. The differences are training delay and allocation randomness, and earlier runs showed that the allocation LFSR seed alone moves the immediate-training model's MPKI on recursion between 9.0 and 11.0.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
-- Tagged writes meet the 0.3 target over the trace suite, but not on nested_loops (0.33), outer_history (0.34) and random_branches (0.31) alone, nor on the allocation-failure and tight-loop tests (0.46). The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
-- Per-trace bubbles exceed 0.6 on outer_history (0.94), nested_loops (0.74), recursion (0.71) and random_branches (0.65), although the suite average meets the target. An S2 override, by TAGE or by the corrector, costs two bubbles.
-- The IMLI components gain little on outer_history (72.0 MPKI against 74.7 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
+- Tagged writes meet the 0.3 target over the trace suite, but not on outer_history (0.32) and random_branches (0.33) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
+- Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the ten directed tests run one seed each.
+- The longest time from acceptance to `maint_done_o` was 1,039 cycles, for a flush by ASID, against the limit of 1,100. No test holds commits back to approach the limit.
+- An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush. Fills of the flushed hash from such entries are swept.
+- During a sweep of the BTB group alone (fence.i, or the 1,024 cycles of a flush by ASID) S0 issues no early read, so blocks read no bimodal row although that group is open and see initial lanes. Their bimodal training starts from those lanes and can rewrite trained counters. `top_maint_flush_asid` shows 11 writes that change nothing on contents training could not see over three flushes. Writes that do change a counter this way are not counted.
+- The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
+- The corrector and indirect tables are flops. In reduced mode their clocks are gated and their contents kept in simulation, and the wake sweep overwrites them. No test removes their contents while they are parked.
+- The return stack is read by S1 in the cycle it fires. No test produced a return slot whose address would differ if the stack were read after the S2 write, so that timing is not checked. The corrector's threshold is likewise read in the cycle S1 fires, and at most two threshold flags per test would change if it were read a cycle later.
+- The bubble check takes S1's return and indirect targets from the design's `ras_s1_addr` and `ind_base` nets, and the model takes the cycle in which S1 fires from `s1_fire`. A wrong S1 fire cycle in the design would not be seen by these checks.
+- The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
-- The corrector's threshold is read in the cycle S1 fires. Taking it one cycle later would change at most two threshold flags per top-level test, so the tests barely check that timing.
-- The reference model clears the corrector tables in the first cycle of a sweep, while the design clears them row by row. The two would differ only for a read during a sweep of the corrector group, and the model reads nothing from the group then.
-- Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No test has produced a write that changes nothing. The corrector reads its tables at training and has no such exception.
-- A target farther than 1 MiB keeps its low 20 bits in a long BTB way and is rebuilt wrongly until the indirect predictor exists.
-- Timing meets 2.5 ns by synthesis's layout estimate with 98 ps to spare (`make synth`), and edits have moved that margin by up to 70 ps between runs. The worst paths run from the resolve port into the registered back-end repair (98 ps, which the j-1 vector writes of the repair joined), from the BTB macro output through slot selection and the S1 prediction into the history registers (98 ps) and into the tagged read address (107 ps), from the resolve port into the history registers (114 ps), and from the FTQ entries to the fetch port (122 ps). A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
-- A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not (up to 256 pairs and 2 runs of three redirects per test).
+- The reference model clears the corrector and indirect tables in the first cycle of a sweep, while the design clears them row by row. No stage reads them during a sweep of their group, so the two cannot differ.
+- Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No trace test has produced a write that changes nothing. The corrector and the indirect predictor read their tables at training and have no such exception.
+- The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
+- Timing meets 2.5 ns by synthesis's layout estimate with 89 ps to spare (`make synth`). The worst paths run from the resolve port into the registered back-end repair (89 ps), from the BTB macro output through slot selection and the S1 prediction into the history ring (105 ps), the history registers (107 ps) and the tagged read address (109 ps), and from the FTQ entries to the fetch port (206 ps). The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
+- A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- Mutant M55 of the corrector is waived: its equivalence proof runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand once (`dv/mutants/README.rst`).
+- MUTANTKNOWN
