@@ -55,44 +55,14 @@ module bkw_btb_train
   assign tag = btb_tag(block.start_pc);
 
   // FINAL TAKEN BRANCH
-  // The slot is found by the end offset rather than by taken_slot, because a truncation at
-  // slot 0 moves the end of the block but may leave taken_slot as predicted.
-  logic                 extra_final;
-  logic     [      1:0] slot_final;
-  logic                 branch_valid;
-  logic                 branch_is_slot;
-  way_t                 branch_way;
-  br_type_e             branch_type;
-  logic                 branch_rvc;
-  logic     [LongW-1:0] branch_field;  // target bits a way can keep
-  vaddr_t               branch_pc;
+  // verilator lint_off UNUSEDSIGNAL
+  bkw_final_branch_t final_branch;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              branch_valid;
+  vaddr_t            branch_pc;
 
-  always_comb begin
-    extra_final = outcome.extra.valid && outcome.extra.taken &&
-                  (outcome.extra.off == block.end_off);
-    for (int s = 0; s < 2; s++) begin
-      slot_final[s] = block.slot[s].valid && (block.slot[s].off == block.end_off) &&
-                      outcome.slot[s].valid && outcome.slot[s].taken;
-    end
-
-    branch_valid = !outcome.trap && block.taken && (extra_final || (slot_final != 2'b00));
-    branch_is_slot = !extra_final;
-    branch_way = '0;
-    branch_type = outcome.extra.br_type;
-    branch_rvc = outcome.extra.rvc;
-    branch_field = outcome.extra.target[LongW:HalfW];
-    if (!extra_final) begin
-      for (int s = 0; s < 2; s++) begin
-        if (slot_final[s]) begin
-          branch_way   = block.slot[s].way;
-          branch_type  = block.slot[s].br_type;
-          branch_rvc   = block.slot[s].rvc;
-          branch_field = outcome.slot[s].target[LongW:HalfW];
-        end
-      end
-    end
-  end
-
+  assign final_branch = find_final_branch(block, outcome);
+  assign branch_valid = final_branch.found;
   assign branch_pc = slot_pc(block.start_pc, block.end_off);
 
   // DISPLACEMENT FIT
@@ -117,12 +87,8 @@ module bkw_btb_train
     end
     extra_fits = short_fit(outcome.extra.target, branch_pc);
     fits_short = extra_fits;
-    if (!extra_final) begin
-      for (int s = 0; s < 2; s++) begin
-        if (slot_final[s]) begin
-          fits_short = slot_fits[s];
-        end
-      end
+    if (!final_branch.extra && (final_branch.slot_hit != 2'b00)) begin
+      fits_short = slot_fits[final_branch.slot];
     end
   end
 
@@ -214,13 +180,13 @@ module bkw_btb_train
       free[w] = allowed[w] && !way_valid[w];
     end
 
-    slot_held = branch_is_slot && same_branch[branch_way];
+    slot_held = !final_branch.extra && same_branch[final_branch.way];
     in_place = same_branch != '0;
     use_counter = 1'b0;
     target_way = '0;
 
     if (slot_held) begin
-      target_way = branch_way;
+      target_way = final_branch.way;
     end else if (same_branch != '0) begin
       for (int w = 0; w < NumWays; w++) begin
         if (same_branch[w]) begin
@@ -251,9 +217,9 @@ module bkw_btb_train
     branch_entry.priv = block.priv;
     branch_entry.asid_hash = block.asid_hash;
     branch_entry.off = block.end_off;
-    branch_entry.br_type = branch_type;
-    branch_entry.rvc = branch_rvc;
-    branch_entry.target = branch_field;
+    branch_entry.br_type = final_branch.br_type;
+    branch_entry.rvc = final_branch.rvc;
+    branch_entry.target = final_branch.target[LongW:HalfW];
     for (int w = 0; w < NumWays; w++) begin
       way_changed[w] = !way_known[w] || (way_entry[w] != keep_bits(branch_entry, way_t'(w)));
     end
@@ -305,7 +271,7 @@ module bkw_btb_train
   end
 
   a_slot_final_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_final))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(final_branch.slot_hit))
   else $error("two slots at the end offset");
 
   a_long_fill :

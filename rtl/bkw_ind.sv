@@ -188,43 +188,15 @@ module bkw_ind
   end
 
   // FINAL TAKEN BRANCH
-  // Found by the end offset as for the BTB, and the extra outcome wins over a slot.
   // verilator lint_off UNUSEDSIGNAL
-  bkw_block_t         block;
-  bkw_outcome_t       outcome;
+  bkw_block_t        block;
+  bkw_final_branch_t final_branch;
   // verilator lint_on UNUSEDSIGNAL
-  logic               extra_final;
-  logic         [1:0] slot_final;
-  logic               branch_valid;
-  br_type_e           branch_type;
-  vaddr_t             branch_target;
-  logic               train_en;
+  logic              train_en;
 
-  assign block   = entry_i.block;
-  assign outcome = entry_i.outcome;
-
-  always_comb begin
-    extra_final = outcome.extra.valid && outcome.extra.taken &&
-                  (outcome.extra.off == block.end_off);
-    for (int s = 0; s < 2; s++) begin
-      slot_final[s] = block.slot[s].valid && (block.slot[s].off == block.end_off) &&
-                      outcome.slot[s].valid && outcome.slot[s].taken;
-    end
-
-    branch_valid  = !outcome.trap && block.taken && (extra_final || (slot_final != 2'b00));
-    branch_type   = outcome.extra.br_type;
-    branch_target = outcome.extra.target;
-    if (!extra_final) begin
-      for (int s = 0; s < 2; s++) begin
-        if (slot_final[s]) begin
-          branch_type   = block.slot[s].br_type;
-          branch_target = outcome.slot[s].target;
-        end
-      end
-    end
-  end
-
-  assign train_en = train_i && !closed && branch_valid && is_indirect(branch_type);
+  assign block = entry_i.block;
+  assign final_branch = find_final_branch(block, entry_i.outcome);
+  assign train_en = train_i && !closed && final_branch.found && is_indirect(final_branch.br_type);
 
   // TRAINING LOOKUP
   // The tables are read as they stand in the rule stage. A stored target is compared in two
@@ -242,8 +214,8 @@ module bkw_ind
   logic          [ NumTables-1:0] hit;
   logic          [ NumTables-1:0] right;
 
-  assign train_region = branch_target[VaW-1:RegionLsb];
-  assign train_low = branch_target[IndTgtW:1];
+  assign train_region = final_branch.target[VaW-1:RegionLsb];
+  assign train_low = final_branch.target[IndTgtW:1];
 
   always_comb begin
     region_hit_idx = '0;
@@ -410,7 +382,7 @@ module bkw_ind
   else $error("indirect training writes unknown");
 
   a_even_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_en |-> !branch_target[0])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_en |-> !final_branch.target[0])
   else $error("indirect training target is odd");
 
   a_write_trained :

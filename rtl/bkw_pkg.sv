@@ -374,6 +374,18 @@ package bkw_pkg;
     bkw_outcome_t outcome;
   } bkw_ftq_entry_t;
 
+  // Final taken branch of an entry. Its offset is the end offset of the entry.
+  typedef struct packed {
+    logic               found;     // not trapped and taken at the end offset
+    logic               extra;     // the extra outcome, which wins over a slot
+    logic [1:0]         slot_hit;  // slots at the end offset with a taken outcome
+    logic               slot;      // the later of the hit slots
+    br_type_e           br_type;
+    logic               rvc;
+    logic [BtbWayW-1:0] way;       // zero unless a slot is used
+    vaddr_t             target;    // recorded target
+  } bkw_final_branch_t;
+
   // TABLE WRITES
   typedef struct packed {
     logic [BtbTagW-1:0]  tag;
@@ -651,6 +663,38 @@ package bkw_pkg;
   // trap offset of an entry truncated by a trap
   function automatic logic trained_off(off_t off, off_t end_off, logic trap);
     return trap ? (off < end_off) : (off <= end_off);
+  endfunction
+
+  // The slot is found by the end offset rather than by taken_slot, because a truncation at
+  // slot 0 moves the end of the block but may leave taken_slot as predicted. When neither a
+  // slot nor the extra outcome is hit, the fields hold those of the extra outcome.
+  function automatic bkw_final_branch_t find_final_branch(bkw_block_t block, bkw_outcome_t outcome);
+    bkw_final_branch_t result;
+    result.extra = outcome.extra.valid && outcome.extra.taken &&
+                   (outcome.extra.off == block.end_off);
+    for (int s = 0; s < 2; s++) begin
+      result.slot_hit[s] = block.slot[s].valid && (block.slot[s].off == block.end_off) &&
+                           outcome.slot[s].valid && outcome.slot[s].taken;
+    end
+    result.found = !outcome.trap && block.taken && (result.extra || (result.slot_hit != 2'b00));
+
+    result.slot = 1'b0;
+    result.br_type = outcome.extra.br_type;
+    result.rvc = outcome.extra.rvc;
+    result.way = '0;
+    result.target = outcome.extra.target;
+    if (!result.extra) begin
+      for (int s = 0; s < 2; s++) begin
+        if (result.slot_hit[s]) begin
+          result.slot = 1'(s);
+          result.br_type = block.slot[s].br_type;
+          result.rvc = block.slot[s].rvc;
+          result.way = block.slot[s].way;
+          result.target = outcome.slot[s].target;
+        end
+      end
+    end
+    return result;
   endfunction
 
   // TAGE confidence: a tagged provider whose counter is -4, -3, 2 or 3

@@ -151,44 +151,16 @@ module bkw_ras
   };
 
   // FINAL TAKEN BRANCH
-  // As in BTB training, the branch is found by the end offset, because a
-  // truncation at slot 0 can leave taken_slot as predicted.
   // verilator lint_off UNUSEDSIGNAL
   bkw_block_t block;
-  bkw_outcome_t outcome;
+  bkw_final_branch_t final_branch;
   // verilator lint_on UNUSEDSIGNAL
-  logic extra_final;
-  logic [1:0] slot_final;
-  logic branch_valid;
-  br_type_e branch_type;
-  logic branch_rvc;
   logic final_call;
 
-  assign block   = entry_i.block;
-  assign outcome = entry_i.outcome;
-
-  always_comb begin
-    extra_final = outcome.extra.valid && outcome.extra.taken &&
-                  (outcome.extra.off == block.end_off);
-    for (int s = 0; s < 2; s++) begin
-      slot_final[s] = block.slot[s].valid && (block.slot[s].off == block.end_off) &&
-                      outcome.slot[s].valid && outcome.slot[s].taken;
-    end
-
-    branch_valid = !outcome.trap && block.taken && (extra_final || (slot_final != 2'b00));
-    branch_type  = outcome.extra.br_type;
-    branch_rvc   = outcome.extra.rvc;
-    if (!extra_final) begin
-      for (int s = 0; s < 2; s++) begin
-        if (slot_final[s]) begin
-          branch_type = block.slot[s].br_type;
-          branch_rvc  = block.slot[s].rvc;
-        end
-      end
-    end
-  end
-
-  assign final_call = branch_valid && ((branch_type == BR_CALL) || (branch_type == BR_INDCALL));
+  assign block = entry_i.block;
+  assign final_branch = find_final_branch(block, entry_i.outcome);
+  assign final_call = final_branch.found &&
+      ((final_branch.br_type == BR_CALL) || (final_branch.br_type == BR_INDCALL));
 
   // TRAINING
   commit_idx_t train_idx;  // depth after the call
@@ -204,7 +176,7 @@ module bkw_ras
     end
     train_o.write = train_i && final_call;
     train_o.idx   = train_idx;
-    train_o.addr  = after_insn(slot_pc(block.start_pc, block.end_off), branch_rvc);
+    train_o.addr  = after_insn(slot_pc(block.start_pc, block.end_off), final_branch.rvc);
   end
 
   assign oldest_d = train_o.oldest;
