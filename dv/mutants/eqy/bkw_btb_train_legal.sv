@@ -1,0 +1,51 @@
+// BTB training fed only with entries the FTQ can deliver, with a registered write.
+module bkw_btb_train_legal
+  import bkw_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  bkw_ftq_entry_t                            entry_i,
+    input  bkw_btb_wr_t    [BKW_CFG.updq_entries-1:0] fwd_i,
+    input  logic                                      accept_i,
+    output bkw_btb_wr_t                               wr_o
+);
+
+  bkw_ftq_entry_t entry;
+  bkw_btb_wr_t    wr;
+  bkw_btb_wr_t    wr_q;
+
+  // A valid slot or extra outcome never has type BR_NONE
+  always_comb begin
+    entry = entry_i;
+    for (int s = 0; s < 2; s++) begin
+      entry.block.slot[s].valid = entry_i.block.slot[s].valid &&
+                                  (entry_i.block.slot[s].br_type != BR_NONE);
+    end
+    entry.outcome.extra.valid = entry_i.outcome.extra.valid &&
+                                (entry_i.outcome.extra.br_type != BR_NONE);
+  end
+
+  bkw_btb_train u_train (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .entry_i (entry),
+      .fwd_i   (fwd_i),
+      .accept_i(accept_i),
+      .wr_o    (wr)
+  );
+
+  // The write is registered, because the output port would otherwise be matched as a cut
+  // point inside the training logic, where its fields double as the new entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+    end else begin
+      wr_q <= wr;
+    end
+  end
+
+  assign wr_o = wr_q;
+
+endmodule
