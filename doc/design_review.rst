@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench. A finding in a unit that is not built yet is covered by the specification alone, and the table says so.
+The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench.
 
 First review
 ------------
@@ -28,8 +28,8 @@ First review
    * - R3
      - A call commits and frees its speculative return-stack entry, 64 pushes lap it, and every return above it mispredicts
      - high
-     - Checkpoints hold the stack depth. A top older than the oldest live entry is read from the committed array, and links are followed only between live entries
-     - specification only, the return stack is not built
+     - Checkpoints hold the stack depth. A top is used only while it is live and the depth stored with its entry equals the state's depth. Otherwise the committed array at the depth supplies the return address and no link is followed. The depth check was added when the case was worked through the built stack, because the lapping leaf call reuses the freed entry while that entry is live again
+     - ``unit-ras``, ``top_r3_ras_lap``
    * - R4
      - IMLI updated only by taken branches: a micro-BTB hit on a block whose slot 0 is a not-taken backward branch costs a bubble every iteration
      - high
@@ -44,12 +44,12 @@ First review
      - A taken indirect call that misses the micro-BTB had no target before S2, and a slot-1 indirect behind a taken slot 0 had none at all
      - high
      - The indirect base table is read with the early tables and the tagged tables whenever a slot is indirect
-     - specification only, the indirect predictor is not built
+     - ``unit-ind``, ``top_r6_ind_base``
    * - R7
      - Twenty committed ASID-5 entries wait for training when a flush by ASID 5 sweeps, then fill the BTB with ASID-5 targets
      - high
      - An operation waits until every entry committed before it is trained and written, and entries allocated before the sweep ends write nothing to swept tables
-     - specification only, maintenance is not built
+     - ``unit-pm``, ``top_maint_flush_asid``, ``top_maint_flush_all``, ``top_maint_fence_i``
    * - R8
      - A user jump commits, an ecall switches to supervisor, and the fill lands with the kernel's privilege and ASID hash
      - high
@@ -59,11 +59,11 @@ First review
      - After a lone reset the back end commits an entry the empty FTQ never held, and training copies stale metadata
      - high
      - A lone reset voids every FTQ index and resolves or commits for entries that are not live are ignored. The acknowledge is low in reset
-     - ``unit-ftq``, ``top_r9``, ``top_reset_mid``
+     - ``unit-ftq``, ``unit-pm``, ``top_r9``, ``top_reset_mid``, and for a reset in the middle of a maintenance operation, a power handshake and a wake sweep ``top_reset_mid_maint``, ``top_reset_mid_pwr`` and ``top_reset_mid_wake``
    * - R10
      - Storage of 55.8 KB against about 45 KB
      - high
-     - Short-target BTB ways, narrower TAGE tags and corrector counters, smaller indirect tables with a region table. 47.9 KB
+     - Short-target BTB ways, narrower TAGE tags and corrector counters, smaller indirect tables with a region table. 47.9 KB, and 47.9 KB still with the valid bits that the tagged indirect entries gained (target note)
      - storage table in the README
    * - R11
      - Resolve port to restored history took 4.5 ns through a 48-to-1 checkpoint multiplexer and a 1,024-to-1 ring read
@@ -102,7 +102,7 @@ Second review
      - A mispredict after the enclosing call has committed restores the committed top of the checkpoint, and the return reads the caller's own return address
      - high
      - Checkpoints hold the speculative depth instead of the committed top. The committed array is indexed by depth modulo 32
-     - specification only, the return stack is not built
+     - ``unit-ras``, ``top_s2_ras_commit``
    * - S3
      - The outcome bit at (PC, j-1) is overwritten by the current outer iteration before j is predicted, so IMLI-OH reads the wrong iteration depending on commit timing
      - medium

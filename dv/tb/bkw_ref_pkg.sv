@@ -89,6 +89,7 @@ package bkw_ref_pkg;
 
   typedef struct {
     bkw_bim_wr_t wr;
+    bit          blind;     // the block read no bimodal row
     longint      cycle;
     int unsigned ftq_idx;
     vaddr_t      start_pc;
@@ -151,6 +152,7 @@ package bkw_ref_pkg;
     longint          alloc_cycle;
     longint unsigned commit_seq;
     longint          patch_from[3];
+    bit              bim_unread;  // predicted while the BTB or bimodal group was swept
   } ftq_slot_t;
 
   // Table write as it landed
@@ -789,6 +791,16 @@ package bkw_ref_pkg;
       tage_undo.delete();
     endfunction
 
+    // A sweep clears every row in its first cycle. The old rows stay readable for blocks
+    // whose tagged read came before it.
+    function void sweep_tage(longint cycle);
+      foreach (tage[t, r])
+      if (tage[t][r] != '0) begin
+        tage_undo.push_back('{cycle: cycle, table_idx: t, row: r, old: tage[t][r]});
+        tage[t][r] = '0;
+      end
+    endfunction
+
     // A negative cycle keeps no undo record
     function void write_tage(int table_idx, bkw_tage_wr_t wr, longint cycle);
       tage_row_t old = tage[table_idx][wr.row];
@@ -959,7 +971,6 @@ package bkw_ref_pkg;
 
     // TAGE
     bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
-    bit tage_parked;  // reduced mode requested or active
     tage_state_t tage_state;
 
     // Corrector and IMLI outcome history
@@ -997,7 +1008,32 @@ package bkw_ref_pkg;
     bit maint_pending;
     bkw_maint_req_t maint_req;
     longint unsigned maint_mark;
-    bit drop_alloc_before_sweep_end = 1'b1;  // maintenance sweeps only
+    bit drop_alloc_before_sweep_end = 1'b1;  // maintenance and wake sweeps only
+
+    // MAINTENANCE AND REDUCED MODE STATE
+    bkw_sweep_t sweep_seen;
+    bit off_now[NumGroups];
+    bit closed_now[NumGroups];  // swept or parked in this cycle
+    longint closed_at[NumGroups];  // last cycle the group was swept or parked
+    bit waking[NumGroups];
+    bit maint_sweeping[NumGroups];
+    bit maint_sweep_seen;  // the pending operation's sweep has started
+    bit maint_mark_due;  // the commit position is taken after this cycle's commits
+    longint maint_drained_at;  // first cycle in which the train pointer was at the position
+    bit r7_armed;  // BTB writes of entries allocated before a flush by ASID ended are due
+    asid_hash_t r7_hash;
+    longint r7_sweep_last;  // entries allocated up to this cycle must not fill the hash
+    longint r7_until;
+    bit kept_way[BKW_CFG.btb_sets][BKW_CFG.btb_ways];  // kept by the last flush by ASID
+    int unsigned maint_sweeps;
+    int unsigned wake_sweeps;
+    int unsigned parkings;
+    int unsigned parked_drops;  // queued tagged writes dropped at parking
+    int unsigned r7_entries;  // taken entries of the flushed hash trained after the flush
+    int unsigned r7_fills_checked;
+    int unsigned maint_untrained;  // committed and untrained entries at acceptance
+    int unsigned maint_untrained_match;  // of them, of the flushed ASID hash
+    int unsigned kept_hits;  // reads that hit a way kept by a flush by ASID
 
     // Results
     longint cycle;
@@ -1124,7 +1160,15 @@ package bkw_ref_pkg;
       tage_columns_ctr = 0;
       tage_columns_useful = 0;
       tage_columns_aging = 0;
-      tage_parked = 1'b0;
+      maint_sweeps = 0;
+      wake_sweeps = 0;
+      parkings = 0;
+      parked_drops = 0;
+      r7_entries = 0;
+      r7_fills_checked = 0;
+      maint_untrained = 0;
+      maint_untrained_match = 0;
+      kept_hits = 0;
       cycle = 0;
       reset();
     endfunction
@@ -1141,7 +1185,7 @@ package bkw_ref_pkg;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
       foreach (ftq[i])
-      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}};
+      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}, bim_unread: 0};
       landed.delete();
       alloc_n = 0;
       issue_n = 0;
@@ -1167,6 +1211,24 @@ package bkw_ref_pkg;
       s2_redirect_now = 1'b0;
       tgt_rule_valid = 1'b0;
       ras_check_pending = 1'b0;
+      reset_maint_state();
+    endfunction
+
+    function void reset_maint_state();
+      sweep_seen = '0;
+      foreach (off_now[g]) begin
+        off_now[g] = 1'b0;
+        closed_now[g] = 1'b0;
+        closed_at[g] = -100;
+        waking[g] = 1'b0;
+        maint_sweeping[g] = 1'b0;
+      end
+      maint_sweep_seen = 1'b0;
+      maint_mark_due = 1'b0;
+      maint_drained_at = -1;
+      r7_armed = 1'b0;
+      r7_until = -1;
+      foreach (kept_way[s, w]) kept_way[s][w] = 1'b0;
     endfunction
 
     // REPORTING
@@ -1200,6 +1262,10 @@ package bkw_ref_pkg;
                taken_slot1, truncations, traps);
       $display("ref: %0d BTB fills, %0d replacements, %0d forwarded, %0d dropped by a sweep",
                btb_fills, btb_replacements, forwarded, dropped_by_sweep);
+      $display("ref: %0d maintenance sweeps, %0d parkings, %0d wake sweeps, %0d tagged writes dropped at parking",
+               maint_sweeps, parkings, wake_sweeps, parked_drops);
+      $display("ref: %0d BTB writes checked against R7, %0d flushed-hash entries trained after the flush",
+               r7_fills_checked, r7_entries);
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
       $display(
@@ -1452,7 +1518,10 @@ package bkw_ref_pkg;
         bit oh_j1;
         bit sc_dir;
         if (!slot.valid) continue;
-        oh_j = tables.oh_at(imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli), snap.cycle);
+        // The outcome history belongs to the corrector group and is not read while the group
+        // is swept or parked
+        oh_j = snap.sc_read &&
+            tables.oh_at(imli_oh_index(pc, slot.off[3:1], entry.ckpt.imli), snap.cycle);
         oh_j1 = entry.ckpt.imli_vec[imli_vec_index(pc, slot.off[3:1])];
         entry.meta.sc.slot[s].oh_j = oh_j;
         entry.meta.sc.slot[s].oh_j1 = oh_j1;
@@ -1504,7 +1573,8 @@ package bkw_ref_pkg;
       end
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
-      snap.sc_read = sc_on && !sweep_now[GRP_SC];
+      snap.sc_read = sc_on && !closed_now[GRP_SC];
+      if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
       snap.op_cycle = cycle;
       inflight.push_back(snap);
     endfunction
@@ -1519,8 +1589,8 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 of a block read just before a sweep starts already sees the tables as swept,
-    // and so does S2 for a tagged read
+    // S1 of a block read just before a sweep starts already sees the swept tables as swept. A
+    // tagged read before the sweep keeps what it read.
     function void mark_swept_reads();
       foreach (inflight[i]) begin
         if (inflight[i].cycle == cycle - 1) begin
@@ -1530,8 +1600,6 @@ package bkw_ref_pkg;
             inflight[i].bim = bim_row_init();
           end
         end
-        if (inflight[i].late && inflight[i].late_cycle == cycle - 1 && sweep_now[GRP_TAGE])
-          inflight[i].late_swept = 1'b1;
       end
     endfunction
 
@@ -1541,6 +1609,9 @@ package bkw_ref_pkg;
       int last = inflight.size() - 1;
       bkw_btb_resp_t resp;
       if (!tage_on) return;
+      if (closed_now[GRP_TAGE])
+        mismatch(off_now[GRP_TAGE] ? "late_rd while the TAGE group is parked" :
+                     "late_rd while the TAGE group is swept", -1, rd.pc, 0, 1);
       if (last < 0 || inflight[last].late || inflight[last].cycle >= cycle) begin
         mismatch("late_rd without a block in S1", -1, rd.pc, 1, 0);
         return;
@@ -1611,7 +1682,7 @@ package bkw_ref_pkg;
             priv: wr.entry.block.priv,
             asid_hash: wr.entry.block.asid_hash
         };
-        snap = tables.snapshot(rd, btb_swept, bim_swept);
+        snap = tables.snapshot(rd, btb_swept || bim_swept, btb_swept || bim_swept);
         snap.cycle = cycle - 2;
       end
       last_write_cycle = cycle;
@@ -1630,8 +1701,11 @@ package bkw_ref_pkg;
             entry.meta.sc.slot[s].above)
           sc_thr_late++;
       end
-      if (tage_on && cond != 0 && !snap.late && !tage_parked && swept_at[GRP_TAGE] < snap.cycle - 1)
+      if (tage_on && cond != 0 && !snap.late && closed_at[GRP_TAGE] < snap.cycle - 1)
         mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
+      // A block written while its BTB or bimodal group is swept saves no values of that group
+      if (sweep_now[GRP_BTB]) entry.meta.btb = '0;
+      if (sweep_now[GRP_BIM]) entry.meta.bim = bim_row_init();
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
@@ -1642,6 +1716,7 @@ package bkw_ref_pkg;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
+      ftq[idx].bim_unread = snap.bim_swept;
       ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.cycle);
       ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
       ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
@@ -1823,42 +1898,135 @@ package bkw_ref_pkg;
         ftq[slot_of(commit_n)].commit_seq = commit_n;
         commit_n++;
       end
+      if (maint_mark_due) maint_mark = commit_n;
+      maint_mark_due = 1'b0;
     endfunction
 
     // SWEEPS AND MAINTENANCE
     function void maint_accept(bkw_maint_req_t req);
       maint_pending = 1'b1;
       maint_req = req;
-      maint_mark = commit_n;
+      maint_mark_due = 1'b1;
+      maint_drained_at = -1;
+      maint_sweep_seen = 1'b0;
+      for (longint unsigned n = train_n; n < commit_n; n++) begin
+        maint_untrained++;
+        if (ftq[slot_of(n)].entry.block.asid_hash == asid_hash(req.asid)) maint_untrained_match++;
+      end
     endfunction
 
     function void maint_done();
+      if (!maint_pending) mismatch("maint_done without an accepted operation", -1, '0, 0, 1);
+      else if (!maint_sweep_seen) mismatch("maint_done before the operation swept", -1, '0, 0, 1);
       maint_pending = 1'b0;
     endfunction
 
+    // Groups that an operation reinitializes. The return stack is path state.
     function bit maint_covers(table_grp_e group);
       if (!maint_pending) return 1'b0;
-      if (maint_req.op == MAINT_FLUSH_ALL) return 1'b1;
+      if (maint_req.op == MAINT_FLUSH_ALL) return group != GRP_RAS;
       return group == GRP_BTB || group == GRP_IND;
     endfunction
 
+    function bit group_closed_now(table_grp_e group);
+      return closed_now[group];
+    endfunction
+
+    // First cycle of an operation's sweep. Every entry committed before the operation was
+    // accepted must be trained and its writes landed, and parked groups stay out.
+    function void maint_sweep_begin(bkw_sweep_t state);
+      logic [NumGroups-1:0] want = '0;
+      maint_sweep_seen = 1'b1;
+      maint_sweeps++;
+      if (maint_drained_at < 0 || cycle != maint_drained_at + BKW_CFG.force_wait)
+        mismatch("maintenance sweep start after training reached the commit position", -1, '0,
+                 maint_drained_at + BKW_CFG.force_wait, cycle);
+      for (int g = 0; g < NumGroups; g++)
+      if (maint_covers(table_grp_e'(g)) && !state.off[g]) want[g] = 1'b1;
+
+      // The indirect predictor is not built, so its group is left out of the comparison
+      want[GRP_IND] = state.active[GRP_IND];
+      check("sweep.active of the operation", -1, '0, want, state.active);
+      if (state.active[GRP_BTB]) begin
+        check("sweep.asid_only", -1, '0, maint_req.op == MAINT_FLUSH_ASID, state.asid_only);
+        if (maint_req.op == MAINT_FLUSH_ASID)
+          check("sweep.asid_hash", -1, '0, asid_hash(maint_req.asid), state.asid_hash);
+      end
+      if (train_n < maint_mark)
+        mismatch("R7: sweep before the entries committed ahead of the operation trained", -1, '0,
+                 maint_mark, train_n);
+      // Entries before the commit position trained before the train pointer reached it
+      if (state.active[GRP_BTB] && btb_expected.size() > 0 &&
+          btb_expected[0].cycle < maint_drained_at)
+        mismatch("R7: the sweep loses btb_wr of entries committed before the operation",
+                 btb_expected[0].ftq_idx, btb_expected[0].start_pc, btb_expected.size(), 0);
+      if (state.active[GRP_BIM] && bim_expected.size() > 0 &&
+          bim_expected[0].cycle < maint_drained_at)
+        mismatch("R7: the sweep loses bim_wr of entries committed before the operation",
+                 bim_expected[0].ftq_idx, bim_expected[0].start_pc, bim_expected.size(), 0);
+      if (state.active[GRP_TAGE])
+        foreach (tage_expected[t])
+        if (tage_expected[t].size() > 0 && tage_expected[t][0].cycle < maint_drained_at)
+          mismatch("R7: the sweep loses tage_wr of entries committed before the operation",
+                   tage_expected[t][0].ftq_idx, tage_expected[t][0].start_pc, t, 0);
+    endfunction
+
+    // First parked cycle. Queued writes of the parked groups are dropped.
+    function void park(table_grp_e group);
+      if (group == GRP_TAGE) begin
+        parkings++;
+        foreach (tage_expected[t]) parked_drops += tage_expected[t].size();
+        foreach (tage_expected[t]) tage_expected[t].delete();
+        foreach (queue[i]) queue[i].tage = '0;
+      end
+    endfunction
+
+    // Effect of a sweep on the tables, decided from the accepted operation
+    function void sweep_tables(table_grp_e group);
+      bit by_asid = maint_sweeping[group] && maint_req.op == MAINT_FLUSH_ASID;
+      case (group)
+        GRP_BTB: begin
+          if (by_asid) begin
+            tables.flush_btb_asid(asid_hash(maint_req.asid));
+            foreach (kept_way[s, w]) kept_way[s][w] = btb_entry_valid(tables.btb[s][w]);
+          end else begin
+            tables.init_btb();
+            foreach (kept_way[s, w]) kept_way[s][w] = 1'b0;
+          end
+        end
+        GRP_BIM: tables.init_bim();
+        GRP_TAGE: tables.sweep_tage(cycle);
+        GRP_SC: tables.init_sc(cycle);
+        default: ;
+      endcase
+    endfunction
+
+    // Sweep net of this cycle
     function void sweep(bkw_sweep_t state);
+      bit maint_start = 1'b0;
+      sweep_seen = state;
+      if (maint_pending && !maint_mark_due && maint_drained_at < 0 && train_n >= maint_mark)
+        maint_drained_at = cycle;
+      for (int g = 0; g < NumGroups; g++)
+      if (state.active[g] && !sweep_now[g] && maint_pending && !state.off[g] && !off_now[g])
+        maint_start = 1'b1;
+      if (maint_start && !maint_sweep_seen) maint_sweep_begin(state);
+
       for (int g = 0; g < NumGroups; g++) begin
         bit active = state.active[g];
+        bit off = state.off[g];
+        if (off && !off_now[g]) park(table_grp_e'(g));
         if (active && !sweep_now[g]) begin
           sweep_start[g] = cycle;
-          if (g == GRP_BTB) begin
-            if (maint_pending && maint_req.op == MAINT_FLUSH_ASID)
-              tables.flush_btb_asid(asid_hash(maint_req.asid));
-            else tables.init_btb();
-          end
-          if (g == GRP_BIM) tables.init_bim();
-          if (g == GRP_TAGE) tables.init_tage();
-          if (g == GRP_SC) tables.init_sc(cycle);
+          waking[g] = off || off_now[g];
+          maint_sweeping[g] = maint_pending && !waking[g];
+          if (waking[g] && g == GRP_TAGE) wake_sweeps++;
+          sweep_tables(table_grp_e'(g));
         end
+        if (!active && sweep_now[g]) sweep_end(table_grp_e'(g));
         if (active) begin
           swept_at[g] = cycle;
-          if (maint_pending) sweep_last[g] = cycle;
+          if (maint_sweeping[g] || waking[g]) sweep_last[g] = cycle;
           foreach (queue[i]) begin
             if (g == GRP_BTB) queue[i].btb.valid = 1'b0;
             if (g == GRP_BIM) queue[i].bim.valid = 1'b0;
@@ -1871,17 +2039,54 @@ package bkw_ref_pkg;
             tage_state = TageStateInit;
           end
         end
+        if (active || off) closed_at[g] = cycle;
         sweep_now[g] = active;
+        off_now[g] = off;
+        closed_now[g] = active || off;
       end
       mark_swept_reads();
+      if (r7_armed && r7_until >= 0 && cycle >= r7_until) r7_armed = 1'b0;
     endfunction
 
+    // The sweep of the group ended in the cycle before. After a flush by ASID, writes of
+    // entries allocated up to now must not fill the flushed hash.
+    function void sweep_end(table_grp_e group);
+      if (maint_sweeping[group] && group == GRP_BTB && maint_req.op == MAINT_FLUSH_ASID) begin
+        r7_armed = 1'b1;
+        r7_hash = asid_hash(maint_req.asid);
+        r7_sweep_last = sweep_last[group];
+        r7_until = -1;
+      end
+      waking[group] = 1'b0;
+      maint_sweeping[group] = 1'b0;
+    endfunction
+
+    // The entry at the train pointer writes nothing to the group. An entry committed after an
+    // operation was accepted and trained before its sweep starts is not dropped, because the
+    // sweep reinitializes or drops whatever it writes.
     function bit group_dropped(table_grp_e group, ftq_slot_t slot);
-      if (sweep_now[group]) return 1'b1;
-      if (drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
-          slot.alloc_cycle <= sweep_last[group])
-        return 1'b1;
-      return maint_covers(group) && slot.commit_seq >= maint_mark;
+      if (closed_now[group]) return 1'b1;
+      return drop_alloc_before_sweep_end && sweep_last[group] >= 0 &&
+          slot.alloc_cycle <= sweep_last[group];
+    endfunction
+
+    // The design's drop decision for the groups the model follows
+    function void check_drop(int idx, vaddr_t pc, table_grp_e group, bit dropped);
+      bit seen = sweep_seen.active[group] || sweep_seen.off[group] || sweep_seen.drop[group];
+      check($sformatf("writes dropped for group %0d", group), idx, pc, dropped, seen);
+    endfunction
+
+    // Reads of the BTB that hit a way kept by a flush by ASID
+    function void note_kept_hits(bkw_rd_req_t rd);
+      logic [BtbSetW-1:0] set = btb_set(rd.pc);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bkw_btb_entry_t entry = tables.btb[set][w];
+        if (kept_way[set][w] && btb_entry_valid(entry) && entry.tag == btb_tag(rd.pc) &&
+            entry.priv == rd.priv && entry.asid_hash == rd.asid_hash) begin
+          kept_hits++;
+          return;
+        end
+      end
     endfunction
 
     // SAVED VALUES KEPT CURRENT
@@ -2353,6 +2558,21 @@ package bkw_ref_pkg;
       end
     endfunction
 
+    // The design's drop decision matches the model's, and the R7 window closes once
+    // an entry allocated after the flush has trained
+    function void train_drop_checks(int idx, ftq_slot_t slot);
+      vaddr_t pc = slot.entry.block.start_pc;
+      check_drop(idx, pc, GRP_BTB, group_dropped(GRP_BTB, slot));
+      check_drop(idx, pc, GRP_BIM, group_dropped(GRP_BIM, slot));
+      if (tage_on) check_drop(idx, pc, GRP_TAGE, group_dropped(GRP_TAGE, slot));
+      if (sc_on) check_drop(idx, pc, GRP_SC, group_dropped(GRP_SC, slot));
+      if (r7_armed && slot.alloc_cycle <= r7_sweep_last && slot.entry.block.taken &&
+          slot.entry.block.asid_hash == r7_hash)
+        r7_entries++;
+      if (r7_armed && r7_until < 0 && slot.alloc_cycle > r7_sweep_last)
+        r7_until = cycle + FirstWrite;
+    endfunction
+
     function void train(bkw_ftq_entry_t seen);
       int idx = slot_of(train_n);
       ftq_slot_t slot = ftq[idx];
@@ -2386,6 +2606,7 @@ package bkw_ref_pkg;
       compare_outcome(idx, pc, slot.entry.outcome, seen.outcome);
       train_n++;
       sc_accept(slot.entry, idx);
+      rule_swept = sc_on && group_dropped(GRP_SC, slot);
       tgt_accept(slot.entry, idx, slot, seen);
 
       cond_trained += trained_conds(slot.entry);
@@ -2395,6 +2616,7 @@ package bkw_ref_pkg;
       btb_dropped = group_dropped(GRP_BTB, slot);
       bim_dropped = group_dropped(GRP_BIM, slot);
       tage_dropped = !tage_on || group_dropped(GRP_TAGE, slot);
+      train_drop_checks(idx, slot);
       if (btb_dropped || bim_dropped || (tage_on && tage_dropped)) dropped_by_sweep++;
       if (!btb_dropped) record.btb = train_btb(slot.entry, 1'b1);
       if (!bim_dropped) record.bim = train_bim(slot.entry, 1'b1);
@@ -2413,7 +2635,8 @@ package bkw_ref_pkg;
         btb_expected.push_back('{wr: record.btb, blind: btb_blind, cycle: cycle, ftq_idx: idx,
                                start_pc: pc});
       if (record.bim.valid)
-        bim_expected.push_back('{wr: record.bim, cycle: cycle, ftq_idx: idx, start_pc: pc});
+        bim_expected.push_back('{wr: record.bim, blind: slot.bim_unread, cycle: cycle, ftq_idx: idx,
+                               start_pc: pc});
       for (int t = 0; t < TageTables; t++)
       if (record.tage[t].valid)
         tage_expected[t].push_back('{wr: record.tage[t], aged: aged[t], blind: tage_blinds[t],
@@ -2512,7 +2735,15 @@ package bkw_ref_pkg;
         sc_thr_ctr = 0;
         return;
       end
-      if (active && !rule_swept) train_sc(rule_entry, want_sc, want_imli);
+      if (off_now[GRP_SC]) begin
+        logic [NumScTables-1:0][1:0] enables;
+        foreach (enables[t, lane]) enables[t][lane] = seen_sc[t][lane].en;
+        if (enables != '0 || seen_imli.en != '0)
+          mismatch("sc_wr or imli_wr while the corrector group is parked", ftq_idx, pc, 0,
+                   {enables, seen_imli.en});
+      end
+      // The rule stage writes nothing from the first parked cycle on
+      if (active && !rule_swept && !off_now[GRP_SC]) train_sc(rule_entry, want_sc, want_imli);
 
       for (int t = 0; t < NumScTables; t++)
       for (int lane = 0; lane < 2; lane++) begin
@@ -3061,6 +3292,13 @@ package bkw_ref_pkg;
       int unsigned duplicates;
       if (sweep_now[GRP_BTB]) return;
       writes++;
+      kept_way[seen.set][seen.way] = 1'b0;
+      if (r7_armed) begin
+        r7_fills_checked++;
+        if (btb_entry_valid(seen.entry) && seen.entry.asid_hash == r7_hash)
+          mismatch("R7: btb_wr fills the flushed ASID hash from an entry allocated before the sweep ended",
+                   -1, '0, 0, seen);
+      end
       if (btb_expected.size() == 0 || cycle < btb_expected[0].cycle + FirstWrite) begin
         mismatch("btb_wr not expected", -1, '0, 0, seen);
       end else begin
@@ -3096,7 +3334,7 @@ package bkw_ref_pkg;
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
-      exp_bim_t expected = '{wr: '0, cycle: 0, ftq_idx: -1, start_pc: '0};
+      exp_bim_t expected = '{wr: '0, blind: 0, cycle: 0, ftq_idx: -1, start_pc: '0};
       if (sweep_now[GRP_BIM]) return;
       writes++;
       if (bim_expected.size() == 0 || cycle < bim_expected[0].cycle + FirstWrite) begin
@@ -3112,7 +3350,7 @@ package bkw_ref_pkg;
                 expected.wr.data[lane], seen.data[lane]);
       end
       if (!tables.bim_write_changes(seen))
-        unchanged_write("bim_wr", expected.ftq_idx, expected.start_pc, seen, 1'b0);
+        unchanged_write("bim_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
       note_landed(GRP_BIM, 0, '0, seen, '0);
       tables.write_bim(seen);
     endfunction
@@ -3129,6 +3367,7 @@ package bkw_ref_pkg;
       string name = $sformatf("tage_wr[%0d]", table_idx);
       int number = table_idx + 1;
       if (sweep_now[GRP_TAGE]) return;
+      if (off_now[GRP_TAGE]) mismatch({name, " while the TAGE group is parked"}, -1, '0, 0, seen);
       writes++;
       tage_writes++;
       tage_columns += $countones(seen.lane_en);
