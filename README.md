@@ -105,10 +105,10 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.26 over the trace suite (per trace 0.03 to 0.33) | `make test` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
-| mutants killed or proved equivalent | MUTANTS | `make mutants` |
-| formal checks at small sizes | FORMAL | `make formal` |
+| mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
+| formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
 | line and branch coverage at least 90% | COVERAGE | `make coverage` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 89 ps to spare, 581,280 cells, 102,500 um2. No layout was run on this netlist | `make synth` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2. No layout was run on this netlist | `make synth` |
 | synthesized netlist equal to the RTL | EQUIV | `make synth-equiv` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
@@ -143,9 +143,10 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The reference model clears the corrector and indirect tables in the first cycle of a sweep, while the design clears them row by row. No stage reads them during a sweep of their group, so the two cannot differ.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No trace test has produced a write that changes nothing. The corrector and the indirect predictor read their tables at training and have no such exception.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
-- Timing meets 2.5 ns by synthesis's layout estimate with 89 ps to spare (`make synth`). The worst paths run from the resolve port into the registered back-end repair (89 ps), from the BTB macro output through slot selection and the S1 prediction into the history ring (105 ps), the history registers (107 ps) and the tagged read address (109 ps), and from the FTQ entries to the fetch port (206 ps). The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
+- Timing meets 2.5 ns by synthesis's layout estimate with only 19 ps to spare (`make synth` on the final RTL). The worst paths run from the registered winning resolve port through the back-end repair and S0's own update into the history registers (19 to 42 ps), and from the resolve port into the registered back-end repair (34 ps). The run before the last change, which moved only training logic that is not on these paths, gave 89 ps with the resolve port first and the BTB macro output through the S1 prediction into the history ring next (105 ps), so the margin moves by tens of picoseconds between runs of nearly the same RTL. The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- MUTANTKNOWN
+- Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
+- The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
