@@ -107,9 +107,9 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
-| line and branch coverage at least 90% | COVERAGE | `make coverage` |
+| line and branch coverage at least 90% | 99.1% of lines and 99.3% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point of `dv/coverage/cover_points.txt` reached, which has no points for the return stack, the indirect predictor, maintenance or reduced mode yet (commit b342583, before the final-branch refactor). The target itself failed: 6 of the 49 top-level runs did not pass in the coverage build, whose random streams differ from the simulator's (known issues) | `make coverage` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2. No layout was run on this netlist | `make synth` |
-| synthesized netlist equal to the RTL | EQUIV | `make synth-equiv` |
+| synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
 |---|---|---|---|---|---|---|---|---|---|
@@ -148,5 +148,6 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
+- The coverage build of the testbench (`make coverage`) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed: three reference-model mismatches around maintenance and reduced-mode events (an indirect training write the model expected after a wake, in top_reset_mid_wake, and a block in top_random_pm_1 and top_random_pm_2 that the design predicted without its BTB slots or tagged read), and three scenario checks that found too few of their events (top_r6_ind_base, top_random_calls, top_reset_mid_pwr). Under the simulator, other seeds show the same kind of failures: the random line with `+maint_pwr` fails the bubble check three times at seed 104, and top_reset_mid_wake finds no stale request at seeds 202 and 204. The mismatches are not yet decided between the design and the model.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
