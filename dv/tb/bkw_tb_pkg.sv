@@ -4299,8 +4299,11 @@ package bkw_tb_pkg;
     longint          slot1_override = 0;
     longint          slot1_behind_taken = 0;
 
+    // The pair block comes round about once in 125 blocks, and a slow seed commits only about
+    // 5000 blocks in 20000 cycles. The run is four times the default to reach 20 slot-1 jumps.
     function new(string name);
       super.new(name);
+      cycles = 80000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
