@@ -4573,6 +4573,7 @@ package bkw_tb_pkg;
     maint_op_e after_reset_op       = MAINT_FLUSH_ASID;
     int        done_before_reset    = 0;
     int        entries_before_reset = 0;
+    ftq_idx_t  recent_idx[$];  // last entries written before the reset
 
     function new(string name);
       super.new(name);
@@ -4585,6 +4586,19 @@ package bkw_tb_pkg;
     virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
       env = env_now;
       cycle++;
+      if (seen.rst_n && seen.ftq_wr.valid && !reset_done) begin
+        recent_idx.push_back(seen.ftq_wr.idx);
+        if (recent_idx.size() > 8) void'(recent_idx.pop_front());
+      end
+
+      // A reset in reduced mode or in a sweep can find the back end empty. The entries
+      // written last are just as stale, so they stand in for its blocks.
+      if (reset_done && !seen.rst_n && env.backend.stale_idx.size() == 0 && recent_idx.size() != 0)
+      begin
+        env.backend.stale_idx = recent_idx;
+        env.backend.stale_phase = 1;
+      end
+
       if (reset_done && !after_reset_asked && seen.rst_n && seen.since_release == 1) begin
         after_reset_asked = 1;
         env.maint.issue(after_reset_op, env.backend.user_ctx.asid);
