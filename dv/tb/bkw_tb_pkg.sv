@@ -4541,7 +4541,8 @@ package bkw_tb_pkg;
 
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
-      backend.wrong_mispredict_pct = 10;
+      backend.wrong_resolve_pct = 80;
+      backend.wrong_mispredict_pct = 30;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
