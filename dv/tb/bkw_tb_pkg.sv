@@ -4299,8 +4299,11 @@ package bkw_tb_pkg;
     longint          slot1_override = 0;
     longint          slot1_behind_taken = 0;
 
+    // The pair block comes round about once in 125 blocks, and a slow seed commits only about
+    // 5000 blocks in 20000 cycles. The run is four times the default to reach 20 slot-1 jumps.
     function new(string name);
       super.new(name);
+      cycles = 80000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
@@ -4538,7 +4541,8 @@ package bkw_tb_pkg;
 
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
-      backend.wrong_mispredict_pct = 10;
+      backend.wrong_resolve_pct = 80;
+      backend.wrong_mispredict_pct = 30;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
@@ -4570,6 +4574,7 @@ package bkw_tb_pkg;
     maint_op_e after_reset_op       = MAINT_FLUSH_ASID;
     int        done_before_reset    = 0;
     int        entries_before_reset = 0;
+    ftq_idx_t  recent_idx[$];  // last entries written before the reset
 
     function new(string name);
       super.new(name);
@@ -4582,6 +4587,19 @@ package bkw_tb_pkg;
     virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
       env = env_now;
       cycle++;
+      if (seen.rst_n && seen.ftq_wr.valid && !reset_done) begin
+        recent_idx.push_back(seen.ftq_wr.idx);
+        if (recent_idx.size() > 8) void'(recent_idx.pop_front());
+      end
+
+      // A reset in reduced mode or in a sweep can find the back end empty. The entries
+      // written last are just as stale, so they stand in for its blocks.
+      if (reset_done && !seen.rst_n && env.backend.stale_idx.size() == 0 && recent_idx.size() != 0)
+      begin
+        env.backend.stale_idx = recent_idx;
+        env.backend.stale_phase = 1;
+      end
+
       if (reset_done && !after_reset_asked && seen.rst_n && seen.since_release == 1) begin
         after_reset_asked = 1;
         env.maint.issue(after_reset_op, env.backend.user_ctx.asid);
