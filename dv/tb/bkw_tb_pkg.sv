@@ -2242,7 +2242,9 @@ package bkw_tb_pkg;
       if (s1_view.ras_known)
         for (int i = 0; i < 2; i++) begin
           if (block.slot[i].br_type == BR_RET) block.slot[i].target = s1_view.ras_s1_addr;
-          if (is_indirect(block.slot[i].br_type) && !indirect_seen && s1_view.ind_base.hit)
+          // The base output holds its last value while the indirect group is closed
+          if (is_indirect(block.slot[i].br_type) && !indirect_seen && entry.meta.ind.base_read &&
+              s1_view.ind_base.hit)
             block.slot[i].target = s1_view.ind_base.target;
           if (is_indirect(block.slot[i].br_type)) indirect_seen = 1;
         end
