@@ -1589,11 +1589,12 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 of a block read just before a sweep starts already sees the swept tables as swept. A
-    // tagged read before the sweep keeps what it read.
+    // The block held in S1 sees the swept tables as swept, also when a full FTQ or a stall has
+    // kept it there since an early read several cycles back. S1 has not fired it while its
+    // s1_cycle is unset. A tagged read before the sweep keeps what it read.
     function void mark_swept_reads();
       foreach (inflight[i]) begin
-        if (inflight[i].cycle == cycle - 1) begin
+        if (inflight[i].cycle < cycle && inflight[i].s1_cycle < 0) begin
           if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
           if (sweep_now[GRP_BIM]) begin
             inflight[i].bim_swept = 1'b1;
