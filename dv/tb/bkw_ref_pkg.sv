@@ -3173,7 +3173,8 @@ package bkw_ref_pkg;
       check("rule_valid", ftq_idx, pc, active, seen_valid);
       if (active) begin
         want_ras = train_ras(tgt_rule_entry);
-        if (tgt_rule_ind) train_ind(tgt_rule_entry, want_ind);
+        // A sweep or parking that starts in the rule cycle drops the write that was queued
+        if (tgt_rule_ind && !ind_closed) train_ind(tgt_rule_entry, want_ind);
       end
 
       // Return stack
