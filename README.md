@@ -148,6 +148,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- The coverage build of the testbench (`make coverage`) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed: three reference-model mismatches around maintenance and reduced-mode events (an indirect training write the model expected after a wake, in top_reset_mid_wake, and a block in top_random_pm_1 and top_random_pm_2 that the design predicted without its BTB slots or tagged read), and three scenario checks that found too few of their events (top_r6_ind_base, top_random_calls, top_reset_mid_pwr). Under the simulator, other seeds show the same kind of failures: the random line with `+maint_pwr` fails the bubble check three times at seed 104, and top_reset_mid_wake finds no stale request at seeds 202 and 204. The mismatches are not yet decided between the design and the model.
+- The coverage build of the testbench (`make coverage`, measured on commit b342583) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed there. Three were reference-model errors around maintenance and reduced-mode events (an indirect write of an entry whose rule stage met the first sweep cycle, a block held in S1 across the start of a BTB sweep, and the bubble model taking a stale indirect base target while the group was parked), all fixed in the testbench since. The other three were scenario checks that found too few of their events, and the stimulus of top_r6_ind_base, top_reset_mid_pwr and top_reset_mid_wake now reaches them for every seed tried. The coverage target has not been run again since these fixes.
+- top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
