@@ -67,12 +67,7 @@ module bkw_ftq
 
   // Entries from b up to but excluding a
   function automatic ftq_count_t ptr_dist(ftq_ptr_t a, ftq_ptr_t b);
-    ftq_count_t diff;
-    diff = {1'b0, ptr_idx(a)} - {1'b0, ptr_idx(b)};
-    if (ptr_wrap(a) != ptr_wrap(b)) begin
-      diff = diff + ftq_count_t'(Depth);
-    end
-    return diff;
+    return ftq_ptr_dist(a, b, Depth);
   endfunction
 
   function automatic ftq_onehot_t onehot_inc(ftq_onehot_t onehot);
@@ -299,8 +294,7 @@ module bkw_ftq
       resolve_op[p].taken = taken;
       resolve_op[p].br_pc = br_pc;
       resolve_op[p].target = resolve.target;
-      resolve_op[p].call = taken && ((resolve.br_type == BR_CALL) ||
-                                     (resolve.br_type == BR_INDCALL));
+      resolve_op[p].call = taken && is_call(resolve.br_type);
       resolve_op[p].ret = taken && (resolve.br_type == BR_RET);
       resolve_op[p].ret_addr = after_insn(br_pc, resolve.rvc);
       resolve_op[p].imli_clear = before_clear || match_clear;

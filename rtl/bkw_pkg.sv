@@ -461,20 +461,20 @@ package bkw_pkg;
 
   // Rule-stage writes of the indirect tables, index 0 of tagged for table 1
   typedef struct packed {
-    logic                                          base_en;
-    logic [IndIdxW-1:0]                            base_idx;
-    bkw_ind_base_t                                 base;
-    logic [BKW_CFG.ind_tables-1:0]                 tagged_en;
-    logic [BKW_CFG.ind_tables-1:0][IndIdxW-1:0]    tagged_idx;
-    bkw_ind_entry_t [BKW_CFG.ind_tables-1:0]       tagged_entry;
-    logic                                          region_en;
-    logic [IndRegionW-1:0]                         region_idx;
-    logic [IndRegionValW-1:0]                      region;
+    logic                                       base_en;
+    logic [IndIdxW-1:0]                         base_idx;
+    bkw_ind_base_t                              base;
+    logic [BKW_CFG.ind_tables-1:0]              tagged_en;
+    logic [BKW_CFG.ind_tables-1:0][IndIdxW-1:0] tagged_idx;
+    bkw_ind_entry_t [BKW_CFG.ind_tables-1:0]    tagged_entry;
+    logic                                       region_en;
+    logic [IndRegionW-1:0]                      region_idx;
+    logic [IndRegionValW-1:0]                   region;
   } bkw_ind_wr_t;
 
   // Late read of the tagged indirect tables by the block in S1
   typedef struct packed {
-    logic       valid;  // S1 fires a block that reads the tagged indirect tables
+    logic       valid;      // S1 fires a block that reads the tagged indirect tables
     vaddr_t     pc;
     priv_t      priv;
     asid_hash_t asid_hash;
@@ -614,6 +614,16 @@ package bkw_pkg;
   } bkw_sweep_t;
 
   // HELPERS
+  // FTQ entries from pointer b up to but excluding pointer a, for a queue of depth entries
+  function automatic logic [FtqIdxW:0] ftq_ptr_dist(ftq_ptr_t a, ftq_ptr_t b, int unsigned depth);
+    logic [FtqIdxW:0] diff;
+    diff = {1'b0, a[FtqIdxW-1:0]} - {1'b0, b[FtqIdxW-1:0]};
+    if (a[FtqIdxW] != b[FtqIdxW]) begin
+      diff = diff + (FtqIdxW + 1)'(depth);
+    end
+    return diff;
+  endfunction
+
   // A group that is swept or parked gives no prediction and takes no write
   function automatic logic group_closed(bkw_sweep_t sweep, table_grp_e grp);
     return sweep.active[grp] || sweep.off[grp];
@@ -766,11 +776,14 @@ package bkw_pkg;
     return pc[10:5] ^ folds.ind_idx[t] ^ path[6*t+:6] ^ {ctx_hash, priv};
   endfunction
 
-  function automatic logic [IndTagW-1:0] ind_tagged_tag(vaddr_t pc, int unsigned t,
-                                                        bkw_folds_t folds, priv_t priv,
-                                                        asid_hash_t ctx_hash);
+  function automatic logic [IndTagW-1:0] ind_tagged_tag(
+      vaddr_t pc, int unsigned t, bkw_folds_t folds, priv_t priv, asid_hash_t ctx_hash);
     return pc[19:11] ^ folds.ind_tag0[t] ^ {folds.ind_tag1[t][IndTagW-2:0], 1'b0} ^
         {ctx_hash, priv, 3'b000};
+  endfunction
+
+  function automatic logic is_call(br_type_e br_type);
+    return (br_type == BR_CALL) || (br_type == BR_INDCALL);
   endfunction
 
   function automatic logic is_indirect(br_type_e br_type);

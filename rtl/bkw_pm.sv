@@ -56,14 +56,8 @@ module bkw_pm
     SWEEP_WAKE
   } sweep_kind_e;
 
-  // Entries from b up to but excluding a
   function automatic logic [FtqIdxW:0] ptr_dist(ftq_ptr_t a, ftq_ptr_t b);
-    logic [FtqIdxW:0] diff;
-    diff = {1'b0, a[FtqIdxW-1:0]} - {1'b0, b[FtqIdxW-1:0]};
-    if (a[FtqIdxW] != b[FtqIdxW]) begin
-      diff = diff + (FtqIdxW + 1)'(Cfg.ftq_entries);
-    end
-    return diff;
+    return ftq_ptr_dist(a, b, Cfg.ftq_entries);
   endfunction
 
   // REQUEST REGISTERS

@@ -94,7 +94,7 @@ module bkw_pred_form
       op_o.taken  = 1'b1;
       op_o.br_pc  = taken_pc;
       op_o.target = chosen_target;
-      op_o.call   = (chosen_type == BR_CALL) || (chosen_type == BR_INDCALL);
+      op_o.call   = is_call(chosen_type);
       op_o.ret    = chosen_type == BR_RET;
       if (op_o.call) begin
         op_o.ret_addr = after_branch[taken_slot_o];

@@ -257,7 +257,7 @@ module bkw_pred_pipe
       s0_pred.op.taken = 1'b1;
       s0_pred.op.br_pc = s0_branch_pc;
       s0_pred.op.target = s0_hit_target;
-      s0_pred.op.call = (ubtb_resp_i.br_type == BR_CALL) || (ubtb_resp_i.br_type == BR_INDCALL);
+      s0_pred.op.call = is_call(ubtb_resp_i.br_type);
       s0_pred.op.ret = ubtb_resp_i.br_type == BR_RET;
       s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
       s0_pred.op.imli_inc = ubtb_resp_i.imli_inc;
