@@ -38,7 +38,8 @@ package bkw_pkg;
     int unsigned      ras_spec_entries;
     int unsigned      updq_entries;
     int unsigned      force_wait;          // cycles before a queued write takes its bank
-    int unsigned      ecb_entries;
+    int unsigned      s1_dir_entries;      // S1 direction table, flops
+    int unsigned      s1_dir_tag_bits;
   } bkw_cfg_t;
 
   localparam bkw_cfg_t BKW_CFG = '{
@@ -77,7 +78,8 @@ package bkw_pkg;
       ras_spec_entries: 64,
       updq_entries: 16,
       force_wait: 8,
-      ecb_entries: 4
+      s1_dir_entries: 256,
+      s1_dir_tag_bits: 8
   };
 
   // DERIVED WIDTHS
@@ -87,6 +89,9 @@ package bkw_pkg;
   localparam int unsigned WinLsb = OffW + HalfW;
   localparam int unsigned FtqIdxW = $clog2(BKW_CFG.ftq_entries);
   localparam int unsigned UbtbIdxW = $clog2(BKW_CFG.ubtb_entries);
+  localparam int unsigned UbtbCtrW = 2;  // direction counter of a micro-BTB entry
+  localparam int unsigned S1DirIdxW = $clog2(BKW_CFG.s1_dir_entries);
+  localparam int unsigned S1DirTagW = BKW_CFG.s1_dir_tag_bits;
   localparam int unsigned BtbSetW = $clog2(BKW_CFG.btb_sets);
   localparam int unsigned BtbRowW = BtbSetW - 1;
   localparam int unsigned BtbWayW = $clog2(BKW_CFG.btb_ways);
@@ -575,6 +580,25 @@ package bkw_pkg;
     logic       imli_inc;
   } bkw_ubtb_train_t;
 
+  // S1 direction table: read when S0 fires, trained by every block that S2 writes
+  typedef struct packed {
+    logic                 valid;
+    logic [S1DirIdxW-1:0] idx;
+    logic [S1DirTagW-1:0] tag;
+  } bkw_s1_dir_rd_t;
+
+  typedef struct packed {
+    logic       hit;
+    logic [1:0] dir;  // final directions of slots 0 and 1
+  } bkw_s1_dir_resp_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [S1DirIdxW-1:0] idx;
+    logic [S1DirTagW-1:0] tag;
+    logic [1:0]           dir;
+  } bkw_s1_dir_wr_t;
+
   typedef struct packed {
     logic            valid;  // the last read was a real table read
     bkw_slot_t [1:0] slot;
@@ -780,6 +804,17 @@ package bkw_pkg;
       vaddr_t pc, int unsigned t, bkw_folds_t folds, priv_t priv, asid_hash_t ctx_hash);
     return pc[19:11] ^ folds.ind_tag0[t] ^ {folds.ind_tag1[t][IndTagW-2:0], 1'b0} ^
         {ctx_hash, priv, 3'b000};
+  endfunction
+
+  // S1 DIRECTION TABLE HASHES
+  // The last eight taken branches of the path history pick the entry, so that the iterations
+  // of a short loop fall into different entries.
+  function automatic logic [S1DirIdxW-1:0] s1_dir_index(vaddr_t pc, path_t path);
+    return pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ path[15:8];
+  endfunction
+
+  function automatic logic [S1DirTagW-1:0] s1_dir_tag(vaddr_t pc);
+    return pc[20:13] ^ {pc[4:1], 4'b0000};
   endfunction
 
   function automatic logic is_call(br_type_e br_type);
