@@ -305,7 +305,7 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``late_rd``
      - ``bkw_rd_req_t``: S1 fires a block and reads the tagged TAGE tables in this cycle
    * - ``ind_rd``
-     - ``bkw_ind_req_t``: S1 fires a block and reads the tagged indirect tables in this cycle
+     - ``bkw_ind_req_t``: S0 fires a block and reads the tagged indirect tables in this cycle, with the block's snapshot folds and path. The valid bit is set in the cycles of ``early_rd`` in which the indirect group is open
    * - ``s1_redirect``
      - S1 fires with a prediction that differs from S0's. The block that S0 fired in the same cycle is squashed
    * - ``s2_redirect``
@@ -325,4 +325,4 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
 
-A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.
+A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged TAGE tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.

@@ -19,13 +19,13 @@ Prediction runs in three stages. A stage that disagrees with the one before it s
      - PC register, micro-BTB lookup, next PC, speculative state update from the micro-BTB's view, early-table read addresses
      - none on a micro-BTB hit
    * - S1
-     - BTB tag compare and slot selection, bimodal directions, indirect base target, return-stack top, corrector partial sums, late-table read addresses
+     - BTB tag compare and slot selection, bimodal directions and the S1 direction table, indirect base and tagged targets, return-stack top, corrector partial sums, late-table read addresses
      - 1 bubble
    * - S2
-     - tagged TAGE compare, provider and alternate, corrector final sum and override, tagged indirect target, FTQ write
+     - tagged TAGE compare, provider and alternate, corrector final sum and override, FTQ write
      - 2 bubbles
 
-Early tables (BTB, bimodal, corrector, indirect base) are read for every block when S0 fires. Late tables are read when S1 fires, and only when S1's BTB result asks for them: the tagged TAGE tables when a conditional branch lies at or after the start offset, the tagged indirect tables when an indirect jump or call does. A group that is swept or parked (``group_closed``) is read by no stage.
+Early tables (BTB, bimodal, corrector, the indirect base and tagged tables, and the S1 direction table) are read for every block when S0 fires. The tagged TAGE tables are the only late tables. They are read when S1 fires, and only when a conditional branch of S1's BTB result lies at or after the start offset. A group that is swept or parked (``group_closed``) is read by no stage.
 
 A stage fires when the next stage can take its block. S2 fires when the FTQ has room. S0 does not fire in a cycle in which a forced write takes one of its early banks, and S1 does not fire in a cycle in which a forced write takes a late bank that its block needs. A stalled stage keeps the data it read.
 
@@ -118,16 +118,50 @@ Training moves the counter of an entry up on taken and down on not taken, satura
 Micro-BTB
 ---------
 
-The micro-BTB holds 32 taken blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, and the ``imli_clear`` and ``imli_inc`` bits of the block's operation. S0 hits when an entry matches the PC and the current privilege and ASID hash. A hit predicts a taken block as stored, except that a return takes the return address of the return stack. A miss predicts a block that ends at offset 15 and falls through, with no operation.
+The micro-BTB holds 32 blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, the ``imli_clear`` and ``imli_inc`` bits of the block's operation, a 2-bit direction counter and a used bit. S0 hits when an entry matches the PC and the current privilege and ASID hash and its counter is 2 or 3. A hit predicts a taken block as stored, except that a return takes the return address of the return stack. A miss, or a matching entry whose counter is 0 or 1, predicts a block that ends at offset 15 and falls through, with no operation.
 
-The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2, so a lookup always sees the entries as they are. When the block is taken, a matching entry is overwritten if it differs, and otherwise a new entry goes to the lowest invalid index or, with none invalid, to a victim pointer that advances after each such use. When the block is not taken, a matching entry is invalidated. The training request is registered, so a write reaches S0 two cycles after its block left S2. The micro-BTB only affects bubbles and never the block written to the FTQ.
+The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2 by PC and context, whatever the counter, so a lookup always sees the entries as they are.
+
+* When the block is taken and an entry matches, the entry takes the block's fields and its counter becomes ``max(counter + 1, 2)``, saturating at 3. A taken block therefore always leaves its entry predicting taken.
+* When the block is taken and no entry matches, a new entry is written with counter 2. It goes to the lowest entry that is invalid or, with none invalid, to the lowest entry whose used bit is clear.
+* When the block is not taken and an entry matches, its counter goes down by one, saturating at 0. The entry stays valid.
+
+A training that matches or writes an entry sets the entry's used bit. When that would leave every valid entry with its used bit set, every other used bit is cleared in the same cycle. The training request is registered, so a write reaches S0 two cycles after its block left S2. Reset and every sweep of the BTB group clear the entries, and a flush by ASID clears those with the matching hash. The micro-BTB only affects bubbles and never the block written to the FTQ.
+
+Replacement is not observable at the ports, so a model that keeps every entry without a capacity limit and applies the counter rules above predicts a hit whenever the unit hits: an entry that the unit has evicted and written again starts at counter 2 and can only be lower than the model's.
+
+S1 direction table
+------------------
+
+The S1 direction table lets S1 follow the final directions that S2 gave the same block under the same recent path. It has 256 entries of flops, direct mapped, each with a valid bit, an 8-bit tag and two direction bits, one for each slot of the block as the BTB gave them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - index
+     - ``s1_dir_index``: ``pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ path[15:8]``
+   * - tag
+     - ``s1_dir_tag``: ``pc[20:13] ^ {pc[4:1], 4'b0}``
+
+``pc`` is the block's start PC and ``path`` the path history of its snapshot, the state before its own operation. The table is read with the early tables, in every cycle in which S0 fires. It hits when the entry is valid and its tag equals the block's. A stalled S1 keeps what it read.
+
+Every block written to the FTQ writes the entry at its own index with valid set, its tag, and direction bit s set when the block is taken at slot s (both clear for a block that is not taken). The write is registered like the micro-BTB's training, so a block written to the FTQ in cycle w is seen by reads in cycle w + 2 and later, and a read in cycle w + 1 sees the entry as it was before. Reset clears every valid bit. So does every cycle of a sweep of the BTB group, a flush by ASID included, and a registered write that would land in such a cycle is dropped.
 
 S1 and S2 predictions
 ---------------------
 
-S1 takes its slots from the BTB. A conditional slot takes its direction from the bimodal table, except when the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target. S1 then keeps the micro-BTB's directions for the conditional slots up to that offset, so a correct micro-BTB hit is never overturned by the bimodal table and only S2 may change it. Targets come from the BTB, for returns from the return stack and for an indirect slot from the indirect base table when it hits (target note).
+S1 takes its slots from the BTB and a direction for each conditional slot, by the first rule that applies:
 
-S2 uses the same slots. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. An indirect slot takes the tagged indirect target when a tagged table provides, and every other slot keeps its S1 target.
+1. When the S1 direction table hits, the slot takes the table's direction bit for its slot number.
+2. When the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target, the conditional slots up to that offset take the micro-BTB's directions (taken at its end offset, not taken before it). A correct micro-BTB hit is therefore never overturned by the bimodal table.
+3. Otherwise the slot takes the bimodal direction.
+
+Targets come from the BTB, for returns from the return stack, and for an indirect slot from the tagged indirect provider or, without one, from the indirect base table when it hits (target note).
+
+S2 uses the same slots and targets. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. S2 never changes a target that S1 gave a slot.
 
 The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read, and S1 sees no BTB way as valid and every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
 

@@ -38,10 +38,9 @@ Prediction
 
 The indirect slot of a block is its first valid slot of type ``BR_IND`` or ``BR_INDCALL``. A block has at most one that can be taken, because an indirect branch is always taken.
 
-* The base table is read with the early tables. When S0 fires and reads the early tables while the indirect group is open, the base entry at the block's base index and the region entry it points to are read in that cycle. The base hits when its entry is valid and its privilege equals the block's.
-* In S1, when the base hits, the indirect slot takes the base's stored target before the block is formed. Otherwise the slot keeps the BTB target.
-* The tagged tables are read as late tables. When S1 fires a block that holds an indirect slot while the indirect group is open, the four entries at the block's tagged indices and the region entries they point to are read in that cycle. Table t hits when its entry is valid and its tag equals the block's tag for table t.
-* In S2, the hitting table with the longest history is the provider, and the indirect slot takes the provider's stored target. Without a hit the slot keeps its S1 target.
+* The base and the tagged tables are read with the early tables. When S0 fires and reads the early tables while the indirect group is open, the base entry at the block's base index, the four tagged entries at the block's tagged indices and the region entries they point to are read in that cycle. The base hits when its entry is valid and its privilege equals the block's. Table t hits when its entry is valid and its tag equals the block's tag for table t.
+* In S1, the hitting tagged table with the longest history is the provider, and the indirect slot takes the provider's stored target before the block is formed. Without a tagged hit the slot takes the base's stored target when the base hits, and otherwise keeps the BTB target.
+* S2 keeps the S1 target of the indirect slot, so a correct tagged target costs at most the one bubble of an S1 override.
 
 A replaced target forms the block, its target and its operation. The slots that the FTQ entry keeps hold the BTB's rebuilt targets, because BTB training compares the way's contents with them.
 
