@@ -118,3 +118,68 @@ Second review
      - medium
      - When the BTB confirms the micro-BTB's branch and target, S1 keeps the micro-BTB's directions and only S2 may change them
      - ``top_s5_ubtb_keep`` (a TAGE-taken, bimodal-not-taken branch on a micro-BTB hit costs no bubble), and the bubble-by-cause check of every top-level test
+
+Review of the bubble changes
+----------------------------
+
+The micro-BTB's direction counter and replacement, the S1 direction table and the early read of the tagged indirect tables were reviewed before their RTL, by a reviewer who had only the requirements, the plan and the change. The findings below refer to the specification as it was first written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1
+     - The S1 direction table came before the micro-BTB keep rule. A stale or aliased table entry that says not taken overturns a correct micro-BTB hit in S1, and S2 restores it, two bubbles on a correct hit
+     - high
+     - The keep rule comes first, so the table only serves blocks without a confirmed micro-BTB hit
+     - the bubble-by-cause check of every top-level test (a micro-BTB hit that S2 keeps must cost no bubble)
+   * - B2
+     - The index XORed ``path[7:0]`` with ``path[15:8]``, so a taken-branch pattern of period one, two or four cancelled out and every iteration of a short loop used one entry, which then lagged two cycles behind S2
+     - high
+     - The index also takes the snapshot's IMLI count, and the older half of the path is rotated
+     - ``top_short_loops`` (re-entry without a bubble, exit at most two)
+   * - B3
+     - A block that reads no tagged table (reduced mode, a TAGE sweep) gets its S2 direction from the bimodal table, and a table entry from before could only add overrides
+     - medium
+     - The table is used only for blocks that read the tagged tables
+     - ``top_pwr_inflight``, ``top_random_pm_1`` to ``top_random_pm_3`` (bubble check during reduced mode)
+   * - B4
+     - The text said the micro-BTB looks a trained block up in S2 while its write lands a cycle later, so two close trainings would miss each other and duplicate an entry
+     - medium
+     - The text now says what the unit does: the lookup, the victim choice and the counter update take place in the registered stage against the entries of that cycle. An assertion checks that at most one entry matches
+     - ``unit-ubtb``, the micro-BTB's assertions in every top-level test
+   * - B5
+     - A micro-BTB training that lands in a cycle of a BTB-group sweep or a flush by ASID had no stated outcome
+     - low
+     - The clear wins, and the training is dropped (for a flush by ASID, only one of the matching hash)
+     - ``unit-ubtb``, ``top_maint_flush_asid``, ``top_maint_fence_i``
+   * - B6
+     - Replacement was called unobservable, but an evicted block pays a bubble with an S1 redirect, so a model without a capacity limit cannot check the bubbles of a hit
+     - medium
+     - Replacement is specified exactly (lowest invalid entry, else the lowest entry whose used bit is clear) and modelled by the bubble check
+     - the bubble-by-cause check of every top-level test
+   * - B7
+     - A matching entry with counter 0 or 1 predicted a fall-through with no operation, while S1 clears the IMLI count for the not-taken backward branch, one bubble on every instance
+     - low
+     - Such an entry predicts ``imli_clear`` when the stored block's ``imli_inc`` or ``imli_clear`` bit is set
+     - ``unit-ubtb``, ``top_imli_loop_exit``
+   * - B8
+     - The size of the early-correction buffer left the configuration struct while the plan still has the buffer
+     - medium
+     - None. The buffer was left out after measurement (direction note, Early correction), and nothing read the field
+     - not applicable
+   * - B9
+     - The keep rule did not say whether the micro-BTB's target is compared with the BTB's target or with the slot's S1 target, which differ for returns and indirect slots
+     - low
+     - The slot's S1 target, after the return-stack and indirect replacements, is compared
+     - ``top_r6_ind_base``, ``top_stable_switch``
+   * - B10
+     - The ``early_rd`` row, the sentence on banks and the storage figures did not include the new table
+     - low
+     - Updated in the interface note and the README
+     - not applicable

@@ -301,7 +301,7 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - net
      - meaning
    * - ``early_rd``
-     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base) for ``pc`` in this cycle. The corrector and the indirect base are read only while their groups are open
+     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base and tagged tables, S1 direction table) for ``pc`` in this cycle. The corrector and the indirect tables are read only while their groups are open
    * - ``late_rd``
      - ``bkw_rd_req_t``: S1 fires a block and reads the tagged TAGE tables in this cycle
    * - ``ind_rd``
@@ -325,4 +325,4 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
 
-A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged TAGE tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same table in one cycle always use different banks. Writes of the post-reset sweep are not shown on these nets.
+A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged TAGE tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same SRAM table in one cycle always use different banks. The flop tables (corrector, outcome history, indirect, S1 direction table) are read and written in the same cycle, and the read sees the entry as it was before the write. Writes of the post-reset sweep are not shown on these nets.

@@ -118,22 +118,29 @@ Training moves the counter of an entry up on taken and down on not taken, satura
 Micro-BTB
 ---------
 
-The micro-BTB holds 32 blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, the ``imli_clear`` and ``imli_inc`` bits of the block's operation, a 2-bit direction counter and a used bit. S0 hits when an entry matches the PC and the current privilege and ASID hash and its counter is 2 or 3. A hit predicts a taken block as stored, except that a return takes the return address of the return stack. A miss, or a matching entry whose counter is 0 or 1, predicts a block that ends at offset 15 and falls through, with no operation.
+The micro-BTB holds 32 blocks, fully associative. An entry keeps the start PC (bits 38:1), privilege, ASID hash, taken slot, end offset, branch type, compressed flag, full target, the ``imli_clear`` and ``imli_inc`` bits of the block's operation, a 2-bit direction counter and a used bit. An entry matches a lookup when it is valid and its PC, privilege and ASID hash equal the lookup's.
 
-The micro-BTB is trained from every block written to the FTQ. It looks the block up again in S2 by PC and context, whatever the counter, so a lookup always sees the entries as they are.
+S0 looks up its PC with the current privilege and ASID hash.
+
+* A matching entry with counter 2 or 3 is a hit. It predicts a taken block as stored, except that a return takes the return address of the return stack.
+* A matching entry with counter 0 or 1 predicts a block that ends at offset 15 and falls through. Its operation holds ``imli_clear`` when the entry's ``imli_inc`` or ``imli_clear`` bit is set, because the stored backward branch is then predicted not taken, and nothing else.
+* A miss predicts a block that ends at offset 15 and falls through, with no operation.
+
+The micro-BTB is trained from every block written to the FTQ. The training request is registered, and in the next cycle it is looked up by PC and context against the entries as they are in that cycle, whatever their counters. The write lands at the end of that cycle, so S0 sees it two cycles after its block left S2.
 
 * When the block is taken and an entry matches, the entry takes the block's fields and its counter becomes ``max(counter + 1, 2)``, saturating at 3. A taken block therefore always leaves its entry predicting taken.
-* When the block is taken and no entry matches, a new entry is written with counter 2. It goes to the lowest entry that is invalid or, with none invalid, to the lowest entry whose used bit is clear.
+* When the block is taken and no entry matches, a new entry is written with counter 2. It goes to the lowest invalid entry or, with none invalid, to the lowest entry whose used bit is clear.
 * When the block is not taken and an entry matches, its counter goes down by one, saturating at 0. The entry stays valid.
+* A not-taken block without a matching entry changes nothing.
 
-A training that matches or writes an entry sets the entry's used bit. When that would leave every valid entry with its used bit set, every other used bit is cleared in the same cycle. The training request is registered, so a write reaches S0 two cycles after its block left S2. Reset and every sweep of the BTB group clear the entries, and a flush by ASID clears those with the matching hash. The micro-BTB only affects bubbles and never the block written to the FTQ.
+A training that matches or writes an entry sets the entry's used bit. When that would leave all 32 used bits set, every other used bit is cleared in the same cycle. An entry that is invalidated loses its used bit too, so with an invalid entry present the used bits can never all be set.
 
-Replacement is not observable at the ports, so a model that keeps every entry without a capacity limit and applies the counter rules above predicts a hit whenever the unit hits: an entry that the unit has evicted and written again starts at counter 2 and can only be lower than the model's.
+Reset clears every entry. In every cycle of a sweep of the BTB group the micro-BTB clears every entry, or for a flush by ASID the entries with the operand's hash, and a training that lands in such a cycle is dropped (for a flush by ASID, only one whose context has that hash). The clear wins over a training of the same cycle. The micro-BTB only affects bubbles and never the block written to the FTQ.
 
 S1 direction table
 ------------------
 
-The S1 direction table lets S1 follow the final directions that S2 gave the same block under the same recent path. It has 256 entries of flops, direct mapped, each with a valid bit, an 8-bit tag and two direction bits, one for each slot of the block as the BTB gave them.
+The S1 direction table lets S1 follow the final directions that S2 gave the same block under the same recent path and loop iteration. It has 256 entries of flops, direct mapped, each with a valid bit, an 8-bit tag and two direction bits, one for each slot of the block as the BTB gave them.
 
 .. list-table::
    :header-rows: 1
@@ -142,11 +149,11 @@ The S1 direction table lets S1 follow the final directions that S2 gave the same
    * - quantity
      - definition
    * - index
-     - ``s1_dir_index``: ``pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ path[15:8]``
+     - ``s1_dir_index``: ``pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ {path[10:8], path[15:11]} ^ {imli[3:0], imli[7:4]}``
    * - tag
      - ``s1_dir_tag``: ``pc[20:13] ^ {pc[4:1], 4'b0}``
 
-``pc`` is the block's start PC and ``path`` the path history of its snapshot, the state before its own operation. The table is read with the early tables, in every cycle in which S0 fires. It hits when the entry is valid and its tag equals the block's. A stalled S1 keeps what it read.
+``pc`` is the block's start PC, and ``path`` and ``imli`` are the path history and the IMLI counter of its snapshot, the state before its own operation. The IMLI counter keeps the iterations of a short inner loop apart even where the taken-branch pattern repeats within the path bits, and the older half of the path is rotated so that it does not cancel the newer half. The table is read with the early tables, in every cycle in which S0 fires. It hits when the entry is valid and its tag equals the block's. A stalled S1 keeps what it read.
 
 Every block written to the FTQ writes the entry at its own index with valid set, its tag, and direction bit s set when the block is taken at slot s (both clear for a block that is not taken). The write is registered like the micro-BTB's training, so a block written to the FTQ in cycle w is seen by reads in cycle w + 2 and later, and a read in cycle w + 1 sees the entry as it was before. Reset clears every valid bit. So does every cycle of a sweep of the BTB group, a flush by ASID included, and a registered write that would land in such a cycle is dropped.
 
@@ -155,8 +162,8 @@ S1 and S2 predictions
 
 S1 takes its slots from the BTB and a direction for each conditional slot, by the first rule that applies:
 
-1. When the S1 direction table hits, the slot takes the table's direction bit for its slot number.
-2. When the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and target, the conditional slots up to that offset take the micro-BTB's directions (taken at its end offset, not taken before it). A correct micro-BTB hit is therefore never overturned by the bimodal table.
+1. When the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and with an S1 target (the target after the return-stack and indirect replacements below) equal to the micro-BTB's, the conditional slots up to that offset take the micro-BTB's directions (taken at its end offset, not taken before it). A correct micro-BTB hit is therefore never overturned in S1, and costs no bubble unless S2 changes it.
+2. When the block reads the tagged TAGE tables (``late_rd``) and the S1 direction table hits, the slot takes the table's direction bit for its slot number. A block that reads no tagged table gets its S2 direction from the bimodal table, so the rule does not apply to it.
 3. Otherwise the slot takes the bimodal direction.
 
 Targets come from the BTB, for returns from the return stack, and for an indirect slot from the tagged indirect provider or, without one, from the indirect base table when it hits (target note).

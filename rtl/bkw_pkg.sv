@@ -807,10 +807,11 @@ package bkw_pkg;
   endfunction
 
   // S1 DIRECTION TABLE HASHES
-  // The last eight taken branches of the path history pick the entry, so that the iterations
-  // of a short loop fall into different entries.
-  function automatic logic [S1DirIdxW-1:0] s1_dir_index(vaddr_t pc, path_t path);
-    return pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ path[15:8];
+  // The IMLI count keeps the iterations of a short loop apart where the path repeats, and the
+  // older path half is rotated so that a pattern of period four does not cancel out.
+  function automatic logic [S1DirIdxW-1:0] s1_dir_index(vaddr_t pc, path_t path, imli_t imli);
+    return pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ {path[10:8], path[15:11]} ^
+        {imli[3:0], imli[7:4]};
   endfunction
 
   function automatic logic [S1DirTagW-1:0] s1_dir_tag(vaddr_t pc);
