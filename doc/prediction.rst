@@ -135,7 +135,7 @@ The micro-BTB is trained from every block written to the FTQ. The training reque
 
 A training that matches or writes an entry sets the entry's used bit. When that would leave all 32 used bits set, every other used bit is cleared in the same cycle. An entry that is invalidated loses its used bit too, so with an invalid entry present the used bits can never all be set.
 
-Reset clears every entry. In every cycle of a sweep of the BTB group the micro-BTB clears every entry, or for a flush by ASID the entries with the operand's hash, and a training that lands in such a cycle is dropped (for a flush by ASID, only one whose context has that hash). The clear wins over a training of the same cycle. The micro-BTB only affects bubbles and never the block written to the FTQ.
+Reset clears every entry. In every cycle of a sweep of the BTB group the micro-BTB clears every entry, or for a flush by ASID the entries with the operand's hash, and a training that lands in such a cycle is dropped (for a flush by ASID, only one whose context has that hash). In a cycle of a flush by ASID, a training of another hash is applied first, against the entries as they were at the start of the cycle and with its reset of the used bits, and the clear then removes the entries that hold the operand's hash with their used bits. A block filled into an entry that held the operand's hash therefore stays. The micro-BTB only affects bubbles and never the block written to the FTQ.
 
 S1 direction table
 ------------------
