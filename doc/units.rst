@@ -14,7 +14,7 @@ Units
    * - ``bkw_pred_form``, ``bkw_pred_options``, ``bkw_pred_dir``
      - block formation from two slots, the four direction options of S1 and S2 with their late return and indirect targets and their compare with the stage before, and the S2 direction of each slot with the corrector's metadata
    * - ``bkw_ubtb``
-     - 32-entry fully associative micro-BTB, looked up in S0 and trained from S2
+     - 32-entry fully associative micro-BTB with direction counters and not-recently-used replacement, looked up in S0 and trained from S2
    * - ``bkw_btb``, ``bkw_btb_train``
      - main BTB lookup and slot selection, and its training rule
    * - ``bkw_bimodal``, ``bkw_bim_train``
@@ -213,7 +213,7 @@ Ports of each unit
 
 ``bkw_pred_dir``: ``sc_read_i``, ``sc_used_i``, ``sc_opts_i``, ``oh_j_i``, ``oh_j1_i``, ``tage_read_i``, ``tage_meta_i``, ``bim_dir_i``, ``dir_o``, ``sc_meta_o``.
 
-``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. Every cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash, at the end of the cycle, so a lookup in the first cycle can still hit. A registered training that would write such an entry is dropped, and a training offered in the last sweep cycle lands after the sweep.
+``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. ``resp_o.hit`` is set for a matching entry whose counter is 2 or 3. For a matching entry with counter 0 or 1, ``resp_o.imli_clear`` gives the fall-through block's operation, and the other fields show the entry but are not used. Every cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash, at the end of the cycle, so a lookup in the first cycle can still hit. A registered training that would write such an entry is dropped, and a training offered in the last sweep cycle lands after the sweep.
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 

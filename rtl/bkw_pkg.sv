@@ -561,7 +561,7 @@ package bkw_pkg;
     br_type_e br_type;
     logic     rvc;
     vaddr_t   target;
-    logic     imli_clear;
+    logic     imli_clear;  // also for a matching entry that predicts not taken
     logic     imli_inc;
   } bkw_ubtb_resp_t;
 

@@ -266,7 +266,9 @@ module bkw_pred_pipe
       end
     end else begin
       s0_pred.end_off = '1;
-      s0_pred.target  = s0_fall_through;
+      s0_pred.target = s0_fall_through;
+      s0_pred.op.valid = ubtb_resp_i.imli_clear;
+      s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
     end
   end
 

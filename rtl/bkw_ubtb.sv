@@ -1,4 +1,4 @@
-// Fully associative micro-BTB of taken blocks for the S0 stage.
+// Fully associative micro-BTB of blocks with direction counters for the S0 stage.
 module bkw_ubtb
   import bkw_pkg::*;
 #(
@@ -16,9 +16,11 @@ module bkw_ubtb
 );
 
   localparam int unsigned Entries = Cfg.ubtb_entries;
-  localparam int unsigned IdxW = $clog2(Entries);
 
-  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [UbtbCtrW-1:0] ctr_t;
+
+  localparam ctr_t CtrAlloc = ctr_t'(2);
+  localparam ctr_t CtrMax = '1;
 
   typedef struct packed {
     logic [VaW-1:HalfW] pc;
@@ -36,16 +38,30 @@ module bkw_ubtb
     logic     imli_inc;
   } info_t;
 
+  // Taken moves the counter to at least the allocation value, not taken one step down
+  function automatic ctr_t ctr_next(ctr_t ctr, logic taken);
+    if (taken) begin
+      return (ctr < CtrAlloc) ? CtrAlloc : ((ctr == CtrMax) ? ctr : ctr + 1'b1);
+    end
+    return (ctr == '0) ? ctr : ctr - 1'b1;
+  endfunction
+
   // STATE
   logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] used_q;
   key_t [Entries-1:0] key_q;
   info_t [Entries-1:0] info_q;
-  idx_t victim_q;
+  ctr_t [Entries-1:0] ctr_q;
 
   // LOOKUP
+  // The counter's upper bit is the taken prediction, so a hit costs one gate more than the
+  // match. The payload is selected by the match alone, because at most one entry matches.
   key_t lookup_key;
   logic [Entries-1:0] lookup_match;
+  logic [Entries-1:0] lookup_taken;
   info_t lookup_info;
+  logic lookup_hit;
+  logic lookup_any;
 
   assign lookup_key = '{
           pc: lookup_i.pc[VaW-1:HalfW],
@@ -57,20 +73,27 @@ module bkw_ubtb
     lookup_info = '0;
     for (int i = 0; i < Entries; i++) begin
       lookup_match[i] = valid_q[i] && (key_q[i] == lookup_key);
+      lookup_taken[i] = lookup_match[i] && ctr_q[i][UbtbCtrW-1];
       lookup_info |= info_q[i] & {$bits(info_t) {lookup_match[i]}};
     end
   end
 
+  assign lookup_any = lookup_i.valid && (lookup_match != '0);
+  assign lookup_hit = lookup_i.valid && (lookup_taken != '0);
+
+  // A matching entry that predicts not taken clears the IMLI count when its stored block ends
+  // in a backward conditional branch or passes one, which S1 would then find not taken.
   always_comb begin
     resp_o = '0;
-    resp_o.hit = lookup_i.valid && (lookup_match != '0);
+    resp_o.hit = lookup_hit;
     resp_o.taken_slot = lookup_info.taken_slot;
     resp_o.end_off = lookup_info.end_off;
     resp_o.br_type = lookup_info.br_type;
     resp_o.rvc = lookup_info.rvc;
     resp_o.target = lookup_info.target;
-    resp_o.imli_clear = lookup_info.imli_clear;
-    resp_o.imli_inc = lookup_info.imli_inc;
+    resp_o.imli_clear = lookup_any &&
+        (lookup_info.imli_clear || (!lookup_hit && lookup_info.imli_inc));
+    resp_o.imli_inc = lookup_hit && lookup_info.imli_inc;
   end
 
   // SWEEP FLUSH
@@ -116,9 +139,11 @@ module bkw_ubtb
   // TRAINING LOOKUP
   key_t train_key;
   info_t train_info;
-  info_t stored_info;
   logic [Entries-1:0] train_match;
+  ctr_t stored_ctr;
   logic train_hit;
+  logic train_dropped;
+  logic train_en;
 
   assign train_key = '{
           pc: train_q.pc[VaW-1:HalfW],
@@ -136,76 +161,85 @@ module bkw_ubtb
       };
 
   always_comb begin
-    stored_info = '0;
+    stored_ctr = '0;
     for (int i = 0; i < Entries; i++) begin
       train_match[i] = valid_q[i] && (key_q[i] == train_key);
-      stored_info |= info_q[i] & {$bits(info_t) {train_match[i]}};
+      stored_ctr |= ctr_q[i] & {UbtbCtrW{train_match[i]}};
     end
   end
 
   assign train_hit = train_match != '0;
+  assign train_dropped = flush_all || (flush_asid && (train_q.asid_hash == sweep_i.asid_hash));
+  assign train_en = train_valid_q && !train_dropped;
 
   // ALLOCATION
+  // Lowest invalid entry, else the lowest whose used bit is clear. An invalid entry never has
+  // its used bit set, and the used bits are never all set, so a taken block always finds one.
   logic [Entries-1:0] free;
+  logic [Entries-1:0] unused;
   logic [Entries-1:0] first_free;
-  logic [Entries-1:0] victim;
-  logic [Entries-1:0] write_en;
-  logic [Entries-1:0] clear_en;
-  logic fill;
-  logic use_victim;
+  logic [Entries-1:0] first_unused;
+  logic [Entries-1:0] alloc;
 
   assign free = ~valid_q;
+  assign unused = ~used_q;
   assign first_free = free & (~free + 1'b1);
+  assign first_unused = unused & (~unused + 1'b1);
+  assign alloc = (free != '0) ? first_free : first_unused;
 
-  always_comb begin
-    victim = '0;
-    victim[victim_q] = 1'b1;
-  end
-
-  logic train_dropped;
-
-  assign train_dropped = flush_all || (flush_asid && (train_q.asid_hash == sweep_i.asid_hash));
-  assign fill = train_valid_q && train_q.taken && !train_hit;
-  assign use_victim = fill && (free == '0);
+  // UPDATE ENABLES
+  // A taken block rewrites its entry or fills one, and a not-taken block only moves the
+  // counter of a matching entry. Either way the entry trained is marked used.
+  logic [Entries-1:0] write_en;
+  logic [Entries-1:0] touch;
+  ctr_t new_ctr;
 
   always_comb begin
     write_en = '0;
-    clear_en = '0;
-    if (train_valid_q && train_q.taken) begin
-      if (train_hit) begin
-        write_en = (stored_info != train_info) ? train_match : '0;
-      end else begin
-        write_en = (free != '0) ? first_free : victim;
-      end
-    end else if (train_valid_q) begin
-      clear_en = train_match;
+    touch = '0;
+    if (train_en && train_q.taken) begin
+      write_en = train_hit ? train_match : alloc;
+      touch = write_en;
+    end else if (train_en) begin
+      touch = train_match;
     end
   end
 
-  // UPDATE
+  assign new_ctr = train_hit ? ctr_next(stored_ctr, train_q.taken) : CtrAlloc;
+
+  // USED BITS
+  // The used bits are reset before the clear of a flush by ASID in the same cycle, and the
+  // clear spares an entry that a training of another hash fills in that cycle.
+  logic [Entries-1:0] used_set;
+  logic [Entries-1:0] used_next;
+  logic [Entries-1:0] clear_en;
+
+  assign used_set  = used_q | touch;
+  assign used_next = (used_set == '1) ? touch : used_set;
+  assign clear_en  = flush_match & ~write_en;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= '0;
-      victim_q <= '0;
+      valid_q <= '0;
+      used_q  <= '0;
     end else if (flush_all) begin
-      valid_q  <= '0;
-      victim_q <= '0;
-    end else if (train_dropped) begin
-      valid_q <= valid_q & ~flush_match & ~clear_en;
+      valid_q <= '0;
+      used_q  <= '0;
     end else begin
-      valid_q <= ((valid_q & ~flush_match) | write_en) & ~clear_en;
-      if (use_victim) begin
-        victim_q <= victim_q + 1'b1;
-      end
+      valid_q <= (valid_q | write_en) & ~clear_en;
+      used_q  <= used_next & ~clear_en;
     end
   end
 
-  // Payload flops have no reset because the valid bits guard every read of them.
+  // Payload and counter flops have no reset because the valid bits guard every read of them.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Entries; i++) begin
-      if (write_en[i] && !train_dropped) begin
+      if (write_en[i]) begin
         key_q[i]  <= train_key;
         info_q[i] <= train_info;
+      end
+      if (touch[i]) begin
+        ctr_q[i] <= new_ctr;
       end
     end
   end
@@ -217,11 +251,6 @@ module bkw_ubtb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial begin
-    assert (Entries == (1 << IdxW))
-    else $fatal(1, "micro-BTB size must be a power of two for the victim pointer");
-  end
-
   a_lookup_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i.valid |-> $onehot0(lookup_match))
   else $error("several micro-BTB entries match one lookup");
@@ -231,8 +260,28 @@ module bkw_ubtb
   else $error("several micro-BTB entries match one training block");
 
   a_write_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_en))
-  else $error("micro-BTB writes more than one entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(touch) && ((write_en & ~touch) == '0))
+  else $error("micro-BTB trains more than one entry");
+
+  a_fill_found :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    train_en && train_q.taken && !train_hit |-> $onehot(alloc))
+  else $error("micro-BTB fill found no entry");
+
+  a_used_not_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q != '1)
+  else $error("every micro-BTB used bit is set");
+
+  a_used_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (used_q & ~valid_q) == '0)
+  else $error("an invalid micro-BTB entry has its used bit set");
+
+  a_known_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {lookup_i.valid, train_valid_q, sweep_i.active[GRP_BTB], valid_q, used_q}
+  ))
+  else $error("micro-BTB control unknown");
 `endif
 
 endmodule

@@ -67,20 +67,29 @@ module tb_ubtb;
   // ENTRY MODEL
   class ubtb_model;
     bit valid[Entries];
+    bit used[Entries];
+    int ctr[Entries];
     bkw_ubtb_train_t data[Entries];
-    int victim;
 
     function new();
       flush();
     endfunction
 
     function void flush();
-      foreach (valid[i]) valid[i] = 0;
-      victim = 0;
+      foreach (valid[i]) begin
+        valid[i] = 0;
+        used[i]  = 0;
+      end
     endfunction
 
+    // Entries that hold the hash after the training of the same cycle are cleared
     function void drop_asid(asid_hash_t ah);
-      foreach (valid[i]) if (data[i].asid_hash == ah) valid[i] = 0;
+      foreach (valid[i]) begin
+        if (valid[i] && data[i].asid_hash == ah) begin
+          valid[i] = 0;
+          used[i]  = 0;
+        end
+      end
     endfunction
 
     function int find(vaddr_t pc, priv_t priv, asid_hash_t ah);
@@ -96,7 +105,8 @@ module tb_ubtb;
     function bkw_ubtb_resp_t lookup(bkw_rd_req_t rd);
       bkw_ubtb_resp_t r = '0;
       int i = find(rd.pc, rd.priv, rd.asid_hash);
-      if (rd.valid && i >= 0) begin
+      if (!rd.valid || i < 0) return r;
+      if (ctr[i] >= 2) begin
         r.hit = 1'b1;
         r.taken_slot = data[i].taken_slot;
         r.end_off = data[i].end_off;
@@ -105,8 +115,17 @@ module tb_ubtb;
         r.target = data[i].target;
         r.imli_clear = data[i].imli_clear;
         r.imli_inc = data[i].imli_inc;
+      end else begin
+        r.imli_clear = data[i].imli_clear || data[i].imli_inc;
       end
       return r;
+    endfunction
+
+    function void mark_used(int i);
+      bit all = 1;
+      used[i] = 1;
+      foreach (used[j]) all &= used[j];
+      if (all) foreach (used[j]) used[j] = (j == i);
     endfunction
 
     function void train(bkw_ubtb_train_t t);
@@ -114,20 +133,27 @@ module tb_ubtb;
       if (!t.valid) return;
       i = find(t.pc, t.priv, t.asid_hash);
       if (!t.taken) begin
-        if (i >= 0) valid[i] = 0;
+        if (i >= 0) begin
+          if (ctr[i] > 0) ctr[i]--;
+          mark_used(i);
+        end
         return;
       end
-      if (i < 0) begin
+      if (i >= 0) begin
+        ctr[i] = (ctr[i] < 2) ? 2 : 3;
+      end else begin
+        for (int j = Entries - 1; j >= 0; j--) begin
+          if (!used[j]) i = j;
+        end
         for (int j = Entries - 1; j >= 0; j--) begin
           if (!valid[j]) i = j;
         end
-        if (i < 0) begin
-          i = victim;
-          victim = (victim + 1) % Entries;
-        end
+        if (i < 0) $fatal(1, "model: no entry for a fill");
+        ctr[i] = 2;
       end
       valid[i] = 1;
       data[i]  = t;
+      mark_used(i);
     endfunction
   endclass
 
@@ -152,8 +178,9 @@ module tb_ubtb;
     sweep_hash = next_sweep_hash;
     #1;
     exp = model.lookup(lookup);
-    check(resp.hit == exp.hit && (!exp.hit || resp == exp), "micro-BTB response");
-    if (resp.hit != exp.hit && failed <= MaxReports) begin
+    check(resp.hit == exp.hit && resp.imli_clear == exp.imli_clear &&
+          resp.imli_inc == exp.imli_inc && (!exp.hit || resp == exp), "micro-BTB response");
+    if ((resp.hit != exp.hit || resp.imli_clear != exp.imli_clear) && failed <= MaxReports) begin
       $display("  got %p", resp);
       $display("  exp %p", exp);
     end
@@ -231,20 +258,18 @@ module tb_ubtb;
     for (int k = 0; k < Entries; k++) fill(k);
     for (int k = 0; k < Entries; k++) probe(k, 1, "filled entry hits");
 
-    // victim pointer after the table is full
+    // The last fill would set every used bit, so only its own stays set
     fill(32);
     probe(0, 0, "first victim is entry 0");
     probe(32, 1, "new block hits");
     fill(33);
     probe(1, 0, "second victim is entry 1");
-
-    // not taken invalidates, the hole is reused before the victim
-    train_block(block_of(5, 1'b0));
-    probe(5, 0, "not-taken block invalidates its entry");
+    train_block(block_of(3, 1'b1));
     fill(34);
-    probe(2, 1, "lowest invalid entry used before the victim");
+    probe(2, 0, "third victim is entry 2");
+    probe(3, 1, "entry retrained since the reset of the used bits is kept");
     fill(35);
-    probe(2, 0, "victim pointer resumes at entry 2");
+    probe(4, 0, "fourth victim skips the used entry 3");
 
     // overwrite of a matching entry
     t = block_of(7, 1'b1);
@@ -272,7 +297,7 @@ module tb_ubtb;
     next_lookup = read_of(7);
     next_lookup.valid = 1'b0;
     step();
-    check(!resp.hit, "no hit without a lookup");
+    check(!resp.hit && !resp.imli_clear, "no hit without a lookup");
 
     // a write is seen two cycles after its training
     next_train  = block_of(40, 1'b1);
@@ -282,7 +307,7 @@ module tb_ubtb;
     probe(40, 0, "training not seen in the next cycle");
     probe(40, 1, "training seen two cycles later");
 
-    // flush clears the entries and the victim pointer
+    // flush clears the entries and the used bits
     next_train = block_of(42, 1'b1);
     step();
     next_flush = 1;
@@ -293,8 +318,108 @@ module tb_ubtb;
     flush_all();
     for (int k = 0; k < Entries; k++) probe(k, 0, "flushed entry misses");
     for (int k = 0; k <= Entries; k++) fill(k);
-    probe(0, 0, "victim restarts at entry 0 after a flush");
+    probe(0, 0, "victim is entry 0 again after a flush");
     probe(1, 1, "entry 1 kept");
+  endtask
+
+  // LOOP EXIT AND RE-ENTRY
+  // A loop branch trained taken twice survives one exit, and a weak entry still matches, so it
+  // clears the IMLI count while it predicts the fall-through and hits again on re-entry.
+  task automatic directed_counter();
+    bkw_ubtb_train_t loop;
+    bkw_ubtb_train_t loop_exit;
+    bkw_ubtb_train_t plain;
+
+    flush_all();
+    loop = block_of(20, 1'b1);
+    loop.imli_inc = 1'b1;
+    loop.imli_clear = 1'b0;
+    loop_exit = loop;
+    loop_exit.taken = 1'b0;
+    train_block(loop);
+    probe(20, 1, "a new entry starts at counter 2 and hits");
+    train_block(loop);
+    train_block(loop_exit);
+    probe(20, 1, "counter 3 survives one not-taken block");
+    train_block(loop_exit);
+    next_lookup = read_of(20);
+    step();
+    check(!resp.hit && resp.imli_clear && !resp.imli_inc,
+          "counter 1 predicts the fall-through and clears the IMLI count");
+    train_block(loop_exit);
+    train_block(loop_exit);
+    next_lookup = read_of(20);
+    step();
+    check(!resp.hit && resp.imli_clear, "counter 0 saturates and the entry stays valid");
+    train_block(loop);
+    next_lookup = read_of(20);
+    step();
+    check(resp.hit && resp.imli_inc && !resp.imli_clear, "re-entry hits after one taken block");
+    train_block(loop_exit);
+    next_lookup = read_of(20);
+    step();
+    check(!resp.hit && resp.imli_clear, "exit after re-entry from counter 2 drops to 1");
+
+    // a weak entry whose block passes a not-taken backward branch also clears
+    plain = block_of(21, 1'b1);
+    plain.imli_inc = 1'b0;
+    plain.imli_clear = 1'b1;
+    train_block(plain);
+    plain.taken = 1'b0;
+    train_block(plain);
+    next_lookup = read_of(21);
+    step();
+    check(!resp.hit && resp.imli_clear, "weak entry with the clear bit clears");
+    plain = block_of(22, 1'b1);
+    plain.imli_inc = 1'b0;
+    plain.imli_clear = 1'b0;
+    train_block(plain);
+    plain.taken = 1'b0;
+    train_block(plain);
+    next_lookup = read_of(22);
+    step();
+    check(!resp.hit && !resp.imli_clear, "weak entry without IMLI bits predicts no operation");
+
+    // a not-taken block without an entry changes nothing, the table fills as before
+    train_block(block_of(23, 1'b0));
+    probe(23, 0, "not-taken block without an entry allocates nothing");
+    for (int k = 0; k < Entries - 3; k++) fill((k < 20) ? k : k + 4);
+    for (int k = 0; k < Entries - 3; k++) probe((k < 20) ? k : k + 4, 1, "29 more blocks fit");
+    next_lookup = read_of(20);
+    step();
+    check(!resp.hit && resp.imli_clear, "weak loop entry kept beside them");
+  endtask
+
+  // HOT ENTRY UNDER REPLACEMENT
+  // One block trained between every two fills keeps its used bit, so a stream of new blocks
+  // never evicts it, and a not-taken training counts as a use too.
+  function automatic int other_key(int n, int hot);
+    int key = n % (PoolSize - 1);
+    return (key >= hot) ? key + 1 : key;
+  endfunction
+
+  task automatic directed_hot();
+    bkw_ubtb_train_t loop_exit;
+
+    flush_all();
+    for (int k = 0; k < Entries; k++) fill(k);
+    for (int n = 0; n < 3 * PoolSize; n++) begin
+      train_block(block_of(5, 1'b1));
+      fill(other_key(n, 5));
+      probe(5, 1, "hot entry survives the fills");
+    end
+
+    loop_exit = block_of(6, 1'b1);
+    loop_exit.imli_inc = 1'b1;
+    train_block(loop_exit);
+    loop_exit.taken = 1'b0;
+    for (int n = 0; n < 3 * PoolSize; n++) begin
+      train_block(loop_exit);
+      fill(other_key(n, 6));
+      next_lookup = read_of(6);
+      step();
+      check(!resp.hit && resp.imli_clear, "entry trained not taken survives the fills");
+    end
   endtask
 
   // TRAININGS THAT MEET ON ONE ENTRY
@@ -329,20 +454,25 @@ module tb_ubtb;
     step();
     check(resp.hit && resp.target == second.target, "retrained block holds one entry");
 
-    // taken then not taken in consecutive cycles leaves no entry, and the reverse one entry
+    // taken then not taken in consecutive cycles leaves a weak entry, and the reverse a new one
     flush_all();
-    next_train = block_of(41, 1'b1);
+    first = block_of(41, 1'b1);
+    first.imli_inc = 1'b1;
+    next_train = first;
     step();
-    next_train = block_of(41, 1'b0);
-    step();
-    step();
-    probe(41, 0, "not-taken training right after a fill invalidates it");
-    next_train = block_of(41, 1'b0);
-    step();
-    next_train = block_of(41, 1'b1);
+    first.taken = 1'b0;
+    next_train = first;
     step();
     step();
-    probe(41, 1, "fill right after a not-taken training lands");
+    next_lookup = read_of(41);
+    step();
+    check(!resp.hit && resp.imli_clear, "not-taken training right after a fill leaves counter 1");
+    next_train = block_of(43, 1'b0);
+    step();
+    next_train = block_of(43, 1'b1);
+    step();
+    step();
+    probe(43, 1, "fill right after a not-taken training lands");
 
     // one start PC in two privilege levels holds two entries, each with its own block
     flush_all();
@@ -361,7 +491,7 @@ module tb_ubtb;
     check(resp.hit && resp.target == other_priv.target, "lookup in the second privilege");
     other_priv.taken = 1'b0;
     train_block(other_priv);
-    probe(42, 1, "invalidation in one privilege leaves the other");
+    probe(42, 1, "not-taken block in one privilege leaves the other");
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -429,7 +559,7 @@ module tb_ubtb;
     step();
     probe(12, 1, "fill of another hash during the sweep lands");
     probe(15, 0, "fill of the flushed hash during the sweep is dropped");
-    probe(4, 1, "victim pointer untouched by the ASID sweep");
+    probe(4, 1, "entries of the other hash kept through the ASID sweep");
     // a fill registered during a full sweep is dropped, one offered in its last cycle lands
     next_flush = 1;
     next_train = block_of(16, 1'b1);
@@ -444,6 +574,42 @@ module tb_ubtb;
     step();
     step();
     probe(17, 1, "fill offered in the last sweep cycle lands");
+
+    // A fill of another hash lands in the first sweep cycle on the victim entry 3, which the
+    // flush clears in that cycle. The fill stays, and the used bits that it sets all are reset
+    // before the clear.
+    flush_all();
+    for (int k = 0; k < Entries; k++) fill(k);
+    for (int k = 0; k < Entries - 1; k++) begin
+      if (k != 3) train_block(block_of(k, 1'b1));
+    end
+    next_train = block_of(32, 1'b1);
+    step();
+    next_asid_sweep = 1;
+    next_sweep_hash = 4'h3;
+    step();
+    probe(32, 1, "fill into an entry cleared in the same cycle stays");
+    probe(3, 0, "victim entry evicted");
+    probe(7, 0, "other entries of the flushed hash cleared");
+    probe(4, 1, "entries of the other hash kept");
+    // The seven cleared entries refill first, then the victims skip entries 3 and 7 to 31,
+    // which are used, so the fourth victim is entry 4.
+    for (int k = 33; k < 40; k++) fill(k);
+    for (int k = 40; k < 44; k++) fill(k);
+    probe(0, 0, "entry 0 is the first victim after the refill");
+    probe(32, 1, "entry filled in the sweep cycle kept its used bit");
+    probe(4, 0, "entry 4 is the fourth victim");
+    probe(5, 1, "entry 5 kept");
+
+    // a not-taken training registered in a full sweep cycle is dropped with its entry
+    flush_all();
+    fill(20);
+    next_train = block_of(20, 1'b0);
+    step();
+    next_flush = 1;
+    step();
+    train_block(block_of(20, 1'b1));
+    probe(20, 1, "entry refilled at counter 2 after the dropped training");
   endtask
 
   // RANDOM TRAFFIC
@@ -457,7 +623,7 @@ module tb_ubtb;
         if ($urandom_range(0, 15) == 0) next_lookup.priv = 2'($urandom());
       end
       if ($urandom_range(0, 1) == 0) begin
-        next_train = block_of(key, $urandom_range(0, 4) != 0);
+        next_train = block_of(key, $urandom_range(0, 2) != 0);
         // retrain an entry with its stored fields now and then
         if ($urandom_range(0, 3) == 0 && model.find(pool[key], 2'd0, hash_of(key)) >= 0) begin
           next_train = model.data[model.find(pool[key], 2'd0, hash_of(key))];
@@ -487,6 +653,8 @@ module tb_ubtb;
     rst_ni = 1'b1;
 
     directed();
+    directed_counter();
+    directed_hot();
     directed_meets();
     directed_asid();
     reset_mid_traffic();
