@@ -15,6 +15,8 @@ Units
      - block formation from two slots, the four direction options of S1 and S2 with their late return and indirect targets and their compare with the stage before, and the S2 direction of each slot with the corrector's metadata
    * - ``bkw_ubtb``
      - 32-entry fully associative micro-BTB with direction counters and not-recently-used replacement, looked up in S0 and trained from S2
+   * - ``bkw_s1_dir``
+     - 256-entry S1 direction table in flops, read in S0 and written by every block that S2 writes
    * - ``bkw_btb``, ``bkw_btb_train``
      - main BTB lookup and slot selection, and its training rule
    * - ``bkw_bimodal``, ``bkw_bim_train``
@@ -75,6 +77,14 @@ Connections
      - ``bkw_ubtb_train_t``
      - pipe, ubtb
      - the block S2 writes, with its operation bits
+   * - ``s1_dir_rd``, ``s1_dir_resp``
+     - ``bkw_s1_dir_rd_t``, ``bkw_s1_dir_resp_t``
+     - pipe, s1_dir
+     - combinational S0 read at the block's index and tag, valid with ``early_rd``. S1 keeps the result in its payload
+   * - ``s1_dir_wr``
+     - ``bkw_s1_dir_wr_t``
+     - pipe, s1_dir
+     - the block S2 writes, at the index and tag that S0 read, with its final direction per slot
    * - ``btb_resp``
      - ``bkw_btb_resp_t``
      - btb, pipe
@@ -129,7 +139,7 @@ Connections
      - a forced write takes an early or late bank this cycle
    * - ``sweep``
      - ``bkw_sweep_t``
-     - pm, tables, ubtb, update, pipe, ftq
+     - pm, tables, ubtb, s1_dir, update, pipe, ftq
      - groups being swept or parked, groups whose writes the entry offered for training drops, and the row written in both banks this cycle
    * - ``sc_rd``
      - ``bkw_sc_rd_t``
@@ -207,13 +217,15 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 
 ``bkw_pred_dir``: ``sc_read_i``, ``sc_used_i``, ``sc_opts_i``, ``oh_j_i``, ``oh_j1_i``, ``tage_read_i``, ``tage_meta_i``, ``bim_dir_i``, ``dir_o``, ``sc_meta_o``.
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. ``resp_o.hit`` is set for a matching entry whose counter is 2 or 3. For a matching entry with counter 0 or 1, ``resp_o.imli_clear`` gives the fall-through block's operation, and the other fields show the entry but are not used. Every cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash, at the end of the cycle, so a lookup in the first cycle can still hit. A registered training that would write such an entry is dropped, and a training offered in the last sweep cycle lands after the sweep.
+
+``bkw_s1_dir``: ``rd_i``, ``resp_o`` (combinational, directions zero without a hit), ``wr_i`` (registered, written at the end of the next cycle), ``sweep_i``. Every cycle of a sweep of the BTB group, a flush by ASID included, clears every valid bit, and the registered write of that cycle is dropped.
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 

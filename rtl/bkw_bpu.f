@@ -6,6 +6,7 @@ bkw_rf_1r1w.sv
 bkw_hist_fold.sv
 bkw_hist.sv
 bkw_ubtb.sv
+bkw_s1_dir.sv
 bkw_btb.sv
 bkw_btb_train.sv
 bkw_bimodal.sv

@@ -89,6 +89,9 @@ module bkw_bpu
   bkw_rd_req_t                           ubtb_lookup;
   bkw_ubtb_resp_t                        ubtb_resp;
   bkw_ubtb_train_t                       ubtb_train;
+  bkw_s1_dir_rd_t                        s1_dir_rd;
+  bkw_s1_dir_resp_t                      s1_dir_resp;
+  bkw_s1_dir_wr_t                        s1_dir_wr;
   bkw_btb_resp_t                         btb_resp;
   bkw_bim_row_t                          bim_read_row;
   bkw_hist_upd_t                         hist_upd;
@@ -178,6 +181,9 @@ module bkw_bpu
       .ubtb_lookup_o  (ubtb_lookup),
       .ubtb_resp_i    (ubtb_resp),
       .ubtb_train_o   (ubtb_train),
+      .s1_dir_rd_o    (s1_dir_rd),
+      .s1_dir_resp_i  (s1_dir_resp),
+      .s1_dir_wr_o    (s1_dir_wr),
       .btb_resp_i     (btb_resp),
       .bim_row_i      (bim_read_row),
       .spec_i         (spec),
@@ -221,6 +227,17 @@ module bkw_bpu
       .resp_o  (ubtb_resp),
       .train_i (ubtb_train),
       .sweep_i (sweep)
+  );
+
+  bkw_s1_dir #(
+      .Cfg(Cfg)
+  ) u_s1_dir (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .rd_i   (s1_dir_rd),
+      .resp_o (s1_dir_resp),
+      .wr_i   (s1_dir_wr),
+      .sweep_i(sweep)
   );
 
   bkw_hist #(

@@ -18,6 +18,9 @@ module bkw_pred_pipe
     output bkw_rd_req_t                       ubtb_lookup_o,
     input  bkw_ubtb_resp_t                    ubtb_resp_i,
     output bkw_ubtb_train_t                   ubtb_train_o,
+    output bkw_s1_dir_rd_t                    s1_dir_rd_o,
+    input  bkw_s1_dir_resp_t                  s1_dir_resp_i,
+    output bkw_s1_dir_wr_t                    s1_dir_wr_o,
     input  bkw_btb_resp_t                     btb_resp_i,
     input  bkw_bim_row_t                      bim_row_i,
     input  bkw_spec_t                         spec_i,
@@ -53,6 +56,9 @@ module bkw_pred_pipe
 );
 
   // STAGE PAYLOADS
+  typedef logic [S1DirIdxW-1:0] dir_idx_t;
+  typedef logic [S1DirTagW-1:0] dir_tag_t;
+
   typedef struct packed {
     logic         taken;
     logic         taken_slot;
@@ -71,6 +77,9 @@ module bkw_pred_pipe
     logic                   ind_base_read;
     pred_t                  pred;           // micro-BTB view
     br_type_e               ubtb_type;
+    dir_idx_t               dir_idx;        // S1 direction table entry and tag of the block
+    dir_tag_t               dir_tag;
+    bkw_s1_dir_resp_t       dir_table;
     bkw_spec_t              snap;
     bkw_leave_t             leave;
   } s1_data_t;
@@ -85,6 +94,8 @@ module bkw_pred_pipe
     logic [1:0]         ind_slot;
     logic               cut;
     logic [1:0]         bim_dir;
+    dir_idx_t           dir_idx;
+    dir_tag_t           dir_tag;
     bkw_btb_meta_t      btb_meta;
     bkw_bim_row_t       bim_row;
     logic               tage_read;        // the tagged tables were read for this block
@@ -205,6 +216,14 @@ module bkw_pred_pipe
           asid_hash: s0_asid_hash
       };
 
+  // The S1 direction table is read with the early tables, at the path and IMLI count of the
+  // state that becomes the block's snapshot
+  assign s1_dir_rd_o = '{
+          valid: early_rd_o.valid,
+          idx: s1_dir_index(s0_pc, spec_i.path, spec_i.imli),
+          tag: s1_dir_tag(s0_pc)
+      };
+
   logic s0_sc_read;
 
   assign s0_sc_read = !tables_swept && !group_closed(sweep_i, GRP_SC);
@@ -323,7 +342,12 @@ module bkw_pred_pipe
   end
 
   // A micro-BTB hit that the BTB confirms keeps its own directions up to its end offset, so
-  // that only S2 may overturn a correct hit.
+  // that only S2 may overturn a correct hit. Other conditional slots of a block that reads the
+  // tagged tables follow the S1 direction table when it hits, and the rest the bimodal table.
+  logic s1_table_used;
+
+  assign s1_table_used = s1_needs_tage && s1_q.dir_table.hit;
+
   always_comb begin
     s1_confirmed = 1'b0;
     for (int s = 0; s < 2; s++) begin
@@ -336,6 +360,8 @@ module bkw_pred_pipe
     for (int s = 0; s < 2; s++) begin
       if (s1_confirmed && (s1_slot[s].off <= s1_q.pred.end_off)) begin
         s1_dir[s] = s1_slot[s].off == s1_q.pred.end_off;
+      end else if (s1_table_used) begin
+        s1_dir[s] = s1_q.dir_table.dir[s];
       end else begin
         s1_dir[s] = s1_bim_dir[s];
       end
@@ -593,6 +619,14 @@ module bkw_pred_pipe
           imli_inc: s2_pred.op.imli_inc
       };
 
+  // Every block written to the FTQ trains the S1 direction table with its final directions
+  assign s1_dir_wr_o = '{
+          valid: ftq_write,
+          idx: s2_q.dir_idx,
+          tag: s2_q.dir_tag,
+          dir: {s2_pred.taken && s2_pred.taken_slot, s2_pred.taken && !s2_pred.taken_slot}
+      };
+
   // SPECULATIVE-STATE UPDATE
   // A block that S1 passes on writes its vector bits now, ahead of the block that S0 fires,
   // because the micro-BTB's view that S0 applied holds none.
@@ -699,6 +733,9 @@ module bkw_pred_pipe
           ind_base_read: s0_ind_read,
           pred: s0_pred,
           ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
+          dir_idx: s1_dir_rd_o.idx,
+          dir_tag: s1_dir_rd_o.tag,
+          dir_table: s1_dir_resp_i,
           snap: s0_base,
           leave: leave_i
       };
@@ -714,6 +751,8 @@ module bkw_pred_pipe
           ind_slot: s1_ind_slot,
           cut: s1_cut,
           bim_dir: s1_bim_dir,
+          dir_idx: s1_q.dir_idx,
+          dir_tag: s1_q.dir_tag,
           btb_meta: s1_btb_meta,
           bim_row: s1_bim_row,
           tage_read: s1_needs_tage,
@@ -754,6 +793,10 @@ module bkw_pred_pipe
 
   a_early_read_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_rd_o.valid |-> s0_fire);
+
+  a_s1_dir_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_dir_wr_o.valid |-> ftq_wr_o.valid && !(&s1_dir_wr_o.dir));
 
   a_late_read_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) late_rd_o.valid |-> s1_fire);
