@@ -4,7 +4,6 @@ module bkw_ind
 #(
     parameter bkw_cfg_t Cfg = BKW_CFG,
     parameter type entry_t = bkw_ftq_entry_t,
-    parameter type early_rd_t = bkw_rd_req_t,
     parameter type rd_t = bkw_ind_req_t,
     parameter type resp_t = bkw_ind_resp_t,
     parameter type wr_t = bkw_ind_wr_t
@@ -13,13 +12,10 @@ module bkw_ind
     input  logic       rst_ni,
     // The hashes use only some of the PC, fold and path bits.
     // verilator lint_off UNUSEDSIGNAL
-    input  early_rd_t  early_rd_i,
-    // verilator lint_on UNUSEDSIGNAL
-    output resp_t      base_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  rd_t        rd_i,
     // verilator lint_on UNUSEDSIGNAL
-    output resp_t      s2_o,
+    output resp_t      base_o,
+    output resp_t      s1_o,
     input  logic       train_i,
     // Training reads the block, the checkpoint and the outcomes of the entry.
     // verilator lint_off UNUSEDSIGNAL
@@ -62,7 +58,7 @@ module bkw_ind
 
   // TABLES
   // Flops without reset, cleared by the sweep that follows every reset. Each tagged table is
-  // an array of its own, read by S1 and by training through ports of their own.
+  // an array of its own, read by S0 and by training through ports of their own.
   bkw_ind_base_t                  base_q       [NumEntries];
   region_t                        region_q     [NumRegions];
   ptr_t                           region_ptr_q;
@@ -114,24 +110,31 @@ module bkw_ind
     end
   end
 
+  // S0 READ
+  logic read_en;
+
+  assign read_en = rd_i.valid && !closed;
+
   // BASE READ
-  logic          base_read_en;
   idx_t          base_rd_idx;
   bkw_ind_base_t base_rd;
+  logic          base_rd_hit;
+  vaddr_t        base_rd_target;
   logic          base_hit_q;
   vaddr_t        base_target_q;
 
-  assign base_read_en = early_rd_i.valid && !closed;
-  assign base_rd_idx = ind_base_index(early_rd_i.pc, early_rd_i.priv, early_rd_i.asid_hash);
+  assign base_rd_idx = ind_base_index(rd_i.pc, rd_i.priv, rd_i.asid_hash);
   assign base_rd = base_q[base_rd_idx];
+  assign base_rd_hit = base_rd.valid && (base_rd.priv == rd_i.priv);
+  assign base_rd_target = {region_q[base_rd.region], base_rd.target, 1'b0};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_hit_q    <= 1'b0;
       base_target_q <= '0;
-    end else if (base_read_en) begin
-      base_hit_q    <= base_rd.valid && (base_rd.priv == early_rd_i.priv);
-      base_target_q <= {region_q[base_rd.region], base_rd.target, 1'b0};
+    end else if (read_en) begin
+      base_hit_q    <= base_rd_hit;
+      base_target_q <= base_rd_target;
     end
   end
 
@@ -142,15 +145,9 @@ module bkw_ind
   end
 
   // TAGGED READ
-  // The tags are compared in the read cycle, so S2 only picks the longest hit.
-  logic                   late_read_en;
   tag_t   [NumTables-1:0] rd_tag;
   logic   [NumTables-1:0] rd_hit;
   vaddr_t [NumTables-1:0] rd_target;
-  logic   [NumTables-1:0] tagged_hit_q;
-  vaddr_t [NumTables-1:0] tagged_target_q;
-
-  assign late_read_en = rd_i.valid && !closed;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTables; t++) begin
@@ -166,25 +163,46 @@ module bkw_ind
     end
   end
 
+  // S1 TARGET
+  // The longest tagged hit, or else the base, is picked in the read cycle, so S1 takes the
+  // indirect target straight from a register.
+  logic   rd_any_hit;
+  prov_t  rd_provider;
+  vaddr_t rd_final_target;
+  logic   s1_hit_q;
+  prov_t  s1_provider_q;
+  vaddr_t s1_target_q;
+
+  always_comb begin
+    rd_any_hit = base_rd_hit;
+    rd_provider = '0;
+    rd_final_target = base_rd_target;
+    for (int unsigned t = 0; t < NumTables; t++) begin
+      if (rd_hit[t]) begin
+        rd_any_hit = 1'b1;
+        rd_provider = prov_t'(t + 1);
+        rd_final_target = rd_target[t];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tagged_hit_q    <= '0;
-      tagged_target_q <= '0;
-    end else if (late_read_en) begin
-      tagged_hit_q    <= rd_hit;
-      tagged_target_q <= rd_target;
+      s1_hit_q      <= 1'b0;
+      s1_provider_q <= '0;
+      s1_target_q   <= '0;
+    end else if (read_en) begin
+      s1_hit_q      <= rd_any_hit;
+      s1_provider_q <= rd_provider;
+      s1_target_q   <= rd_final_target;
     end
   end
 
   always_comb begin
-    s2_o = '0;
-    for (int unsigned t = 0; t < NumTables; t++) begin
-      if (tagged_hit_q[t]) begin
-        s2_o.hit = 1'b1;
-        s2_o.provider = prov_t'(t + 1);
-        s2_o.target = tagged_target_q[t];
-      end
-    end
+    s1_o = '0;
+    s1_o.hit = s1_hit_q;
+    s1_o.provider = s1_provider_q;
+    s1_o.target = s1_target_q;
   end
 
   // FINAL TAKEN BRANCH
@@ -359,7 +377,7 @@ module bkw_ind
   // BUSY
   // Training asks for the clock from the entry alone, to keep the table read out of the
   // clock-enable path.
-  assign busy_o = base_read_en || late_read_en || train_en || sweep_on;
+  assign busy_o = read_en || train_en || sweep_on;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -371,7 +389,7 @@ module bkw_ind
 
   a_known_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {early_rd_i.valid, rd_i.valid, train_i, sweep_on, closed}
+      {rd_i.valid, train_i, sweep_on, closed}
   ))
   else $error("indirect read, training or sweep control unknown");
 
@@ -397,6 +415,10 @@ module bkw_ind
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc))
   else $error("indirect allocation in more than one table");
+
+  a_s1_provider :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_o.provider != '0 |-> s1_o.hit)
+  else $error("indirect provider without a hit");
 
   a_sweep_pointer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_first |=> region_ptr_q == '0)

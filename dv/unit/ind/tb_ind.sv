@@ -16,10 +16,9 @@ module tb_ind;
   // DUT
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
-  bkw_rd_req_t early_rd;
-  bkw_ind_resp_t base;
   bkw_ind_req_t rd;
-  bkw_ind_resp_t s2;
+  bkw_ind_resp_t base;
+  bkw_ind_resp_t s1;
   logic train;
   bkw_ftq_entry_t entry;
   bkw_ind_wr_t wr;
@@ -27,17 +26,16 @@ module tb_ind;
   logic busy;
 
   bkw_ind dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .early_rd_i(early_rd),
-      .base_o    (base),
-      .rd_i      (rd),
-      .s2_o      (s2),
-      .train_i   (train),
-      .entry_i   (entry),
-      .wr_o      (wr),
-      .sweep_i   (sweep),
-      .busy_o    (busy)
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .rd_i   (rd),
+      .base_o (base),
+      .s1_o   (s1),
+      .train_i(train),
+      .entry_i(entry),
+      .wr_o   (wr),
+      .sweep_i(sweep),
+      .busy_o (busy)
   );
 
   always #5 clk = ~clk;
@@ -146,7 +144,7 @@ module tb_ind;
   endfunction
 
   // READS
-  function automatic void model_base_read(bkw_rd_req_t r);
+  function automatic void model_base_read(bkw_ind_req_t r);
     int idx = base_index(r.pc, int'(r.priv), int'(r.asid_hash));
     base_entry_t e = base_tbl[idx];
     held_base_hit = e.valid && e.priv == int'(r.priv);
@@ -417,7 +415,9 @@ module tb_ind;
   // COVERAGE
   int cov_base_hit = 0;
   int cov_base_priv_miss = 0;
-  int cov_s2_provider[0:NumTables] = '{0, 0, 0, 0, 0};
+  int cov_s1_provider[0:NumTables] = '{0, 0, 0, 0, 0};
+  int cov_s1_base = 0;  // base target without a tagged hit
+  int cov_s1_over_base = 0;  // tagged target over a base hit with another target
   int cov_train_provider[0:NumTables] = '{0, 0, 0, 0, 0};
   int cov_ctr_up = 0;
   int cov_ctr_sat = 0;
@@ -469,7 +469,6 @@ module tb_ind;
   endfunction
 
   // CYCLE DRIVER
-  bkw_rd_req_t next_early = '0;
   bkw_ind_req_t next_rd = '0;
   logic next_train = 1'b0;
   bkw_ftq_entry_t next_entry = '0;
@@ -479,24 +478,25 @@ module tb_ind;
   task automatic step();
     train_t res;
     bit closed;
-    bit base_read;
-    bit late_read;
+    bit read;
     string why;
     @(negedge clk);
-    early_rd = next_early;
     rd = next_rd;
     train = next_train;
     entry = next_entry;
     sweep = next_sweep;
     closed = sweep.active[GRP_IND] || sweep.off[GRP_IND];
-    base_read = early_rd.valid && !closed;
-    late_read = rd.valid && !closed;
+    read = rd.valid && !closed;
     #1;
 
-    // held reads
+    // held reads: S1 takes the longest tagged hit, else the base
     if (held_known) begin
       int prov = 0;
+      bit hit;
+      longint target;
       for (int t = 1; t <= NumTables; t++) if (held_hit[t]) prov = t;
+      hit = (prov != 0) || held_base_hit;
+      target = (prov != 0) ? held_target[prov] : held_base_target;
       check(
           base.hit == held_base_hit && (!held_base_hit || longint'(base.target) ==
             held_base_target) && base.provider == '0,
@@ -508,18 +508,20 @@ module tb_ind;
           held_base_target
           ));
       check(
-          s2.hit == (prov != 0) && int'(s2.provider) == prov && (prov == 0 || longint'(s2.target)
-            == held_target[prov]),
+          s1.hit == hit && int'(s1.provider) == prov && (!hit || longint'(s1.target) == target),
           $sformatf(
-          "tagged provider %0d hit %0b target %h, expected %0d %h",
-          s2.provider,
-          s2.hit,
-          s2.target,
+          "S1 provider %0d hit %0b target %h, expected %0d %0b %h",
+          s1.provider,
+          s1.hit,
+          s1.target,
           prov,
-          (prov != 0) ? held_target[prov] : 0
+          hit,
+          target
           ));
       if (held_base_hit) cov_base_hit++;
-      cov_s2_provider[prov]++;
+      cov_s1_provider[prov]++;
+      if (prov == 0 && held_base_hit) cov_s1_base++;
+      if (prov != 0 && held_base_hit && held_target[prov] != held_base_target) cov_s1_over_base++;
     end
 
     // training writes of this cycle
@@ -537,28 +539,27 @@ module tb_ind;
       bit writes = res.base_en || res.region_en;
       bit allowed;
       for (int t = 1; t <= NumTables; t++) writes |= res.tag_en[t];
-      if (base_read || late_read || writes || sweep.active[GRP_IND]) begin
+      if (read || writes || sweep.active[GRP_IND]) begin
         check(busy, "busy with a read, a write or a sweep");
       end
-      allowed = base_read || late_read || sweep.active[GRP_IND] || (train && !closed && res.trains);
+      allowed = read || sweep.active[GRP_IND] || (train && !closed && res.trains);
       if (!allowed) check(!busy, "busy without a read, a trained entry or a sweep");
     end
 
     if (train && closed && res.trains) cov_train_closed++;
-    if ((early_rd.valid || rd.valid) && closed) cov_read_closed++;
+    if (rd.valid && closed) cov_read_closed++;
     if (train && !closed && tables_known && res.trains) cover_train(entry, res);
 
     @(posedge clk);
     #1;
     // a read sees the tables as they were before this cycle's writes
-    if (base_read) begin
-      bkw_rd_req_t r = early_rd;
-      int idx = base_index(r.pc, int'(r.priv), int'(r.asid_hash));
-      if (base_tbl[idx].valid && base_tbl[idx].priv != int'(r.priv)) cov_base_priv_miss++;
-      model_base_read(r);
+    if (read) begin
+      int idx = base_index(rd.pc, int'(rd.priv), int'(rd.asid_hash));
+      if (base_tbl[idx].valid && base_tbl[idx].priv != int'(rd.priv)) cov_base_priv_miss++;
+      model_base_read(rd);
+      model_tagged_read(rd);
+      held_known = 1;
     end
-    if (late_read) model_tagged_read(rd);
-    if (base_read || late_read) held_known = 1;
     if (sweep.active[GRP_IND]) begin
       clear_row(int'(sweep.row));
     end else if (!closed && train) begin
@@ -566,7 +567,6 @@ module tb_ind;
     end
     compare_tables();
 
-    next_early = '0;
     next_rd = '0;
     next_train = 1'b0;
     next_entry = '0;
@@ -641,15 +641,6 @@ module tb_ind;
     site[2].path = site[0].path;
   endfunction
 
-  function automatic bkw_rd_req_t early_of(int c);
-    bkw_rd_req_t r = '0;
-    r.valid = 1'b1;
-    r.pc = site[c].pc;
-    r.priv = priv_t'(site[c].priv);
-    r.asid_hash = asid_hash_t'(site[c].asid_hash);
-    return r;
-  endfunction
-
   function automatic bkw_folds_t folds_of(int c, int h);
     bkw_folds_t f = '0;
     for (int t = 0; t < NumTables; t++) begin
@@ -663,7 +654,7 @@ module tb_ind;
     return f;
   endfunction
 
-  function automatic bkw_ind_req_t late_of(int c, int h);
+  function automatic bkw_ind_req_t read_of(int c, int h);
     bkw_ind_req_t r = '0;
     r.valid = 1'b1;
     r.pc = site[c].pc;
@@ -777,11 +768,10 @@ module tb_ind;
     tables_known = 0;
     region_ptr = 0;
     repeat (2) @(negedge clk);
-    check(!base.hit && !s2.hit && dut.region_ptr_q == '0, "reset clears the held reads");
+    check(!base.hit && !s1.hit && dut.region_ptr_q == '0, "reset clears the held reads");
     held_known = 1;
     held_base_hit = 0;
     foreach (held_hit[t]) held_hit[t] = 0;
-    early_rd = '0;
     rd = '0;
     train = 1'b0;
     sweep = '0;
@@ -804,9 +794,8 @@ module tb_ind;
   function automatic void random_inputs(int train_pct);
     int c = $urandom_range(0, NumSites - 1);
     int h = $urandom_range(0, NumHist - 1);
-    if ($urandom_range(0, 2) != 0) next_early = early_of($urandom_range(0, NumSites - 1));
-    if ($urandom_range(0, 2) == 0) begin
-      next_rd = late_of($urandom_range(0, NumSites - 1), $urandom_range(0, NumHist - 1));
+    if ($urandom_range(0, 2) != 0) begin
+      next_rd = read_of($urandom_range(0, NumSites - 1), $urandom_range(0, NumHist - 1));
     end
     if ($urandom_range(0, 99) < train_pct) begin
       next_train = 1'b1;
@@ -820,16 +809,14 @@ module tb_ind;
     next_train = 1'b1;
     next_entry = entry_of(c, h, target);
     step();
-    next_early = early_of(c);
-    next_rd = late_of(c, h);
+    next_rd = read_of(c, h);
     step();
     step();
   endtask
 
   task automatic directed_basic();
     // cleared entries with privilege 0, tag 0 and target 0 give no hit
-    next_early = early_of(3);
-    next_rd = late_of(3, 0);
+    next_rd = read_of(3, 0);
     step();
     train_and_read(3, 0, target_pool[5]);
     train_and_read(3, 0, target_pool[5]);
@@ -845,7 +832,7 @@ module tb_ind;
     // a chain of allocations up to table 4
     for (int n = 0; n < 6; n++) train_and_read(0, 1, target_pool[6+n%2]);
     // the base row of site 0 read with another privilege
-    next_early = early_of(1);
+    next_rd = read_of(1, 0);
     step();
     step();
     train_and_read(1, 0, target_pool[3]);
@@ -855,11 +842,9 @@ module tb_ind;
     // a read in the cycle of a write sees the old entry
     next_train = 1'b1;
     next_entry = entry_of(0, 1, target_pool[8]);
-    next_early = early_of(0);
-    next_rd = late_of(0, 1);
+    next_rd = read_of(0, 1);
     step();
-    next_early = early_of(0);
-    next_rd = late_of(0, 1);
+    next_rd = read_of(0, 1);
     step();
     step();
   endtask
@@ -918,14 +903,13 @@ module tb_ind;
       step();
     end
     @(negedge clk);
-    early_rd = early_of(0);
-    rd = late_of(0, 0);
+    rd = read_of(0, 0);
     train = 1'b1;
     entry = entry_of(0, 0, target_pool[9]);
     #2;
     rst_ni = 1'b0;
     #1;
-    check(!base.hit && !s2.hit, "reset clears the held reads at once");
+    check(!base.hit && !s1.hit, "reset clears the held reads at once");
     reset_and_sweep();
   endtask
 
@@ -964,7 +948,6 @@ module tb_ind;
 
   // MAIN
   initial begin
-    early_rd = '0;
     rd = '0;
     train = 1'b0;
     entry = '0;
@@ -985,8 +968,10 @@ module tb_ind;
     random_traffic();
 
     check(cov_base_hit > 0 && cov_base_priv_miss > 0, "base hits and privilege misses");
+    check(cov_s1_base > 0, "S1 base target without a tagged hit");
+    check(cov_s1_over_base > 0, "S1 tagged target over another base target");
     for (int t = 0; t <= NumTables; t++) begin
-      check(cov_s2_provider[t] > 0, $sformatf("S2 provider %0d seen", t));
+      check(cov_s1_provider[t] > 0, $sformatf("S1 provider %0d seen", t));
       check(cov_train_provider[t] > 0, $sformatf("training provider %0d seen", t));
     end
     for (int t = 1; t <= NumTables; t++) begin
@@ -1005,6 +990,8 @@ module tb_ind;
     check(cov_far_target > 0, "targets more than 1 MiB away");
     check(cov_train_closed > 0 && cov_read_closed > 0, "training and reads while closed");
     $display("coverage: providers %p, allocations %p", cov_train_provider, cov_alloc);
+    $display("coverage: S1 providers %p, base alone %0d, tagged over base %0d", cov_s1_provider,
+             cov_s1_base, cov_s1_over_base);
     $display(
         "coverage: up %0d saturated %0d down %0d replace %0d useful %0d clear %0d alt tagged %0d",
         cov_ctr_up, cov_ctr_sat, cov_ctr_down, cov_replace, cov_useful_set, cov_clear,
