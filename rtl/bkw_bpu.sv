@@ -126,10 +126,9 @@ module bkw_bpu
   logic                                  imli_busy;
 
   // INDIRECT AND RETURN-STACK NETS
-  bkw_rd_req_t                           ind_early_rd;
-  bkw_ind_resp_t                         ind_base;
   bkw_ind_req_t                          ind_rd;
-  bkw_ind_resp_t                         ind_s2;
+  bkw_ind_resp_t                         ind_base;
+  bkw_ind_resp_t                         ind_s1;
   bkw_ind_wr_t                           ind_wr;
   logic                                  ind_busy;
   bkw_ras_ckpt_t                         ras_spec;
@@ -197,10 +196,9 @@ module bkw_bpu
       .sc_s1_o        (sc_s1),
       .sc_opts_i      (sc_opts),
       .imli_oh_i      (imli_oh),
-      .ind_early_rd_o (ind_early_rd),
-      .ind_base_i     (ind_base),
       .ind_rd_o       (ind_rd),
-      .ind_s2_i       (ind_s2),
+      .ind_base_i     (ind_base),
+      .ind_s1_i       (ind_s1),
       .ras_s0_addr_i  (ras_s0_addr),
       .ras_s1_snap_o  (ras_s1_snap),
       .ras_s1_addr_i  (ras_s1_addr),
@@ -335,17 +333,16 @@ module bkw_bpu
   bkw_ind #(
       .Cfg(Cfg)
   ) u_ind (
-      .clk_i     (ind_clk),
-      .rst_ni    (rst_n),
-      .early_rd_i(ind_early_rd),
-      .base_o    (ind_base),
-      .rd_i      (ind_rd),
-      .s2_o      (ind_s2),
-      .train_i   (ind_train),
-      .entry_i   (rule_entry),
-      .wr_o      (ind_wr),
-      .sweep_i   (sweep),
-      .busy_o    (ind_busy)
+      .clk_i  (ind_clk),
+      .rst_ni (rst_n),
+      .rd_i   (ind_rd),
+      .base_o (ind_base),
+      .s1_o   (ind_s1),
+      .train_i(ind_train),
+      .entry_i(rule_entry),
+      .wr_o   (ind_wr),
+      .sweep_i(sweep),
+      .busy_o (ind_busy)
   );
 
   // FETCH TARGET QUEUE

@@ -477,9 +477,9 @@ package bkw_pkg;
     logic [IndRegionValW-1:0]                   region;
   } bkw_ind_wr_t;
 
-  // Late read of the tagged indirect tables by the block in S1
+  // Read of the indirect base and tagged tables by the block in S0
   typedef struct packed {
-    logic       valid;      // S1 fires a block that reads the tagged indirect tables
+    logic       valid;      // S0 fires a block and reads the indirect tables
     vaddr_t     pc;
     priv_t      priv;
     asid_hash_t asid_hash;

@@ -37,10 +37,9 @@ module bkw_pred_pipe
     output bkw_sc_s1_t                        sc_s1_o,
     input  bkw_sc_opts_t    [            1:0] sc_opts_i,
     input  logic            [OhPositions-1:0] imli_oh_i,
-    output bkw_rd_req_t                       ind_early_rd_o,
-    input  bkw_ind_resp_t                     ind_base_i,
     output bkw_ind_req_t                      ind_rd_o,
-    input  bkw_ind_resp_t                     ind_s2_i,
+    input  bkw_ind_resp_t                     ind_base_i,
+    input  bkw_ind_resp_t                     ind_s1_i,
     input  vaddr_t                            ras_s0_addr_i,
     output bkw_ras_ckpt_t                     ras_s1_snap_o,
     input  vaddr_t                            ras_s1_addr_i,
@@ -68,7 +67,7 @@ module bkw_pred_pipe
     logic                   read;           // the early tables were read for this block
     logic                   sc_read;        // the corrector was read too
     logic [OhPositions-1:0] oh;             // outcome history of the window's instruction pairs
-    logic                   ind_base_read;
+    logic                   ind_read;       // the indirect tables were read too
     pred_t                  pred;           // micro-BTB view
     br_type_e               ubtb_type;
     bkw_spec_t              snap;
@@ -82,15 +81,12 @@ module bkw_pred_pipe
     pred_t              pred;             // S1 view
     bkw_slot_t [1:0]    slot;             // as the BTB gave them, for the FTQ and training
     vaddr_t [1:0]       target;           // slot targets after S1's replacements
-    logic [1:0]         ind_slot;
     logic               cut;
     logic [1:0]         bim_dir;
     bkw_btb_meta_t      btb_meta;
     bkw_bim_row_t       bim_row;
     logic               tage_read;        // the tagged tables were read for this block
-    logic               ind_base_read;
-    logic               ind_base_hit;
-    logic               ind_tagged_read;
+    bkw_ind_meta_t      ind_meta;
     logic               sc_read;
     logic [1:0]         sc_used;
     logic [1:0]         oh_j;
@@ -142,11 +138,13 @@ module bkw_pred_pipe
   assign be_valid = be_redirect_i.valid;
 
   // The sweep row and the BTB's own read flag are meant for the tables. The
-  // history takes the back-end repair straight from the FTQ. The base target
-  // names no provider.
+  // history takes the back-end repair straight from the FTQ. Of the base read
+  // only the hit is kept, for the FTQ entry.
   logic unused_inputs;
 
-  assign unused_inputs = ^{sweep_i.row, btb_resp_i.valid, be_redirect_i, ind_base_i.provider};
+  assign unused_inputs = ^{
+    sweep_i.row, btb_resp_i.valid, be_redirect_i, ind_base_i.provider, ind_base_i.target
+  };
 
   assign s2_fire       = s2_valid_q && alloc_ready_i;
   assign s2_ready      = !s2_valid_q || s2_fire;
@@ -215,14 +213,17 @@ module bkw_pred_pipe
           fold: spec_i.folds.sc_idx
       };
 
+  // The indirect tables are indexed with the block's snapshot, which is S0's state
   logic s0_ind_read;
 
   assign s0_ind_read = !tables_swept && !group_closed(sweep_i, GRP_IND);
-  assign ind_early_rd_o = '{
+  assign ind_rd_o = '{
           valid: s0_fire && s0_ind_read,
           pc: s0_pc,
           priv: ctx_priv_q,
-          asid_hash: s0_asid_hash
+          asid_hash: s0_asid_hash,
+          folds: spec_i.folds,
+          path: spec_i.path
       };
 
   // S0 NEXT PC
@@ -295,17 +296,28 @@ module bkw_pred_pipe
   end
 
   // S1 TARGETS
-  // A return takes the return address of the snapshot, and the indirect slot the base target
-  // when the base hits. Both come from registers and replace the BTB target only late.
+  // A return takes the return address of the snapshot, and the indirect slot the target of the
+  // indirect read when the tagged tables or the base hit. Both come from registers and replace
+  // the BTB target only late.
   logic   [1:0] s1_ind_slot;
   logic         s1_base_hit;
+  logic         s1_ind_hit;
   logic   [1:0] s1_is_ret;
   logic   [1:0] s1_patch_en;
   vaddr_t [1:0] s1_patch_target;
   vaddr_t [1:0] s1_target;
   logic   [1:0] s1_target_match;
 
-  assign s1_base_hit   = s1_q.ind_base_read && ind_base_i.hit;
+  bkw_ind_meta_t s1_ind_meta;
+
+  assign s1_base_hit   = s1_q.ind_read && ind_base_i.hit;
+  assign s1_ind_hit    = s1_q.ind_read && ind_s1_i.hit;
+  assign s1_ind_meta   = '{
+          base_read: s1_q.ind_read,
+          base_hit: s1_base_hit,
+          tagged_read: s1_q.ind_read,
+          provider: s1_q.ind_read ? ind_s1_i.provider : '0
+      };
   assign ras_s1_snap_o = s1_q.snap.ras;
   assign ras_s2_snap_o = s2_q.snap.ras;
 
@@ -314,8 +326,8 @@ module bkw_pred_pipe
     s1_ind_slot[1] = s1_slot[1].valid && is_indirect(s1_slot[1].br_type) && !s1_ind_slot[0];
     for (int unsigned s = 0; s < 2; s++) begin
       s1_is_ret[s] = s1_slot[s].valid && (s1_slot[s].br_type == BR_RET);
-      s1_patch_en[s] = s1_is_ret[s] || (s1_ind_slot[s] && s1_base_hit);
-      s1_patch_target[s] = s1_is_ret[s] ? ras_s1_addr_i : ind_base_i.target;
+      s1_patch_en[s] = s1_is_ret[s] || (s1_ind_slot[s] && s1_ind_hit);
+      s1_patch_target[s] = s1_is_ret[s] ? ras_s1_addr_i : ind_s1_i.target;
       s1_target[s] = s1_patch_en[s] ? s1_patch_target[s] : s1_slot[s].target;
     end
   end
@@ -401,7 +413,7 @@ module bkw_pred_pipe
 
   // S1 LATE READ
   // BTB candidates never lie before the start offset, so any conditional slot asks for the
-  // tagged tables and the indirect slot for the tagged indirect tables.
+  // tagged tables.
   always_comb begin
     s1_needs_tage = 1'b0;
     for (int s = 0; s < 2; s++) begin
@@ -442,27 +454,10 @@ module bkw_pred_pipe
           path: s1_q.snap.path
       };
 
-  // The tagged indirect tables are flops and never stall S1
-  logic s1_ind_read;
-
-  assign s1_ind_read = (s1_ind_slot != '0) && !group_closed(sweep_i, GRP_IND);
-  assign ind_rd_o = '{
-          valid: s1_fire && s1_ind_read,
-          pc: s1_q.pc,
-          priv: s1_q.priv,
-          asid_hash: s1_q.asid_hash,
-          folds: s1_q.snap.folds,
-          path: s1_q.snap.path
-      };
-
   // S2 FINAL PREDICTION
   // The block and its compare with S1 are formed for all four direction pairs from registers,
-  // in parallel with the tagged reads. The TAGE directions and the tagged indirect target
-  // arrive late and only pick one.
+  // in parallel with the tagged reads. The TAGE directions arrive late and only pick one.
   bkw_slot_t    [1:0] s2_slot;
-  logic               s2_ind_hit;
-  logic         [1:0] s2_patch_en;
-  vaddr_t       [1:0] s2_patch_target;
   pred_t        [3:0] s2_option;
   logic         [3:0] s2_option_differs;
   logic         [3:0] s2_option_taken;
@@ -475,23 +470,20 @@ module bkw_pred_pipe
   pred_t              s2_pred;
   bkw_spec_op_t       s2_op;
 
-  assign s2_ind_hit = s2_q.ind_tagged_read && ind_s2_i.hit;
-
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
       s2_slot[s] = s2_q.slot[s];
       s2_slot[s].target = s2_q.target[s];
-      s2_patch_en[s] = s2_q.ind_slot[s] && s2_ind_hit;
-      s2_patch_target[s] = ind_s2_i.target;
     end
   end
 
+  // S2 keeps the targets that S1 gave its slots
   bkw_pred_options u_s2_options (
       .pc_i             (s2_q.pc),
       .slot_i           (s2_slot),
       .cut_i            (s2_q.cut),
-      .patch_en_i       (s2_patch_en),
-      .patch_target_i   (s2_patch_target),
+      .patch_en_i       ('0),
+      .patch_target_i   ('0),
       .prev_taken_i     (s2_q.pred.taken),
       .prev_taken_slot_i(s2_q.pred.taken_slot),
       .prev_end_off_i   (s2_q.pred.end_off),
@@ -566,12 +558,7 @@ module bkw_pred_pipe
     ftq_wr_o.entry.meta.bim = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
     ftq_wr_o.entry.meta.tage = s2_q.tage_read ? tage_meta_i : '0;
     ftq_wr_o.entry.meta.sc = s2_sc_meta;
-    ftq_wr_o.entry.meta.ind = '{
-        base_read: s2_q.ind_base_read,
-        base_hit: s2_q.ind_base_hit,
-        tagged_read: s2_q.ind_tagged_read,
-        provider: s2_ind_hit ? ind_s2_i.provider : '0
-    };
+    ftq_wr_o.entry.meta.ind = s2_q.ind_meta;
     ftq_wr_o.entry.ckpt = s2_q.snap;
     ftq_wr_o.entry.leave = s2_q.leave;
   end
@@ -694,7 +681,7 @@ module bkw_pred_pipe
           read: !tables_swept,
           sc_read: s0_sc_read,
           oh: group_closed(sweep_i, GRP_SC) ? '0 : imli_oh_i,
-          ind_base_read: s0_ind_read,
+          ind_read: s0_ind_read,
           pred: s0_pred,
           ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
           snap: s0_base,
@@ -709,15 +696,12 @@ module bkw_pred_pipe
           pred: s1_pred,
           slot: s1_slot,
           target: s1_target,
-          ind_slot: s1_ind_slot,
           cut: s1_cut,
           bim_dir: s1_bim_dir,
           btb_meta: s1_btb_meta,
           bim_row: s1_bim_row,
           tage_read: s1_needs_tage,
-          ind_base_read: s1_q.ind_base_read,
-          ind_base_hit: s1_base_hit,
-          ind_tagged_read: s1_ind_read,
+          ind_meta: s1_ind_meta,
           sc_read: s1_q.sc_read,
           sc_used: sc_s1_o.used,
           oh_j: s1_oh_j,
@@ -784,23 +768,20 @@ module bkw_pred_pipe
 
   a_ind_read_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ind_rd_o.valid |-> s1_fire && !group_closed(
+    ind_rd_o.valid |-> early_rd_o.valid && !group_closed(
       sweep_i, GRP_IND
   ));
-
-  a_ind_early_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ind_early_rd_o.valid |-> early_rd_o.valid);
 
   a_ind_slot_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s1_ind_slot));
 
   a_ind_idle_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sweep_i.active[GRP_IND] |-> !ind_early_rd_o.valid && !ind_rd_o.valid);
+    sweep_i.active[GRP_IND] |-> !ind_rd_o.valid);
 
-  a_s2_ind_provider :
+  a_s1_ind_provider :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && s2_ind_hit |-> ind_s2_i.provider != '0);
+    s1_valid_q && s1_ind_hit && !s1_base_hit |-> ind_s1_i.provider != '0);
 
   a_s0_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
