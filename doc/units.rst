@@ -26,7 +26,7 @@ Units
    * - ``bkw_imli``
      - IMLI outcome history in flops, read in S0 and written by training
    * - ``bkw_ind``
-     - indirect base, tagged and region tables in flops, S0 base read, S1 tagged read, S2 provider, training rule in the rule stage
+     - indirect base, tagged and region tables in flops, S0 read of the base and tagged tables with the provider picked for S1, training rule in the rule stage
    * - ``bkw_ras``
      - return-stack pointers, speculative and committed arrays, the return addresses of S0 and S1, training in the rule stage
    * - ``bkw_hist``
@@ -155,18 +155,18 @@ Connections
      - ``logic``
      - update, ras, ind
      - the rule stage holds an entry, and it trains the indirect group in this cycle
-   * - ``ind_early_rd``
-     - ``bkw_rd_req_t``
+   * - ``ind_rd``
+     - ``bkw_ind_req_t``
      - pipe, ind
-     - S0 fires and reads the early tables while the indirect group is open, and the base table is read for ``pc``
+     - S0 fires and reads the early tables while the indirect group is open, so the base and tagged tables are read for ``pc`` with the folds and path of the block's snapshot
    * - ``ind_base``
      - ``bkw_ind_resp_t``
      - ind, pipe
-     - base target of the last early read, combinational from the held read data
-   * - ``ind_rd``, ``ind_s2``
-     - ``bkw_ind_req_t``, ``bkw_ind_resp_t``
-     - pipe, ind
-     - S1's tagged read, and the tagged provider of the last one for S2
+     - base hit and target of the last read, from the held read data
+   * - ``ind_s1``
+     - ``bkw_ind_resp_t``
+     - ind, pipe
+     - indirect target for S1 from the last read, held in registers: the provider's when a tagged table hits, else the base's (provider 0)
    * - ``ind_wr``, ``ras_train``
      - ``bkw_ind_wr_t``, ``bkw_ras_train_t``
      - ind, ras
@@ -207,7 +207,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_early_rd_o``, ``ind_base_i``, ``ind_rd_o``, ``ind_s2_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 
@@ -223,7 +223,7 @@ Ports of each unit
 
 ``bkw_bim_train``: ``entry_i``, ``fwd_i`` (``bkw_bim_wr_t [Cfg.updq_entries-1:0]``, newest first), ``wr_o``. The update engine gives it three forwarded records.
 
-``bkw_ind``: ``early_rd_i`` (valid when the base is read), ``base_o``, ``rd_i``, ``s2_o``, ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
+``bkw_ind``: ``rd_i``, ``base_o``, ``s1_o``, ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
 
 ``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps, of which the stack takes the valid bit and the operation), ``upd_src_i`` (the stage whose state is the base of ``upd_i``), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``s2_snap_i``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
 
