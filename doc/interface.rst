@@ -225,7 +225,7 @@ Reduced mode
 2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the three groups.
 3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the three groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
 
-A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops and keep their contents in simulation, which the wake sweep overwrites.
+A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops. In simulation they lose their contents too, and the wake sweep rewrites them before any stage reads them.
 
 The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The three groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the three groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the three groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
 

@@ -71,7 +71,19 @@ module bkw_ind
   bkw_ind_entry_t [NumTables-1:0] rd_entry;
   bkw_ind_entry_t [NumTables-1:0] old_entry;
 
+`ifndef SYNTHESIS
+  // POWER LOSS MODEL
+  // The group's clock is stopped while it is parked, so the loss is noted when parking starts
+  // and the contents turn to X at the next clock edge, ahead of the wake sweep's first write.
+  logic lost_q;
+
+  always_ff @(posedge clk_i or posedge sweep_i.off[GRP_IND]) lost_q <= sweep_i.off[GRP_IND];
+`endif
+
   always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+    if (lost_q) base_q <= '{default: 'x};
+`endif
     if (sweep_clear) begin
       base_q[clear_idx] <= '0;
     end else if (wr_o.base_en) begin
@@ -83,6 +95,9 @@ module bkw_ind
     bkw_ind_entry_t entry_q[NumEntries];
 
     always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+      if (lost_q) entry_q <= '{default: 'x};
+`endif
       if (sweep_clear) begin
         entry_q[clear_idx] <= '0;
       end else if (wr_o.tagged_en[t]) begin
@@ -95,6 +110,9 @@ module bkw_ind
   end
 
   always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+    if (lost_q) region_q <= '{default: 'x};
+`endif
     if (sweep_first) begin
       for (int unsigned r = 0; r < NumRegions; r++) begin
         region_q[r] <= '0;
@@ -380,6 +398,15 @@ module bkw_ind
       {wr_o.base_en, wr_o.tagged_en, wr_o.region_en}
   ))
   else $error("indirect training writes unknown");
+
+  a_known_base_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) base_read_en |-> !$isunknown(base_rd))
+  else $error("indirect base read of an entry that no sweep has rewritten");
+
+  a_known_train_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   train_en |-> !$isunknown({old_base, old_entry}))
+  else $error("indirect training read of an entry that no sweep has rewritten");
 
   a_even_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_en |-> !final_branch.target[0])

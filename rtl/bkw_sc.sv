@@ -170,10 +170,22 @@ module bkw_sc
   ctr_t [NumSlots-1:0][OhChoices-1:0] rd_oh;
   ctr_t [NumScTables-1:0][NumSlots-1:0] old_ctr;
 
+`ifndef SYNTHESIS
+  // POWER LOSS MODEL
+  // The group's clock is stopped while it is parked, so the loss is noted when parking starts
+  // and the contents turn to X at the next clock edge, ahead of the wake sweep's first write.
+  logic lost_q;
+
+  always_ff @(posedge clk_i or posedge sweep_i.off[GRP_SC]) lost_q <= sweep_i.off[GRP_SC];
+`endif
+
   for (genvar s = 0; s < NumSlots; s++) begin : gen_lane
     ctr_t bias_q[BiasEntries];
 
     always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+      if (lost_q) bias_q <= '{default: 'x};
+`endif
       if (sweep_clear) begin
         bias_q[clear_idx] <= '0;
       end else if (wr_o[BiasTable][s].en) begin
@@ -190,6 +202,9 @@ module bkw_sc
       ctr_t ctr_q[RowEntries];
 
       always_ff @(posedge clk_i) begin
+`ifndef SYNTHESIS
+        if (lost_q) ctr_q <= '{default: 'x};
+`endif
         if (sweep_clear) begin
           ctr_q[clear_idx[ScRowW-1:0]] <= '0;
         end else if (wr_o[t][s].en) begin
@@ -343,6 +358,15 @@ module bkw_sc
       {trained, update, disagree, train_idx}
   ))
   else $error("corrector training entry unknown");
+
+  a_known_read_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_en |-> !$isunknown({rd_bias, rd_hist, rd_oh}))
+  else $error("corrector read of an entry that no sweep has rewritten");
+
+  a_known_train_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_en |-> !$isunknown(old_ctr))
+  else $error("corrector training read of an entry that no sweep has rewritten");
 
   a_threshold_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -93,11 +93,18 @@ def mutate(code):
 def candidates(path):
     rows = []
     in_assertions = False
+    sim_only = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            if "ASSERTIONS" in line or "ifndef SYNTHESIS" in line:
+            # Simulation-only blocks are skipped, and so is the rest of the file from ASSERTIONS
+            if "ASSERTIONS" in line:
                 in_assertions = True
-            if in_assertions:
+            if "ifndef SYNTHESIS" in line:
+                sim_only = True
+            elif sim_only and line.lstrip().startswith(("`else", "`endif")):
+                sim_only = False
+                continue
+            if in_assertions or sim_only:
                 continue
             code = line.rstrip("\n").split("//")[0]
             if not code.strip() or SKIP.match(code) or RESET_TEST.search(code):
