@@ -1004,6 +1004,7 @@ package bkw_ref_pkg;
     longint swept_at[NumGroups];  // last cycle of any sweep of the group
     longint sweep_start[NumGroups];
     longint last_write_cycle;
+    longint written_read_cycle;  // early read of the last block written with one
     longint sweep_last[NumGroups];
     bit maint_pending;
     bkw_maint_req_t maint_req;
@@ -1204,6 +1205,7 @@ package bkw_ref_pkg;
         sweep_start[g] = -100;
       end
       last_write_cycle = cycle;
+      written_read_cycle = cycle;
       maint_pending = 1'b0;
       targets.reset();
       ind_sweeping = 1'b0;
@@ -1666,13 +1668,18 @@ package bkw_ref_pkg;
 
       // A block fired while its early banks were being swept reads nothing and shows
       // no early_rd. Such a block is accepted only when a sweep of the BTB or bimodal
-      // group ran since shortly before the previous S2 write.
+      // group ran since shortly before the previous S2 write, or since the read of the
+      // last block written with one, because a full FTQ can hold the block in S1 and S2
+      // past the end of the sweep.
       if (inflight.size() > 0 && inflight[0].cycle <= cycle - 2) begin
         snap = inflight.pop_front();
+        written_read_cycle = snap.cycle;
       end else begin
         bkw_rd_req_t rd;
-        bit btb_swept = swept_at[GRP_BTB] >= last_write_cycle - 4;
-        bit bim_swept = swept_at[GRP_BIM] >= last_write_cycle - 4;
+        bit btb_swept = swept_at[GRP_BTB] >= last_write_cycle - 4 ||
+            swept_at[GRP_BTB] > written_read_cycle;
+        bit bim_swept = swept_at[GRP_BIM] >= last_write_cycle - 4 ||
+            swept_at[GRP_BIM] > written_read_cycle;
         if (!btb_swept && !bim_swept) begin
           mismatch("ftq_wr without an early read", wr.idx, wr.entry.block.start_pc, 1, 0);
           return;
