@@ -190,6 +190,8 @@ package bkw_tb_pkg;
     int       nest_outer_high                     = 6;
     int       nest_relations [                $]  = '{2, 3};
     int       nest_bias                           = 0;  // taken percent of one more body branch
+    bit       ret_alone                           = 0;  // every return in a window of its own
+    statement_kind_e main_first[$];  // statements that open the main loop
     int       weight         [NumStatementKinds];
 
     function new(bkw_rng program_rng);
@@ -233,6 +235,12 @@ package bkw_tb_pkg;
     function void maybe_straddle();
       if (!rng.chance(straddle_pct)) return;
       while (cursor[4:1] != 4'd15) void'(emit(BR_NONE, 1'b1));
+    endfunction
+
+    function void return_insn();
+      if (ret_alone && cursor[4:1] != 4'd0) fill_to(15);
+      void'(emit(BR_RET, pick_rvc()));
+      if (ret_alone && cursor[4:1] != 4'd0) fill_to(15);
     endfunction
 
     function int add_behaviour(bkw_behaviour behaviour);
@@ -324,7 +332,10 @@ package bkw_tb_pkg;
     endfunction
 
     function void statement(int nest);
-      statement_kind_e kind = pick_kind(nest);
+      statement_of(pick_kind(nest), nest);
+    endfunction
+
+    function void statement_of(statement_kind_e kind, int nest);
       case (kind)
         STATEMENT_RUN: plains(rng.range(1, 6));
         STATEMENT_IF: begin
@@ -436,7 +447,7 @@ package bkw_tb_pkg;
       in_leaf = leaf;
       plains(rng.range(1, 3));
       statements(1, count);
-      void'(emit(BR_RET, pick_rvc()));
+      return_insn();
       in_leaf = 0;
       return start;
     endfunction
@@ -456,7 +467,7 @@ package bkw_tb_pkg;
       plains(rng.range(0, 2));
       patch(exit_branch, cursor);
       plains(rng.range(1, 2));
-      void'(emit(BR_RET, pick_rvc()));
+      return_insn();
       have_recursive = 1;
     endfunction
 
@@ -521,6 +532,7 @@ package bkw_tb_pkg;
       image.boot_addr = cursor;
       plains(2);
       if (have_recursive) void'(emit(BR_CALL, pick_rvc(), recursive_fn));
+      foreach (main_first[k]) statement_of(main_first[k], 0);
       statements(0, main_statements);
       void'(emit(BR_JUMP, pick_rvc(), image.boot_addr));
     endfunction
@@ -837,7 +849,7 @@ package bkw_tb_pkg;
           behaviour.iter++;
           if (behaviour.iter >= behaviour.trip) begin
             behaviour.iter = 0;
-            behaviour.trip = rng.range(1, behaviour.trip_high);
+            behaviour.trip = rng.range(behaviour.trip_low, behaviour.trip_high);
             return 1;
           end
           return 0;
@@ -4536,9 +4548,13 @@ package bkw_tb_pkg;
     virtual function void shape_program(bkw_program_generator generator);
       super.shape_program(generator);
       generator.weight = '{2, 2, 1, 2, 1, 8, 6, 5, 1, 4};
-      generator.recursion_max = 80;
       generator.leaf_functions = 6;
       generator.mid_functions = 5;
+      generator.ret_alone = 1;
+      generator.recursion_max = 90;
+      generator.max_nest = 2;
+      generator.main_first = '{STATEMENT_INDCALL, STATEMENT_SWITCH, STATEMENT_INDCALL,
+                               STATEMENT_SWITCH};
     endfunction
 
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
