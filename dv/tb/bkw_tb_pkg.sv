@@ -4928,6 +4928,332 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // LIMITS OF THE DRAIN, THE RESTART AND THE S1 READS
+  typedef enum {
+    HELD_IDLE,
+    HELD_FILL,
+    HELD_BURST,
+    HELD_WAIT
+  } held_phase_e;
+
+  // The back end holds its commits until the FTQ is nearly full of resolved entries, lets them
+  // go two a cycle and asks for an operation while training trails, so the drain is as long as
+  // the FTQ allows. It then holds every commit until maint_done_o, because the operation must
+  // not wait for entries committed after its acceptance.
+  class bkw_test_maint_held extends bkw_test_pm;
+    maint_op_e   ops            [4] = '{MAINT_FLUSH_ASID, MAINT_FLUSH_ALL, MAINT_FENCE_I, MAINT_FLUSH_ASID};
+    held_phase_e phase              = HELD_IDLE;
+    int          phase_at           = 0;
+    bit          holding            = 0;
+    int          backlog            = 0;
+    int          latencies      [$];
+    int          backlogs       [$];
+    int          commits_held_back  = 0;  // commits sent while the operation waited
+
+    function new(string name);
+      super.new(name);
+      cycles = 16000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.two_commit_pct = 100;
+    endfunction
+
+    // Committed-path blocks at the head of the back end with every resolve sent
+    function int resolved_ahead();
+      int count = 0;
+      foreach (env.backend.blocks[k]) begin
+        if (!env.backend.blocks[k].correct || env.backend.blocks[k].unsent != 0) break;
+        count++;
+      end
+      return count;
+    endfunction
+
+    function void hold_commits(bkw_backend backend);
+      foreach (backend.blocks[k]) backend.blocks[k].ready_at = backend.cycle + 1_000_000;
+    endfunction
+
+    function void release_commits();
+      foreach (env.backend.blocks[k]) env.backend.blocks[k].ready_at = -1;
+    endfunction
+
+    virtual function void step(bkw_sample_t seen);
+      case (phase)
+        HELD_IDLE: begin
+          if (issued < $size(ops) && cycle >= next_at && !env.maint.busy()) begin
+            phase = HELD_FILL;
+            phase_at = cycle;
+            holding = 1;
+          end
+        end
+        HELD_FILL: begin
+          if (resolved_ahead() >= 40 || cycle - phase_at > 400) begin
+            holding = 0;
+            release_commits();
+            phase = HELD_BURST;
+            phase_at = cycle;
+          end
+        end
+        HELD_BURST: begin
+          if (resolved_ahead() <= 4 || cycle - phase_at > 100) begin
+            env.maint.issue(ops[issued], env.backend.user_ctx.asid);
+            issued++;
+            phase = HELD_WAIT;
+          end
+        end
+        default: begin
+          if (holding) commits_held_back += env.backend.committed.size();
+
+          // Accepted in this cycle. Its commits count as earlier ones.
+          if (env.maint.pending && !holding) begin
+            holding = 1;
+            backlog = untrained_committed();
+          end
+          if (seen.maint_done && holding) begin
+            latencies.push_back(env.maint.cycle - env.maint.accepted_at);
+            backlogs.push_back(backlog);
+            holding = 0;
+            release_commits();
+            phase = HELD_IDLE;
+            next_at = cycle + 1000;
+          end
+        end
+      endcase
+      if (holding) hold_commits(env.backend);
+    endfunction
+
+    // Blocks transferred in this cycle are held too
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      if (holding) hold_commits(backend);
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      int longest = 0;
+      int deepest = 0;
+      super.final_checks(backend, scoreboard);
+      foreach (latencies[k]) begin
+        $display("METRIC maint_held_latency %s %0d backlog %0d", ops[k].name(), latencies[k],
+                 backlogs[k]);
+        check(latencies[k] <= MaintDoneLimit, $sformatf(
+              "%s done %0d cycles after acceptance", ops[k].name(), latencies[k]));
+        if (latencies[k] > longest) longest = latencies[k];
+        if (backlogs[k] > deepest) deepest = backlogs[k];
+      end
+      $display("METRIC maint_held_latency_max %0d", longest);
+      $display("METRIC maint_held_backlog_max %0d", deepest);
+      check(latencies.size() == $size(ops), $sformatf(
+            "%0d of %0d operations finished with commits held", latencies.size(), $size(ops)));
+      check(deepest >= 16, $sformatf(
+            "at most %0d committed entries waited for training at acceptance", deepest));
+      check(commits_held_back == 0, $sformatf(
+            "%0d commits went out while an operation waited", commits_held_back));
+    endfunction
+  endclass
+
+  // Back-end redirects in three consecutive cycles in the one-window loop, where S0 keeps
+  // reading the bank that training writes. The back end holds each architectural mispredict
+  // until two wrong-path blocks have been fetched, then redirects at the younger one, at the
+  // older one and at the architectural branch in three consecutive cycles. A write queued
+  // before the first redirect can then reach its eight-cycle bound in the cycle after the
+  // third, where the prediction note lets it win and S0 restart a cycle late.
+  class bkw_test_triple_redirect extends bkw_test;
+    bkw_resolve_item held;
+    bkw_resolve_item released;  // the held mispredict of the last burst
+    int              held_at = 0;
+    int              cycle = 0;
+    int              streak = 0;
+    int              third_at = -1;
+    longint          planned = 0;
+    longint          triples = 0;
+    longint          write_after = 0;
+    longint          stall_after = 0;
+
+    function new(string name);
+      super.new(name);
+      shape = SHAPE_TIGHT;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 3;
+      backend.commit_delay_max = 1;
+      backend.wrong_resolve_pct = 0;
+      backend.wrong_mispredict_pct = 0;
+    endfunction
+
+    // A trap-like redirect at the first instruction of a wrong-path block, back to the loop
+    function bkw_resolve_item redirect_at(bkw_backend backend, bkw_backend_block block);
+      return backend.add_item(block, block.fetch.start_pc[4:1], BR_NONE, 1'b1, 1'b0,
+                              backend.image.boot_addr, 1'b1, 1'b1);
+    endfunction
+
+    function void plan(bkw_backend backend, bkw_backend_block older, bkw_backend_block younger);
+      int first = backend.cycle;
+      bkw_resolve_item inner = redirect_at(backend, older);
+      bkw_resolve_item outer = redirect_at(backend, younger);
+      foreach (backend.pending[k]) if (backend.pending[k].due < first + 3) backend.pending[k].due = first + 3;
+      outer.due = first;
+      inner.due = first + 1;
+      held.due  = first + 2;
+      planned++;
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      bkw_backend_block younger[$];
+      cycle++;
+      if (!seen.rst_n) return;
+
+      // Redirects in consecutive cycles, and what the cycle after the third one holds
+      if (cycle == third_at) begin
+        if (seen.btb_wr.valid || seen.bim_wr.valid) write_after++;
+        if (seen.stall_early) stall_after++;
+      end
+      streak = seen.be_redirect.valid ? streak + 1 : 0;
+      if (streak == 3) begin
+        triples++;
+        third_at = cycle + 1;
+      end
+
+      if (held == null)
+        foreach (backend.pending[k]) begin
+          bkw_resolve_item item = backend.pending[k];
+          if (!item.wrong && item.resolve.mispredict && !item.cancelled && item != released) begin
+            held = item;
+            held_at = cycle;
+          end
+        end
+      if (held == null) return;
+      if (held.sent || held.cancelled) begin
+        held = null;
+        return;
+      end
+
+      foreach (backend.blocks[k])
+      if (backend.blocks[k].order > held.block.order) younger.push_back(backend.blocks[k]);
+      if (younger.size() >= 2) begin
+        plan(backend, younger[0], younger[1]);
+        released = held;
+        held = null;
+      end else if (cycle - held_at > 40) begin
+        held.due = backend.cycle;
+        released = held;
+        held = null;
+      end else begin
+        held.due = backend.cycle + 2;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC redirect_bursts_planned %0d", planned);
+      $display("METRIC redirect_triples %0d", triples);
+      $display("METRIC redirect_triples_write_after %0d", write_after);
+      $display("METRIC redirect_triples_stall_after %0d", stall_after);
+      check(triples >= 200, $sformatf("only %0d redirects in three consecutive cycles", triples));
+      check(write_after >= 10, $sformatf(
+            "only %0d early writes landed in the cycle after the third redirect", write_after));
+    endfunction
+  endclass
+
+  // Recursion through three one-window functions, so that calls 32 levels apart have different
+  // return addresses. A return whose call has trained reads the committed array. When the call
+  // 32 levels below it trains in the cycle in which S1 fires the return, a read one cycle later
+  // would give that call's address. Long resolve times keep about 40 entries between training
+  // and S1, which puts such returns about 35 levels above the bottom of a recursion.
+  class bkw_test_ras_timing extends bkw_test_stack;
+    bkw_env env;
+    longint returns_seen = 0;  // taken return slots written with their S1 cycle known
+    longint read_later_differs = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t entry[3];
+      vaddr_t exit_branch;
+      vaddr_t top;
+      int depth;
+      bkw_behaviour recursion = new();
+      recursion.kind = OUTCOME_RECURSION;
+      recursion.trip_low = 40;
+      recursion.trip_high = 90;
+      recursion.trip = generator.rng.range(40, 90);
+      depth = generator.add_behaviour(recursion);
+      generator.image.base = base;
+      foreach (entry[k]) entry[k] = window_base(base) + vaddr_t'(32 * k);
+
+      // Every level is a block of a plain instruction, the exit branch and the call of the next
+      // function, and every return a block of a plain instruction and the return.
+      foreach (entry[k]) begin
+        generator.cursor = entry[k];
+        void'(generator.emit(BR_NONE, 1'b1));
+        exit_branch = generator.emit(BR_COND, 1'b1, '0, depth);
+        void'(generator.emit(BR_CALL, 1'b1, entry[(k+1)%3]));
+        generator.patch(exit_branch, generator.cursor);
+        void'(generator.emit(BR_NONE, 1'b1));
+        void'(generator.emit(BR_RET, 1'b1));
+        generator.fill_to(15);
+      end
+
+      generator.skip_gap();
+      generator.image.boot_addr = generator.cursor;
+      generator.plains(2);
+      top = generator.cursor;
+      generator.plains(generator.rng.range(1, 3));
+      void'(generator.emit(BR_CALL, generator.pick_rvc(), entry[0]));
+      generator.plains(generator.rng.range(1, 2));
+      void'(generator.emit(BR_JUMP, generator.pick_rvc(), top));
+      check_layout(generator.image);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 40;
+      backend.commit_delay_max = 4;
+      watch.crowd_limit = 4;
+    endfunction
+
+    // Mispredicts go out at once, so that the recursion's exit does not let training catch
+    // up with S1 while the wrong path runs
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      super.observe_cycle(seen, backend);
+      foreach (backend.pending[k])
+      if (!backend.pending[k].wrong && backend.pending[k].resolve.mispredict)
+        backend.pending[k].due = backend.cycle;
+    endfunction
+
+    // The model still holds the read of the block that S2 writes in this cycle
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_ref_pkg::read_snap_t snap;
+      bkw_block_t block = seen.ftq_wr.entry.block;
+      bkw_ras_ckpt_t state = seen.ftq_wr.entry.ckpt.ras;
+      env = env_now;
+      if (!seen.rst_n || env.model == null || !seen.ftq_wr.valid || seen.be_redirect.valid) return;
+      if (!block.taken || block.slot[block.taken_slot].br_type != BR_RET) return;
+      if (env.model.inflight.size() == 0) return;
+      snap = env.model.inflight[0];
+      if (snap.rd.pc != block.start_pc || snap.s1_cycle < 0) return;
+      returns_seen++;
+      if (env.model.targets.ras_addr(state, snap.s1_cycle) !=
+          env.model.targets.ras_addr(state, snap.s1_cycle + 1))
+        read_later_differs++;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      $display("METRIC ras_timing_returns %0d", returns_seen);
+      $display("METRIC ras_timing_read_later_differs %0d", read_later_differs);
+      check(read_later_differs >= 20, $sformatf(
+            "only %0d return slots would differ if the stack were read a cycle after S1 fired",
+            read_later_differs));
+      check_reach();
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -4970,6 +5296,9 @@ package bkw_tb_pkg;
       "reset_mid_maint": test = bkw_test_reset_mid_pm::new(name, RESET_IN_MAINT);
       "reset_mid_pwr": test = bkw_test_reset_mid_pm::new(name, RESET_IN_PWR);
       "reset_mid_wake": test = bkw_test_reset_mid_pm::new(name, RESET_IN_WAKE);
+      "maint_held_commits": test = bkw_test_maint_held::new(name);
+      "triple_redirect": test = bkw_test_triple_redirect::new(name);
+      "ras_read_timing": test = bkw_test_ras_timing::new(name);
       default: test = null;
     endcase
     return test;
