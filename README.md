@@ -97,14 +97,14 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests of the last full run. Of the three tests added since, top_maint_held and top_ras_read_timing report none, and top_triple_redirect reports its late restarts (known issues) | `make test` |
 | bubbles per taken branch, suite average at most 0.6 | missed: 0.74 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.64 to 0.89). The bubbles after taken blocks alone give 0.38 (per trace 0.27 to 0.45) | `make test` |
 | micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 49 top-level tests, no block over its bound | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.18), met on the other four traces (0.94 to 1.01) | `make test` |
-| first prediction after a mispredict in the next cycle, return stack restored | no late restart in any test, and the return-stack state compared after every back-end redirect | `make test` |
+| first prediction after a mispredict in the next cycle, return stack restored | missed: S0 restarts a cycle late in 30 of 1,544 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.26 over the trace suite (per trace 0.03 to 0.33) | `make test` |
-| no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
+| no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,056 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
 | line and branch coverage at least 90% | 99.1% of lines and 99.3% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point of `dv/coverage/cover_points.txt` reached, which has no points for the return stack, the indirect predictor, maintenance or reduced mode yet (commit b342583, before the final-branch refactor). The target itself failed: 6 of the 49 top-level runs did not pass in the coverage build, whose random streams differ from the simulator's (known issues) | `make coverage` |
@@ -130,13 +130,13 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The MPKI ratio to the immediate-training model misses the 4% target on dispatch (1.18, 147 against 125 mispredicted conditional branches in 60,000 instructions). The few conditional branches of dispatch make the ratio sensitive. The same trace gave 1.06 in a run before the maintenance changes, with other back-end timing. The differences are training delay and allocation randomness, and earlier runs showed that the allocation LFSR seed alone moves the immediate-training model's MPKI on recursion between 9.0 and 11.0.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
 - Tagged writes meet the 0.3 target over the trace suite, but not on outer_history (0.32) and random_branches (0.33) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
-- Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the ten directed tests run one seed each.
-- The longest time from acceptance to `maint_done_o` was 1,039 cycles, for a flush by ASID, against the limit of 1,100. No test holds commits back to approach the limit.
+- Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the eleven directed tests run one seed each.
+- The longest time from acceptance to `maint_done_o` was 1,056 cycles, for a flush by ASID, against the limit of 1,100. top_maint_held holds commits back until the FTQ is full of resolved entries, lets them go two a cycle, asks for the operation while 22 to 25 committed entries wait for training, and then holds every commit until `maint_done_o`. The drain covers only the entries committed before acceptance, and one training a cycle against two commits a cycle leaves little room for a longer one.
 - An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush. Fills of the flushed hash from such entries are swept.
 - During a sweep of the BTB group alone (fence.i, or the 1,024 cycles of a flush by ASID) S0 issues no early read, so blocks read no bimodal row although that group is open and see initial lanes. Their bimodal training starts from those lanes and can rewrite trained counters. `top_maint_flush_asid` shows 11 writes that change nothing on contents training could not see over three flushes. Writes that do change a counter this way are not counted.
 - The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
-- The corrector and indirect tables are flops. In reduced mode their clocks are gated and their contents kept in simulation, and the wake sweep overwrites them. No test removes their contents while they are parked.
-- The return stack is read by S1 in the cycle it fires. No test produced a return slot whose address would differ if the stack were read after the S2 write, so that timing is not checked. The corrector's threshold is likewise read in the cycle S1 fires, and at most two threshold flags per test would change if it were read a cycle later.
+- The corrector and indirect tables are flops. Their simulation model turns the contents to X at the first clock edge after parking starts, and because the groups' clocks are stopped while parked, that edge is the first cycle of the wake sweep. A read in a parked cycle before it would still see the old contents, but it would register nothing with the clock stopped, and the model reports any write to a parked group. The reduced-mode tests pass with the loss modelled, so no stage read lost contents before the wake sweep rewrote them.
+- The return stack is read by S1 in the cycle it fires, and top_ras_read_timing checks that timing with 28 return slots whose address would differ if the stack were read a cycle later. The corrector's threshold is also read in the cycle S1 fires, but no test tells that timing apart, because at most two threshold flags per test would change if it were read a cycle later.
 - The bubble check takes S1's return and indirect targets from the design's `ras_s1_addr` and `ind_base` nets, and the model takes the cycle in which S1 fires from `s1_fire`. A wrong S1 fire cycle in the design would not be seen by these checks.
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
@@ -144,11 +144,10 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No trace test has produced a write that changes nothing. The corrector and the indirect predictor read their tables at training and have no such exception.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - Timing meets 2.5 ns by synthesis's layout estimate with only 19 ps to spare (`make synth` on the final RTL). The worst paths run from the registered winning resolve port through the back-end repair and S0's own update into the history registers (19 to 42 ps), and from the resolve port into the registered back-end repair (34 ps). The run before the last change, which moved only training logic that is not on these paths, gave 89 ps with the resolve port first and the BTB macro output through the S1 prediction into the history ring next (105 ps), so the margin moves by tens of picoseconds between runs of nearly the same RTL. The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
-- A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not.
+- A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect sends redirects in three consecutive cycles in a one-window loop and meets a write at its bound in 30 of 1,544 bursts. The testbench reports each late restart as a failure, so the test is listed as known. The update engine's unit test produces the same case.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
 - The coverage build of the testbench (`make coverage`, measured on commit b342583) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed there. Three were reference-model errors around maintenance and reduced-mode events (an indirect write of an entry whose rule stage met the first sweep cycle, a block held in S1 across the start of a BTB sweep, and the bubble model taking a stale indirect base target while the group was parked), all fixed in the testbench since. The other three were scenario checks that found too few of their events, and the stimulus of top_r6_ind_base, top_reset_mid_pwr and top_reset_mid_wake now reaches them for every seed tried. The coverage target has not been run again since these fixes.
-- top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
