@@ -124,6 +124,7 @@ module tb_ind;
   longint region_tbl[NumRegions];  // target bits 38:21
   int region_ptr = 0;
   bit tables_known = 0;
+  int rows_back = 0;  // rows rewritten in order by the sweep since the contents were lost
 
   bit held_base_hit = 0;
   longint held_base_target = 0;
@@ -490,6 +491,12 @@ module tb_ind;
     sweep = next_sweep;
     closed = sweep.active[GRP_IND] || sweep.off[GRP_IND];
     base_read = early_rd.valid && !closed;
+
+    // The contents are lost while the group is parked, until a sweep has rewritten every row
+    if (sweep.off[GRP_IND]) begin
+      tables_known = 0;
+      rows_back = 0;
+    end
     late_read = rd.valid && !closed;
     #1;
 
@@ -561,6 +568,8 @@ module tb_ind;
     if (base_read || late_read) held_known = 1;
     if (sweep.active[GRP_IND]) begin
       clear_row(int'(sweep.row));
+      if (!tables_known && int'(sweep.row) == rows_back) rows_back++;
+      if (rows_back == NumEntries) tables_known = 1;
     end else if (!closed && train) begin
       apply_train(res);
     end
@@ -775,6 +784,7 @@ module tb_ind;
     rst_ni = 1'b0;
     held_known = 0;
     tables_known = 0;
+    rows_back = 0;
     region_ptr = 0;
     repeat (2) @(negedge clk);
     check(!base.hit && !s2.hit && dut.region_ptr_q == '0, "reset clears the held reads");
@@ -953,6 +963,12 @@ module tb_ind;
       end else if (park_left > 0) begin
         next_sweep.off[GRP_IND] = 1'b1;
         park_left--;
+
+        // A wake sweep follows every parking, as in the unit
+        if (park_left == 0) begin
+          sweep_left = $urandom_range(NumEntries, 80);
+          sweep_row  = 0;
+        end
       end
       // other groups do not matter
       if ($urandom_range(0, 9) == 0) next_sweep.active[GRP_TAGE] = 1'b1;
