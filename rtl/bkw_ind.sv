@@ -418,8 +418,12 @@ module bkw_ind
   else $error("indirect training writes unknown");
 
   a_known_base_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) base_read_en |-> !$isunknown(base_rd))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_en |-> !$isunknown(base_rd))
   else $error("indirect base read of an entry that no sweep has rewritten");
+
+  a_known_tagged_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_en |-> !$isunknown(rd_entry))
+  else $error("indirect tagged read of an entry that no sweep has rewritten");
 
   a_known_train_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
