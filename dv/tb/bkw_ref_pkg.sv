@@ -153,7 +153,32 @@ package bkw_ref_pkg;
     longint unsigned commit_seq;
     longint          patch_from[3];
     bit              bim_unread;  // predicted while the BTB or bimodal group was swept
+    logic [1:0]      queued_dir;  // slot directions with every queued write applied
+    logic [15:0]     queued_offs;  // offsets that the BTB holds for the block, likewise
   } ftq_slot_t;
+
+  // Why the unit mispredicted a conditional branch that the immediate-training model got right
+  typedef enum int {
+    CAUSE_DELAY,       // right with the writes of every older entry applied
+    CAUSE_QUEUED,      // right with the writes queued at the FTQ write applied
+    CAUSE_BTB_WAY,     // the BTB lost the branch to a fill of another branch
+    CAUSE_ALLOCATION,  // another provider table than the model's
+    CAUSE_WRITE_RULE,  // the model's provider entry with another counter
+    CAUSE_SWEEP,       // read before the post-reset sweep ended
+    CAUSE_OTHER
+  } misp_cause_e;
+
+  localparam int NumCauses = 7;
+  localparam string CauseNames[NumCauses] = '{
+      "delay", "queued", "btb_way", "allocation", "write_rule", "sweep", "other"
+  };
+
+  // Direction of a conditional slot from the tables as they stand
+  typedef struct {
+    bit dir;
+    int provider;
+    logic [TageCtrW-1:0] ctr;
+  } repredict_t;
 
   // Table write as it landed
   typedef struct {
@@ -1076,6 +1101,16 @@ package bkw_ref_pkg;
     bkw_ref_targets targets;
     bit tgt_on = 1'b0;  // the design has both target predictors and shows ras_train
     bit immediate = 1'b0;  // every read sees the tables as they are now
+    bit trace_wrong[$];  // per trace record of the last immediate run, mispredicted
+
+    // Branch report: causes of the unit's mispredicts and the model's provider per record
+    bit branch_report;
+    vaddr_t misp_pc[$];
+    misp_cause_e misp_cause[$];
+    int misp_provider[$];  // the unit's provider at training, for causes still open
+    logic [TageCtrW-1:0] misp_ctr[$];
+    int trace_provider[$];
+    logic [TageCtrW-1:0] trace_ctr[$];
     bit ind_sweeping;
     bit ind_closed;  // GRP_IND swept or parked in this cycle
     bit s2_redirect_now;  // S2 writes with a prediction that differs from S1's
@@ -1107,6 +1142,7 @@ package bkw_ref_pkg;
       tables = new();
       targets = new();
       no_btb_duplicates = $test$plusargs("no_btb_duplicates");
+      branch_report = $test$plusargs("branch_report");
       allow_unchanged_writes = $test$plusargs("allow_unchanged_writes");
       unchanged_writes = 0;
       unseen_writes = 0;
@@ -1185,7 +1221,8 @@ package bkw_ref_pkg;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
       foreach (ftq[i])
-      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}, bim_unread: 0};
+      ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}, bim_unread: 0,
+                 queued_dir: '0, queued_offs: '0};
       landed.delete();
       alloc_n = 0;
       issue_n = 0;
@@ -1718,6 +1755,10 @@ package bkw_ref_pkg;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
       ftq[idx].bim_unread = snap.bim_swept;
+      if (branch_report) begin
+        for (int s = 0; s < 2; s++) ftq[idx].queued_dir[s] = repredict(entry, s).dir;
+        ftq[idx].queued_offs = btb_offsets(entry);
+      end
       ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.cycle);
       ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
       ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
@@ -2559,6 +2600,107 @@ package bkw_ref_pkg;
       end
     endfunction
 
+    // BRANCH REPORT
+    // Direction of slot s of an entry from the tables as they stand, with every write still
+    // queued applied, the entry's own checkpoint, and the current training state and threshold
+    function repredict_t repredict(bkw_ftq_entry_t entry, int s);
+      bkw_tage_meta_t meta = entry.meta.tage;
+      bkw_bim_row_t bim = tables.bim[bim_row(entry.block.start_pc)];
+      bkw_tage_entry_t [TageTables-1:0] lanes;
+      bkw_tage_slot_meta_t tage;
+      bkw_sc_slot_meta_t sc;
+      bkw_slot_t slot = entry.block.slot[s];
+      repredict_t result = '{dir: 1'b0, provider: 0, ctr: '0};
+
+      foreach (bim_expected[k])
+      if (bim_expected[k].wr.row == bim_row(entry.block.start_pc))
+        for (int lane = 0; lane < BimLanes; lane++)
+        if (bim_expected[k].wr.lane_en[lane]) bim[lane] = bim_expected[k].wr.data[lane];
+      result.dir = bim_dir(bim, slot.off);
+      if (!meta.read || !slot.valid || slot.br_type != BR_COND) return result;
+
+      for (int t = 0; t < TageTables; t++) begin
+        lanes[t] = tables.tage[t][meta.index[t]][s];
+        foreach (tage_expected[t][k]) begin
+          bkw_tage_wr_t wr = tage_expected[t][k].wr;
+          if (wr.row != meta.index[t]) continue;
+          if (wr.lane_en[2*s]) begin
+            lanes[t].ctr = wr.data[s].ctr;
+            lanes[t].useful = wr.data[s].useful;
+            lanes[t].tag[3:0] = wr.data[s].tag[3:0];
+          end
+          if (wr.lane_en[2*s+1]) lanes[t].tag[TageTagMaxW-1:4] = wr.data[s].tag[TageTagMaxW-1:4];
+        end
+      end
+      tage = tage_slot_predict(lanes, meta.tag, result.dir, tage_state.use_alt);
+      result.dir = tage.tage_taken;
+      result.provider = tage.provider;
+      result.ctr = tage.provider_ctr;
+      if (!entry.meta.sc.slot[s].used) return result;
+
+      sc = sc_slot_predict(entry.block.start_pc, entry.ckpt, s, tage.tage_taken,
+                           tage_confident(tage.provider, tage.provider_ctr),
+                           entry.meta.sc.slot[s].oh_j, entry.meta.sc.slot[s].oh_j1, sc_thr, -1);
+      if (!sc.sum[ScSumW-1] != tage.tage_taken && sc.above) result.dir = !sc.sum[ScSumW-1];
+      return result;
+    endfunction
+
+    // Offsets of the entry's window that the BTB holds for its block, with queued fills
+    function logic [15:0] btb_offsets(bkw_ftq_entry_t entry);
+      vaddr_t pc = entry.block.start_pc;
+      btb_set_t ways = tables.btb[btb_set(pc)];
+      logic [15:0] held = '0;
+      foreach (btb_expected[k])
+      if (btb_expected[k].wr.set == btb_set(pc))
+        ways[btb_expected[k].wr.way] = btb_expected[k].wr.entry;
+      foreach (ways[way])
+      if (btb_entry_valid(ways[way]) && ways[way].tag == btb_tag(pc) &&
+          ways[way].priv == entry.block.priv && ways[way].asid_hash == entry.block.asid_hash)
+        held[ways[way].off] = 1'b1;
+      return held;
+    endfunction
+
+    // Cause of the conditional mispredict that truncated an entry, taken at its training
+    function void classify_mispredict(ftq_slot_t slot);
+      bkw_ftq_entry_t entry = slot.entry;
+      int slot_idx = -1;
+      bit outcome;
+      misp_cause_e cause;
+      repredict_t now = '{dir: 1'b0, provider: -1, ctr: '0};
+
+      if (!entry.outcome.truncated || entry.outcome.trap) return;
+      for (int i = 0; i < 2; i++)
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == entry.block.end_off &&
+          entry.outcome.slot[i].valid)
+        slot_idx = i;
+      if (slot_idx >= 0) begin
+        if (entry.block.slot[slot_idx].br_type != BR_COND) return;
+        outcome = entry.outcome.slot[slot_idx].taken;
+      end else begin
+        if (!entry.outcome.extra.valid || entry.outcome.extra.br_type != BR_COND ||
+            entry.outcome.extra.off != entry.block.end_off)
+          return;
+        outcome = entry.outcome.extra.taken;
+      end
+
+      if (slot.alloc_cycle <= swept_at[GRP_BTB] || slot.alloc_cycle <= swept_at[GRP_BIM] ||
+          slot.alloc_cycle <= swept_at[GRP_TAGE])
+        cause = CAUSE_SWEEP;
+      else if (slot_idx < 0 && slot.queued_offs[entry.block.end_off]) cause = CAUSE_QUEUED;
+      else if (slot_idx < 0 && btb_offsets(entry)[entry.block.end_off]) cause = CAUSE_DELAY;
+      else if (slot_idx < 0) cause = CAUSE_BTB_WAY;
+      else if (slot.queued_dir[slot_idx] == outcome) cause = CAUSE_QUEUED;
+      else begin
+        now = repredict(entry, slot_idx);
+        // Allocation and write-rule causes need the model's record and are told apart later
+        cause = now.dir == outcome ? CAUSE_DELAY : CAUSE_OTHER;
+      end
+      misp_pc.push_back(slot_pc(entry.block.start_pc, entry.block.end_off));
+      misp_cause.push_back(cause);
+      misp_provider.push_back(now.provider);
+      misp_ctr.push_back(now.ctr);
+    endfunction
+
     // The design's drop decision matches the model's, and the R7 window closes once
     // an entry allocated after the flush has trained
     function void train_drop_checks(int idx, ftq_slot_t slot);
@@ -2611,6 +2753,7 @@ package bkw_ref_pkg;
       tgt_accept(slot.entry, idx, slot, seen);
 
       cond_trained += trained_conds(slot.entry);
+      if (branch_report) classify_mispredict(slot);
       record = '{valid: 1'b0, btb: '0, bim: '0, tage: '0};
       next_state = tage_state;
       aged = '0;
@@ -3470,6 +3613,9 @@ package bkw_ref_pkg;
       sc_on = 1'b1;
       tgt_on = 1'b1;
       immediate = 1'b1;
+      trace_wrong.delete();
+      trace_provider.delete();
+      trace_ctr.delete();
       foreach (trace[i]) result.insns += trace[i].insns;
 
       while (next < trace.size()) begin
@@ -3520,6 +3666,9 @@ package bkw_ref_pkg;
           predicted_taken = block.taken && off == block.end_off && slot_idx >= 0;
           wrong = predicted_taken != rec.taken || (rec.taken && block.target != rec.target);
           if (rec.br_type == BR_COND && predicted_taken != rec.taken) result.misp++;
+          trace_wrong.push_back(rec.br_type == BR_COND ? predicted_taken != rec.taken : wrong);
+          trace_provider.push_back(slot_idx >= 0 ? int'(entry.meta.tage.slot[slot_idx].provider) : 0);
+          trace_ctr.push_back(slot_idx >= 0 ? entry.meta.tage.slot[slot_idx].provider_ctr : '0);
           if (rec.br_type == BR_RET && wrong) result.ret_misp++;
           if (bkw_pkg::is_indirect(rec.br_type) && wrong) result.ind_misp++;
           next++;

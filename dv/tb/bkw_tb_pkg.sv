@@ -1099,6 +1099,7 @@ package bkw_tb_pkg;
     int ret_mispredicts = 0;
     int ind_mispredicts = 0;  // indirect jumps and calls
     bkw_ref_pkg::bkw_trace_rec_t records[$];
+    int wrong_record = -1;  // the record that mispredicted, if any
     int tail = 0;  // instructions after the last record
     bit backward_loop_mispredict = 0;
     bit first_of_two_mispredict = 0;
@@ -1164,6 +1165,7 @@ package bkw_tb_pkg;
     longint dropped_transfers = 0;
     longint blocks_beyond = 0;  // fetched after the last trace record, never committed
     bkw_ref_pkg::bkw_trace_rec_t trace[$];
+    bit trace_wrong[$];  // per trace record, the unit mispredicted it
     int unsigned carry = 0;
 
     function new(bkw_image program_image, bkw_oracle program_oracle, bkw_ctx_t start_ctx);
@@ -1364,6 +1366,7 @@ package bkw_tb_pkg;
         end
 
         if (!ok) begin
+          if (insn.br_type != BR_NONE) block.wrong_record = block.records.size() - 1;
           if (insn.br_type == BR_RET) block.ret_mispredicts++;
           if (is_indirect(insn.br_type)) block.ind_mispredicts++;
           if (insn.br_type == BR_COND) begin
@@ -1602,6 +1605,7 @@ package bkw_tb_pkg;
         record.insns += carry;
         carry = 0;
         trace.push_back(record);
+        trace_wrong.push_back(k == block.wrong_record);
       end
       carry += block.tail;
     endfunction
@@ -5116,6 +5120,7 @@ package bkw_tb_pkg;
                                                                       accuracy.insns));
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
+        if (model != null && model.branch_report) report_branches(baseline);
       end
 
       // Baseline without IMLI-SIC and IMLI-OH, for the trace programs
@@ -5158,6 +5163,80 @@ package bkw_tb_pkg;
         $display("METRIC target_mpki_ratio 1.04 %s", verdict(ratio <= 1.04));
         $display("METRIC target_restores_late 0 %s", verdict(scoreboard.restores_late == 0));
       end
+    endfunction
+
+    // Mispredicts of every conditional branch by the unit and by the immediate-training model,
+    // with the causes of those that only the unit made. The unit's causes come from the
+    // monitor's model at training and are matched to the records in commit order.
+    typedef int cause_counts_t[bkw_ref_pkg::NumCauses+1];  // the last counts unmatched ones
+
+    function void report_branches(bkw_ref_pkg::bkw_ref_model baseline);
+      int executed[vaddr_t];
+      int unit[vaddr_t];
+      int immediate[vaddr_t];
+      int unit_only[vaddr_t];
+      int model_only[vaddr_t];
+      cause_counts_t causes[vaddr_t];
+      cause_counts_t total = '{default: 0};
+      int next = 0;
+
+      foreach (backend.trace[i]) begin
+        bkw_ref_pkg::bkw_trace_rec_t record = backend.trace[i];
+        vaddr_t pc = record.pc;
+        int cause = bkw_ref_pkg::NumCauses;
+        if (record.br_type != BR_COND) continue;
+        if (!executed.exists(pc)) begin
+          executed[pc] = 0;
+          unit[pc] = 0;
+          immediate[pc] = 0;
+          unit_only[pc] = 0;
+          model_only[pc] = 0;
+          causes[pc] = '{default: 0};
+        end
+        executed[pc]++;
+        unit[pc] += int'(backend.trace_wrong[i]);
+        immediate[pc] += int'(baseline.trace_wrong[i]);
+        if (!backend.trace_wrong[i]) begin
+          model_only[pc] += int'(baseline.trace_wrong[i]);
+          continue;
+        end
+
+        // Causes are listed for the unit's conditional mispredicts in training order
+        if (next < model.misp_pc.size() && model.misp_pc[next] == pc) begin
+          cause = int'(model.misp_cause[next]);
+          if (cause == int'(bkw_ref_pkg::CAUSE_OTHER)) begin
+            if (model.misp_provider[next] != baseline.trace_provider[i])
+              cause = int'(bkw_ref_pkg::CAUSE_ALLOCATION);
+            else if (model.misp_ctr[next] != baseline.trace_ctr[i])
+              cause = int'(bkw_ref_pkg::CAUSE_WRITE_RULE);
+          end
+          next++;
+        end
+        if (baseline.trace_wrong[i]) continue;
+        unit_only[pc]++;
+        causes[pc][cause]++;
+        total[cause]++;
+      end
+
+      $display("METRIC branch_columns pc executed unit model unit_only model_only %s unmatched",
+               cause_header());
+      foreach (executed[pc])
+      $display("METRIC branch %h %0d %0d %0d %0d %0d %s", pc, executed[pc], unit[pc],
+               immediate[pc], unit_only[pc], model_only[pc], cause_list(causes[pc]));
+      $display("METRIC branch_causes %s", cause_list(total));
+    endfunction
+
+    function string cause_header();
+      string text = "";
+      foreach (bkw_ref_pkg::CauseNames[k])
+      text = {text, k == 0 ? "" : " ", bkw_ref_pkg::CauseNames[k]};
+      return text;
+    endfunction
+
+    function string cause_list(cause_counts_t counts);
+      string text = "";
+      foreach (counts[k]) text = {text, k == 0 ? "" : " ", $sformatf("%0d", counts[k])};
+      return text;
     endfunction
 
     function string verdict(bit met);
