@@ -138,6 +138,10 @@ package bkw_ref_pkg;
     logic [2:0]    attempts;    // allocation attempts, for the throttle
   } tage_state_t;
 
+  localparam logic [15:0] AllocSeeds[8] = '{
+      16'h0001, 16'h1eef, 16'h3dde, 16'h5ccd, 16'h7bbc, 16'h9aab, 16'hb99a, 16'hd889
+  };
+
   localparam tage_state_t TageStateInit = '{
       use_alt: '0,
       lfsr: 16'h0001,
@@ -1102,6 +1106,7 @@ package bkw_ref_pkg;
     bit tgt_on = 1'b0;  // the design has both target predictors and shows ras_train
     bit immediate = 1'b0;  // every read sees the tables as they are now
     bit trace_wrong[$];  // per trace record of the last immediate run, mispredicted
+    int alloc_variant = 0;  // 1 to 7 seed the allocation LFSR otherwise, for the spread
 
     // Branch report: causes of the unit's mispredicts and the model's provider per record
     bit branch_report;
@@ -3609,6 +3614,7 @@ package bkw_ref_pkg;
       bit tgt_was_on = tgt_on;
 
       reset();
+      if (alloc_variant != 0) tage_state.lfsr = AllocSeeds[alloc_variant];
       tage_on = 1'b1;
       sc_on = 1'b1;
       tgt_on = 1'b1;

@@ -5111,6 +5111,7 @@ package bkw_tb_pkg;
         );
         real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
         $display("METRIC mpki_model %0.3f", model_mpki);
+        $display("METRIC cond_mispredicts_model %0d", accuracy.misp);
         $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
@@ -5122,6 +5123,16 @@ package bkw_tb_pkg;
               "the baseline trace does not cover the committed instructions");
         if (model != null && model.branch_report) report_branches(baseline);
       end
+
+      // Baseline with other allocation choices, for the spread of the trace programs
+      if (trace_oracle != null && $test$plusargs("alloc_variants"))
+        for (int variant = 0; variant < 8; variant++) begin
+          bkw_ref_pkg::bkw_ref_model other = new();
+          bkw_ref_pkg::bkw_accuracy_t accuracy;
+          other.alloc_variant = variant;
+          accuracy = other.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records);
+          $display("METRIC mpki_model_variant %0d %0.3f", variant, bkw_ref_pkg::mpki(accuracy));
+        end
 
       // Baseline without IMLI-SIC and IMLI-OH, for the trace programs
       if (trace_oracle != null) begin

@@ -16,3 +16,12 @@ $(TRACE_DIR)/%.trace: dv/tests/cases/%.c dv/tests/cases/start.h dv/scripts/make_
 	$(RISCV_CC) $(RISCV_CFLAGS) -o $(TRACE_DIR)/$*.elf $<
 	$(RISCV_ISS) -one-insn-per-tb -d exec,nochain -D $(TRACE_DIR)/$*.log $(TRACE_DIR)/$*.elf
 	python3 dv/scripts/make_trace.py $(TRACE_DIR)/$*.elf $(TRACE_DIR)/$*.log $(RISCV_OBJDUMP) $(TRACE_DIR)/$*
+
+# Every trace program to its end. The accuracy target is judged on these runs, which take
+# several minutes each and stay outside CI.
+.PHONY: test-full
+
+test-full: traces
+	$(PYTHON) dv/run_tests.py --list dv/tests/full.list --build $(BUILD)/test-full --root $(BUILD) \
+	  --jobs $(JOBS) --timeout 1800 --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
+	$(PYTHON) dv/scripts/trace_summary.py $(BUILD)/test-full
