@@ -268,7 +268,7 @@ Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped 
 
 1. When ``b`` is a slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way. The write is kept only if the entry changes.
 2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it.
-3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, a two-bit replacement counter of the bank picks way r (short fit) or way ``{1, r[0]}`` (long only), and the counter then advances by one.
+3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, the branch's offset ``off`` in the window gives ``r = off[1:0] ^ off[3:2]``, and way r (short fit) or way ``{1, r[0]}`` (long only) is replaced. A branch therefore always replaces the same way of a full set, whatever was filled before it.
 
 The new entry takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
 
@@ -291,7 +291,7 @@ Training takes two stages. In the cycle of acceptance the forwarding stage finds
 Sweeps
 ~~~~~~
 
-After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB and the replacement counters are cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
+After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB is cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
 
 * A block in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way from that first cycle on, even when the sweep has ended by the time it moves on.
 * A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. Such entries drop their writes to the swept groups anyway.
