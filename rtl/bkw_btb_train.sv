@@ -8,19 +8,24 @@ module bkw_btb_train
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    // The rule keeps no state since the victim way follows the branch offset, so the sweep
+    // and accept flags are left unused.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                           clear_i,
+    // verilator lint_on UNUSEDSIGNAL
     // Training reads the block, the BTB metadata and the outcomes of the entry.
     // verilator lint_off UNUSEDSIGNAL
     input  entry_t                         entry_i,
     // verilator lint_on UNUSEDSIGNAL
     input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,     // index 0 is the newest record
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                           accept_i,
+    // verilator lint_on UNUSEDSIGNAL
     output wr_req_t                        wr_o
 );
 
   localparam int unsigned NumWays = Cfg.btb_ways;
   localparam int unsigned NumFwd = Cfg.updq_entries;
-  localparam int unsigned NumBanks = 2;
   localparam int unsigned ShortW = Cfg.btb_short_bits;
   localparam int unsigned LongW = Cfg.btb_long_bits;
   localparam int unsigned ShortWays = NumWays / 2;
@@ -45,13 +50,11 @@ module bkw_btb_train
   bkw_outcome_t               outcome;
   // verilator lint_on UNUSEDSIGNAL
   set_t                       set;
-  logic                       bank;
   logic         [BtbTagW-1:0] tag;
 
   assign block = entry_i.block;
   assign outcome = entry_i.outcome;
   assign set = btb_set(block.start_pc);
-  assign bank = set[0];
   assign tag = btb_tag(block.start_pc);
 
   // FINAL TAKEN BRANCH
@@ -163,14 +166,12 @@ module bkw_btb_train
   logic [NumWays-1:0] same_branch;
   logic [NumWays-1:0] allowed;
   logic [NumWays-1:0] free;
-  logic [NumBanks-1:0][BtbWayW-1:0] counters;  // after every accepted entry
-  way_t counter;
+  way_t victim;  // way of a full set, from the branch offset
   logic slot_held;
   logic in_place;
-  logic use_counter;
   way_t target_way;
 
-  assign counter = counters[bank];
+  assign victim = block.end_off[1:0] ^ block.end_off[3:2];
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -182,7 +183,6 @@ module bkw_btb_train
 
     slot_held = !final_branch.extra && same_branch[final_branch.way];
     in_place = same_branch != '0;
-    use_counter = 1'b0;
     target_way = '0;
 
     if (slot_held) begin
@@ -200,8 +200,7 @@ module bkw_btb_train
         end
       end
     end else begin
-      use_counter = 1'b1;
-      target_way  = fits_short ? counter : {1'b1, counter[BtbWayW-2:0]};
+      target_way = fits_short ? victim : {1'b1, victim[BtbWayW-2:0]};
     end
   end
 
@@ -231,36 +230,6 @@ module bkw_btb_train
     wr_o.set = set;
     wr_o.way = target_way;
     wr_o.entry = new_entry;
-  end
-
-  // REPLACEMENT COUNTERS
-  // An accepted replacement is applied in the next cycle from a registered flag, so that the
-  // late accept loads a single flop.
-  logic [NumBanks-1:0][BtbWayW-1:0] counter_q;
-  logic                             advance_q;
-  logic                             advance_bank_q;
-
-  always_comb begin
-    counters = counter_q;
-    if (advance_q) begin
-      counters[advance_bank_q] = counter_q[advance_bank_q] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q      <= '0;
-      advance_q      <= 1'b0;
-      advance_bank_q <= 1'b0;
-    end else if (clear_i) begin
-      counter_q      <= '0;
-      advance_q      <= 1'b0;
-      advance_bank_q <= 1'b0;
-    end else begin
-      counter_q      <= counters;
-      advance_q      <= accept_i && branch_valid && use_counter;
-      advance_bank_q <= bank;
-    end
   end
 
   // ASSERTIONS

@@ -931,7 +931,7 @@ module tb_btb;
     // a far target does not fit the short way that holds the slot
     train_entry = slot_entry(0, 6, 0, BR_IND, near, far);
     train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(2, far, BR_IND, "long target leaves the short slot and fills way 2");
+    expect_write(3, far, BR_IND, "long target leaves the short slot and replaces way 3");
     train_entry.meta.btb.way_hit[3] = 1'b1;
     train_entry.meta.btb.way_off[3] = 4'd6;
     expect_write(3, far, BR_IND, "long target goes to a long way that hits at the offset");
@@ -975,42 +975,32 @@ module tb_btb;
     train_entry.meta.btb.way_off[1] = 4'd9;
     expect_write(1, at(9) + 39'h80, BR_JUMP, "hit at the offset outside the slots is rewritten");
 
-    // replacement counter, short fit then long only
+    // a full set loses the way that the branch offset gives, on every fill alike
     train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
     train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(0, at(11) + 39'h40, BR_CALL, "full set uses counter value 0");
+    expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1");
     accept_pulse();
-    expect_write(1, at(11) + 39'h40, BR_CALL, "counter advanced to 1");
-    accept_pulse();
-    expect_write(2, at(11) + 39'h40, BR_CALL, "counter advanced to 2");
+    expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1 after an accepted fill");
+    train_entry = extra_entry(5, BR_CALL, at(5) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(0, at(5) + 39'h40, BR_CALL, "offset 5 replaces way 0");
+    train_entry = extra_entry(8, BR_CALL, at(8) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(2, at(8) + 39'h40, BR_CALL, "offset 8 replaces way 2");
+    train_entry = extra_entry(12, BR_CALL, at(12) + 39'h40);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(3, at(12) + 39'h40, BR_CALL, "offset 12 replaces way 3");
     train_entry = extra_entry(11, BR_CALL, at(11) + 39'h10_0000);
     train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(2, at(11) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 2");
-    accept_pulse();
-    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "long-only victim with r 3");
-    accept_pulse();
-    expect_write(2, at(11) + 39'h10_0000, BR_CALL, "counter wraps to 0");
-    accept_pulse();
-    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "counter at 1 before the clear");
-    train_entry.block.start_pc = TrainPc ^ 39'h20;  // the other bank keeps its own counter
-    #1;
-    check(train_wr.valid && train_wr.way == 2'd2, "the other bank keeps its own counter");
-    accept_pulse();
-    #1;
-    check(train_wr.valid && train_wr.way == 2'd3, "the other bank advanced its own counter");
-    train_entry.block.start_pc = TrainPc;
-    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "an advance in the other bank leaves this one");
+    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 1");
+    train_entry = extra_entry(8, BR_CALL, at(8) + 39'h10_0000);
+    train_entry.meta.btb.way_valid = 4'b1111;
+    expect_write(2, at(8) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 2");
     @(negedge clk);
     train_clear = 1'b1;
     accept_pulse();
     train_clear = 1'b0;
-    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(0, at(11) + 39'h40, BR_CALL, "clear resets the counter and blocks the advance");
-    train_entry.meta.btb.way_valid = 4'b1110;
-    accept_pulse();
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(0, at(11) + 39'h40, BR_CALL, "a fill to a free way leaves the counter");
+    expect_write(2, at(8) + 39'h10_0000, BR_CALL, "a sweep leaves the victim way");
 
     // forwarded records override the metadata
     train_entry  = slot_entry(0, 6, 1, BR_COND, near, near);
@@ -1089,13 +1079,15 @@ module tb_btb;
     @(negedge clk);
     train_clear = 1'b0;
 
-    // bank 0, bank 0, bank 1, bank 0 in four consecutive cycles, every set full
+    // bank 0, bank 0, bank 1, bank 0 in four consecutive cycles, every set full, at offsets
+    // 11, 5, 8 and 12
     bank_of = '{0, 0, 1, 0};
-    expect_way = '{0, 1, 0, 2};
+    expect_way = '{1, 0, 2, 3};
     for (int n = 0; n < 4; n++) begin
-      bkw_ftq_entry_t e = extra_entry(11, BR_CALL, at(11) + 39'h40);
+      int offsets[4] = '{11, 5, 8, 12};
+      bkw_ftq_entry_t e = extra_entry(offsets[n], BR_CALL, at(offsets[n]) + 39'h40);
       e.block.start_pc = pc[n];
-      e.block.target = slot_pc(pc[n], 4'd11) + 39'h40;
+      e.block.target = slot_pc(pc[n], 4'(offsets[n])) + 39'h40;
       e.outcome.extra.target = e.block.target;
       e.meta.btb.way_valid = 4'b1111;
       train_entry = e;
@@ -1121,7 +1113,7 @@ module tb_btb;
     train_accept = 1'b0;
     train_fwd = '0;
 
-    // an in-place update in between leaves the counter
+    // an in-place update in between changes no victim
     train_entry = slot_entry(0, 6, 1, BR_COND, at(6) + 39'h100, at(6) + 39'h120);
     train_accept = 1'b1;
     #1;
@@ -1130,17 +1122,15 @@ module tb_btb;
     train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
     train_entry.meta.btb.way_valid = 4'b1111;
     #1;
-    check(train_wr.valid && train_wr.way == 2'd3, "in-place update does not advance the counter");
+    check(train_wr.valid && train_wr.way == 2'd1, "offset 11 still replaces way 1");
     @(negedge clk);
     train_accept = 1'b0;
-    #1;
-    check(train_wr.valid && train_wr.way == 2'd0, "counter wraps after four fills of bank 0");
   endtask
 
   // TRAINING MODEL
   typedef struct {
     bit valid;
-    bit from_counter;
+    bit from_victim;  // a full set
     bkw_btb_wr_t wr;
   } train_result_t;
 
@@ -1153,9 +1143,8 @@ module tb_btb;
     return 1'b1;
   endfunction
 
-  function automatic train_result_t train_model(bkw_ftq_entry_t e, bkw_btb_wr_t [NumFwd-1:0] fwd,
-                                                int counter);
-    train_result_t res = '{valid: 0, from_counter: 0, wr: '0};
+  function automatic train_result_t train_model(bkw_ftq_entry_t e, bkw_btb_wr_t [NumFwd-1:0] fwd);
+    train_result_t res = '{valid: 0, from_victim: 0, wr: '0};
     int final_slot = -1;
     bit use_extra = 0;
     br_type_e kind;
@@ -1243,8 +1232,9 @@ module tb_btb;
         if (!valid[w] && (short_fit || w >= 2)) way = w;
       end
       if (way < 0) begin
-        res.from_counter = 1;
-        way = short_fit ? counter : 2 + (counter % 2);
+        int victim = (int'(e.block.end_off) % 4) ^ (int'(e.block.end_off) / 4);
+        res.from_victim = 1;
+        way = short_fit ? victim : 2 + (victim % 2);
       end
     end
 
@@ -1277,7 +1267,6 @@ module tb_btb;
 
   task automatic random_training();
     vaddr_t windows[4];
-    int counter[2] = '{0, 0};
     int fills = 0;
     int in_place = 0;
     int quiet = 0;
@@ -1290,7 +1279,6 @@ module tb_btb;
     for (int n = 0; n < 4000; n++) begin
       bkw_ftq_entry_t e = '0;
       train_result_t exp;
-      int bank;
       int end_slot;
       bit match;
       e.block.start_pc = windows[$urandom_range(0, 3)];
@@ -1372,21 +1360,19 @@ module tb_btb;
         end
       end
       train_entry = e;
-      bank = btb_model::set_of(e.block.start_pc) % 2;
       #1;
-      exp   = train_model(e, train_fwd, counter[bank]);
+      exp   = train_model(e, train_fwd);
       match = train_wr.valid == exp.valid && (!exp.valid || train_wr == exp.wr);
       check(match, "random BTB training");
       if (!match && failed <= MaxReports) begin
         $display("  got %p", train_wr);
         $display("  exp %p", exp.wr);
       end
-      if (exp.valid && exp.from_counter) fills++;
+      if (exp.valid && exp.from_victim) fills++;
       else if (exp.valid) in_place++;
       else quiet++;
       train_accept = $urandom_range(0, 1);
       @(negedge clk);
-      if (train_accept && exp.from_counter) counter[bank] = (counter[bank] + 1) % 4;
       train_accept = 1'b0;
     end
     check(fills > 100 && in_place > 100 && quiet > 100, $sformatf(
