@@ -24,12 +24,14 @@ module bkw_tage_train
   localparam int unsigned NumFwd = Cfg.updq_entries;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned LowTagW = 4;
+  localparam int unsigned LfsrW = 16;
   localparam int unsigned CreditW = 6;
   localparam int unsigned AttemptW = 3;
   localparam int unsigned FailW = 2;
   localparam int unsigned UseAltW = $bits(tage_use_alt_t);
   localparam int unsigned EntryBits = $clog2(Cfg.bim_share);
   localparam logic [CreditW-1:0] CreditInit = CreditW'(32);
+  localparam logic [LfsrW-1:0] LfsrSeed = LfsrW'(1);
 
   typedef logic [TageTagMaxW-1:0] tag_t;
   typedef logic [TageCtrW-1:0] ctr_t;
@@ -38,6 +40,7 @@ module bkw_tage_train
 
   typedef struct packed {
     logic [UseAltW-1:0]  use_alt;
+    logic [LfsrW-1:0]    lfsr;
     logic [FailW-1:0]    fails;
     logic [CreditW-1:0]  credit;
     logic [AttemptW-1:0] attempts;
@@ -45,6 +48,7 @@ module bkw_tage_train
 
   localparam train_state_t StateInit = '{
       use_alt: '0,
+      lfsr: LfsrSeed,
       fails: '0,
       credit: CreditInit,
       attempts: '0
@@ -335,26 +339,12 @@ module bkw_tage_train
     end
   end
 
-  // ALLOCATION CHOICE
-  // The parity of the first candidate's row index picks the second candidate, so the choice
-  // follows the block address and the entry's own history and not the allocations before it.
-  logic [NumTables-1:0] row_parity;
-  logic [NumSlots-1:0]  choice;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumTables; t++) begin
-      row_parity[t] = ^meta.index[t];
-    end
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      choice[s] = |(first[s] & row_parity);
-    end
-  end
-
   // STATE AS EACH SLOT SEES IT
-  // Slot 1 sees the state after slot 0. Its throttle and aging turn are taken from flags of
-  // the registered state, so the write enables do not wait for the counter arithmetic.
+  // Slot 1 sees the state after slot 0. Its choice, throttle and aging turn are taken from
+  // flags of the registered state, so the write enables do not wait for the counter arithmetic.
   train_state_t                state;  // state before this entry
   train_state_t                state_next;
+  logic         [NumSlots-1:0] choice;
   logic         [NumSlots-1:0] allow;
   logic         [NumSlots-1:0] alloc;  // the attempt allocates
   logic         [NumSlots-1:0] aging;
@@ -364,6 +354,10 @@ module bkw_tage_train
   always_comb begin
     logic credit_zero_gain;  // credit after slot 0's step 3
     logic credit_one_gain;
+
+    choice[0] = state.lfsr[15] ^ state.lfsr[13] ^ state.lfsr[12] ^ state.lfsr[10];
+    choice[1] = attempt[0] ? (state.lfsr[14] ^ state.lfsr[12] ^ state.lfsr[11] ^
+                              state.lfsr[9]) : choice[0];
 
     credit_zero_gain = (state.credit == '0) && !gain[0];
     credit_one_gain  = ((state.credit == CreditW'(1)) && !gain[0]) ||
@@ -389,6 +383,7 @@ module bkw_tage_train
       result.credit = result.credit + 1'b1;
     end
     if (attempt[slot]) begin
+      result.lfsr = {result.lfsr[LfsrW-2:0], choice[slot]};
       result.attempts = result.attempts + 1'b1;
       if (alloc[slot] && result.credit != '0) begin
         result.credit = result.credit - 1'b1;
@@ -539,6 +534,10 @@ module bkw_tage_train
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_lfsr_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state.lfsr != '0)
+  else $error("TAGE allocation LFSR reached the all-zero lock-up state");
+
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state))
   else $error("TAGE training state unknown");
@@ -564,6 +563,12 @@ module bkw_tage_train
                      provider_live[s] == (trained[s] && !gone[provider_table[s]][s]))
     else $error("provider lane of slot %0d differs from the table view", s);
   end
+
+  a_slot1_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   choice[1] == (state_mid.lfsr[15] ^ state_mid.lfsr[13] ^ state_mid.lfsr[12] ^
+                                 state_mid.lfsr[10]))
+  else $error("slot 1 allocation choice differs from the stepped LFSR");
 
   a_slot1_allow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -132,19 +132,21 @@ package bkw_ref_pkg;
   // TAGE training state, advanced in training order
   typedef struct {
     tage_use_alt_t use_alt;
+    logic [15:0]   lfsr;
     logic [1:0]    failures;
     logic [5:0]    credit;
     logic [2:0]    attempts;    // allocation attempts, for the throttle
   } tage_state_t;
 
-  // Row-index bits whose parity picks the allocation table, the rule's own first. The others
-  // only measure how much the choice moves the baseline.
-  localparam logic [TageIdxW-1:0] AllocMasks[8] = '{
-      10'h3ff, 10'h155, 10'h2aa, 10'h0f3, 10'h30f, 10'h1e1, 10'h27c, 10'h0bd
+  // Allocation LFSR seeds, the rule's own first. The others only measure how much the
+  // allocation choice moves the baseline.
+  localparam logic [15:0] AllocSeeds[8] = '{
+      16'h0001, 16'h1eef, 16'h3dde, 16'h5ccd, 16'h7bbc, 16'h9aab, 16'hb99a, 16'hd889
   };
 
   localparam tage_state_t TageStateInit = '{
       use_alt: '0,
+      lfsr: 16'h0001,
       failures: '0,
       credit: 6'd32,
       attempts: '0
@@ -412,6 +414,13 @@ package bkw_ref_pkg;
     if (taken && ctr != {1'b0, {(TageCtrW - 1) {1'b1}}}) return ctr + 1'b1;
     if (!taken && ctr != {1'b1, {(TageCtrW - 1) {1'b0}}}) return ctr - 1'b1;
     return ctr;
+  endfunction
+
+  // Fibonacci form of x^16 + x^14 + x^13 + x^11 + 1, term x^k at bit k-1, shifting
+  // left. The bit shifted in is the step's output.
+  function automatic logic [15:0] lfsr_step(logic [15:0] state, output bit out);
+    out = state[15] ^ state[13] ^ state[12] ^ state[10];
+    return {state[14:0], out};
   endfunction
 
   function automatic logic [TageTagMaxW-1:0] tage_tag_high(logic [TageTagMaxW-1:0] tag, int number);
@@ -1094,7 +1103,7 @@ package bkw_ref_pkg;
     bit tgt_on = 1'b0;  // the design has both target predictors and shows ras_train
     bit immediate = 1'b0;  // every read sees the tables as they are now
     bit trace_wrong[$];  // per trace record of the last immediate run, mispredicted
-    int alloc_variant = 0;  // 1 to 7 pick the allocation table by other row-index bits
+    int alloc_variant = 0;  // 1 to 7 seed the allocation LFSR otherwise
 
     // Branch report: causes of the unit's mispredicts and the model's provider per record
     bit branch_report;
@@ -2521,9 +2530,11 @@ package bkw_ref_pkg;
         weak_right = provider != 0 && tage_weak(slot.provider_ctr) &&
             tage_taken(slot.provider_ctr) == outcome;
         if (slot.tage_taken != outcome && provider != TageTables && !weak_right) begin
+          bit pick_second;
           bit allowed = 1'b1;
           int first = -1;
           int second = -1;
+          state.lfsr = lfsr_step(state.lfsr, pick_second);
           state.attempts++;
           if (state.credit == 0) allowed = state.attempts == 0;
           for (int t = provider; t < TageTables; t++)
@@ -2548,7 +2559,6 @@ package bkw_ref_pkg;
           end else if (!allowed) begin
             tage_throttled++;
           end else begin
-            bit pick_second = ^(meta.index[first] & AllocMasks[alloc_variant]);
             int target = pick_second && second >= 0 ? second : first;
             tage_allocations++;
             next[target].ctr = outcome ? '0 : '1;
@@ -2611,7 +2621,7 @@ package bkw_ref_pkg;
 
       for (int t = 0; t < TageTables; t++) begin
         lanes[t] = tables.tage[t][meta.index[t]][s];
-        foreach (tage_expected[t][k]) begin
+        for (int k = 0; k < tage_expected[t].size(); k++) begin
           bkw_tage_wr_t wr = tage_expected[t][k].wr;
           if (wr.row != meta.index[t]) continue;
           if (wr.lane_en[2*s]) begin
@@ -3599,6 +3609,7 @@ package bkw_ref_pkg;
       bit tgt_was_on = tgt_on;
 
       reset();
+      tage_state.lfsr = AllocSeeds[alloc_variant];
       tage_on = 1'b1;
       sc_on = 1'b1;
       tgt_on = 1'b1;

@@ -20,12 +20,6 @@ module tb_ref_model;
     end
   endfunction
 
-  // Fibonacci form of x^16 + x^14 + x^13 + x^11 + 1, shifting left, for pseudo-random outcomes
-  function automatic logic [15:0] lfsr_step(logic [15:0] state, output bit out);
-    out = state[15] ^ state[13] ^ state[12] ^ state[10];
-    return {state[14:0], out};
-  endfunction
-
   // SETUP HELPERS
   function automatic bkw_btb_entry_t way_entry(vaddr_t pc, off_t off, br_type_e br_type, bit rvc,
                                                vaddr_t target, int way);
@@ -587,7 +581,6 @@ module tb_ref_model;
       entry.meta.tage.index[t] = 10'h100 + t;
       entry.meta.tage.tag[t]   = 10'h40 + t;
     end
-    entry.meta.tage.index[3] = 10'h183;
     entry.meta.tage.slot[0].provider = 2;
     entry.meta.tage.slot[0].provider_ctr = 3'b111;
     entry.meta.tage.slot[0].hit = 8'b0000_0010;
@@ -595,7 +588,7 @@ module tb_ref_model;
     entry.meta.tage.slot[0].tage_taken = 1'b0;
     entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h5000};
 
-    // Provider moves to 0, and the even parity of table 4's row 0x183 picks table 4
+    // Provider moves to 0, and the first LFSR bit is 0 and picks table 4
     model.train_tage(entry, 0, state, wr, aged);
     expect_eq("provider write", wr[1].valid, 1);
     expect_eq("provider row", wr[1].row, 10'h101);
@@ -607,24 +600,20 @@ module tb_ref_model;
     expect_eq("alloc both columns", wr[3].lane_en, 4'b0011);
     expect_eq("alloc entry", wr[3].data[0], {3'b000, 1'b0, 10'h43});
     expect_eq("second candidate left", wr[4].valid, 0);
-    expect_eq("attempt counted", state.attempts, 1);
+    expect_eq("lfsr stepped", state.lfsr, 16'h0002);
     expect_eq("credit spent", state.credit, 31);
     expect_eq("use-alt unchanged", state.use_alt, 0);
 
-    // A not-taken outcome allocates at -1, and the odd parity of row 0x103 picks table 5
+    // A not-taken outcome allocates at -1, and an LFSR bit of 1 picks table 5
     entry.outcome.slot[0].taken = 1'b0;
     entry.meta.tage.slot[0].tage_taken = 1'b1;
     entry.meta.tage.slot[0].provider_ctr = 3'b000;
-    entry.meta.tage.index[3] = 10'h103;
+    state.lfsr = 16'h8000;
     model.train_tage(entry, 0, state, wr, aged);
     expect_eq("second candidate", wr[4].valid, 1);
     expect_eq("second candidate entry", wr[4].data[0], {3'b111, 1'b0, 10'h44});
     expect_eq("only one alloc", wr[3].valid, 0);
-
-    // The same entry picks the same table again, whatever came in between
-    model.train_tage(entry, 0, state, wr, aged);
-    expect_eq("same choice again", wr[4].valid && !wr[3].valid, 1);
-    entry.meta.tage.index[3] = 10'h183;
+    expect_eq("lfsr shifts left", state.lfsr, 16'h0001);
 
     // Weak provider that differs from the base moves the use-alt counter and its useful bit
     entry.meta.tage.slot[0].tage_taken = 1'b1;
@@ -724,7 +713,7 @@ module tb_ref_model;
     expect_eq("weak right provider ctr", wr[1].data[0].ctr, 3'b001);
     expect_eq("weak right provider useful", wr[1].data[0].useful, 1);
     expect_eq("no allocation", wr[2].valid || wr[3].valid || wr[4].valid, 0);
-    expect_eq("no attempt", state.attempts, 0);
+    expect_eq("no attempt", state.lfsr, 16'h0001);
     expect_eq("no credit from a weak provider", state.credit, 32);
 
     // A provider that was not weak earns a credit when its useful bit is set

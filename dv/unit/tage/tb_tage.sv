@@ -603,6 +603,7 @@ module tb_tage;
 
   typedef struct {
     int use_alt;
+    int lfsr;
     int fails;
     int credit;
     int attempts;
@@ -610,6 +611,7 @@ module tb_tage;
 
   localparam train_state_t StateInit = '{
       use_alt: 0,
+      lfsr: 1,
       fails: 0,
       credit: 32,
       attempts: 0
@@ -725,8 +727,10 @@ module tb_tage;
       if (provider > 0 && saved_ctr inside {-1, 0} && (saved_ctr >= 0) == outcome) continue;
 
       if (m.slot[s].tage_taken != outcome && provider < NumTables) begin
+        int lfsr_bit = ((st.lfsr >> 15) ^ (st.lfsr >> 13) ^ (st.lfsr >> 12) ^ (st.lfsr >> 10)) & 1;
         bit allowed = st.credit > 0 || st.attempts == 7;
         int candidates[$];
+        st.lfsr = ((st.lfsr << 1) | lfsr_bit) & 'hffff;
         st.attempts = (st.attempts + 1) % 8;
         for (int t = provider; t < NumTables; t++) begin
           if (!useful[t]) candidates.push_back(t);
@@ -744,8 +748,7 @@ module tb_tage;
           end
           st.fails = (st.fails + 1) % 4;
         end else if (allowed) begin
-          bit pick_second = ^m.index[candidates[0]];
-          int c = (pick_second && candidates.size() > 1) ? candidates[1] : candidates[0];
+          int c = (lfsr_bit == 1 && candidates.size() > 1) ? candidates[1] : candidates[0];
           int tag = int'(m.tag[c]) & tag_mask(c);
           int fill_ctr = outcome ? 0 : -1;
           bit low_same = low_found[c] && ctr[c] == fill_ctr && !useful[c] && low_tag[c] == (tag & 'hf);
@@ -861,16 +864,14 @@ module tb_tage;
           !got_wr[3].data[0].useful && got_wr[3].data[0].tag == e.meta.tage.tag[3],
         "new entry takes the tag, counter -1 and useful 0");
 
-    // Row 116 of table 4 has even parity, so every attempt of the entry picks table 4, and
-    // row 117 has odd parity and picks the second candidate, table 6
+    // The LFSR gives its first 1 at the eleventh attempt after reset
     for (int n = 2; n <= 10; n++) begin
       train_step(e, '0, 1'b1, 1'b0, got_wr);
-      check(got_wr[3].valid && !got_wr[5].valid, "first candidate on every attempt");
+      check(got_wr[3].valid && !got_wr[5].valid, "first candidate while the LFSR bit is 0");
     end
-    e.meta.tage.index[3] = 10'd117;
     train_step(e, '0, 1'b1, 1'b0, got_wr);
     check(!got_wr[3].valid && got_wr[5].valid && got_wr[5].lane_en == 4'b0011,
-          "second candidate for a row of odd parity");
+          "second candidate at the eleventh attempt");
 
     // Tables 7 and 8 useful, aging of table 7 at every fourth failure
     clear_training();
