@@ -136,3 +136,54 @@ Early correction
 The plan adds a four-entry buffer that keeps the counter trained by a direction mispredict from the resolve until the entry's training write lands, so that a tight loop does not repeat the mispredict meanwhile (review finding R13). We built it, with the reference model and a directed test, and ran the whole top-level suite with it (`make test`). It changed the trace MPKI by -2.4% (recursion) to +2.0% (random_branches), and made it worse on three of the five traces. Most mispredicts that repeat before training come from branches that the BTB does not hold yet, which the buffer cannot help. It also made training form writes that change nothing (25 over the suite), because a block that took a buffered counter can train from a value that the table never held when the mispredicted entry's own training writes nothing.
 
 The buffer is therefore left out. Training already sees every earlier write through the saved values that the FTQ keeps current and through the training queue, and the trace ratios to the immediate-training model stay within 0.95 to 1.06 without it (`make test`).
+
+Allocation choice
+-----------------
+
+The unit and the immediate-training model train in the same order, but they predict differently while training is pending, so their allocation attempts and BTB fills drift apart. Any choice that steps with every attempt or fill (the TAGE allocation LFSR, and the round-robin BTB replacement counters we had before) then picks differently on the two sides for the same branch. We looked for the effect per branch with ``+branch_report`` (prediction note, Accuracy baseline) on the full trace runs of ``make test-full``.
+
+On dispatch the unit made 44 mispredicts that the model did not, 33 of them on one conditional branch whose 32-byte window also holds the returns of four small functions. The window has one taken branch more than the BTB set has ways, and the round-robin counters replaced the ways in turn, so every pass over the four functions evicted the branch again on both sides (112 mispredicts of the branch in the unit, 82 in the model). The unit's own 33 were training delay (21) and writes still queued when the block was predicted (11): after an eviction the branch came back taken twice before its new fill landed. We therefore made the victim of a full set a function of the branch offset (prediction note, BTB training rule), so that a branch always replaces the same way and the two sides replace alike. Measured with ``make test-full``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - trace
+     - MPKI before
+     - ratio before
+     - MPKI after
+     - ratio after
+   * - nested_loops
+     - 37.99
+     - 0.972
+     - 37.99
+     - 0.972
+   * - outer_history
+     - 69.91
+     - 0.971
+     - 69.91
+     - 0.971
+   * - recursion
+     - 9.96
+     - 1.008
+     - 9.96
+     - 1.008
+   * - dispatch
+     - 2.09
+     - 1.238
+     - 1.05
+     - 1.011
+   * - random_branches
+     - 72.01
+     - 0.943
+     - 66.24
+     - 0.967
+   * - suite
+     - 39.66
+     - 0.959
+     - 37.72
+     - 0.971
+
+The suite MPKI fell by 4.9% and the tagged write rate stayed at 0.26 per conditional branch. Three traces did not change at all, because no BTB set of theirs ever fills. The offset rule has a cost on dispatch: two of the four returns in that window now share a victim way and evict each other on every pass, so its return MPKI rose from 1.68 to 4.33 (the model's from 2.95 to 6.90), more than the 1.04 MPKI of conditional branches it saved there. Over the suite the mispredicts of every kind still fell, because random_branches saved 5.8 MPKI.
+
+For TAGE we tried the same idea. The second candidate was taken when the parity of the first candidate's row index was 1, which depends only on the block address and the entry's checkpoint history. With the BTB rule above, ``make test-full`` on that design (commit 94418e0) gave a suite MPKI of 38.43, but outer_history rose from 69.91 to 72.11 (3.1%) and recursion from 9.96 to 10.34 (3.8%), and recursion's ratio reached 1.048. The baseline's spread did not shrink either. Over the eight LFSR seeds of the testbench (``+alloc_variants``) it spans 9.39 to 10.26 MPKI on recursion and 70.19 to 73.17 on outer_history, and over eight row-index masks of the parity rule 9.43 to 10.81 and 70.00 to 73.36. The choice among candidates moves a trace by several percent whichever way it is made, and the rule we tried happened to be the worst mask on outer_history. The LFSR is therefore kept, and the TAGE allocation choice still differs between the unit and the model. It is the largest class of the mispredicts that only the unit makes on the full traces (``allocation`` in the branch report), and the model makes about as many of its own.

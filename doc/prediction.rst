@@ -308,3 +308,28 @@ Accuracy baseline
 The reference model can also run a trace of committed branches with immediate training, which gives the baseline of the MPKI target. It predicts the committed path block by block with the rules of this note and of the direction note, and applies every training rule of a block, those of the corrector and the outcome history included, before it predicts the next block. There is no wrong path. A mispredicted block ends at the mispredicted instruction, and the next block starts at its outcome.
 
 The unit drops the training of the entries that it trains while the BTB, bimodal or TAGE group is swept after reset (Sweeps). The baseline therefore predicts and counts the trace records of these leading entries but trains nothing for them. Their predictions match the unit's, because neither side has trained anything yet. The testbench counts the records from the training port. Apart from this, the baseline differs from the unit only in when training takes effect. Its tables, outcome history, threshold and training state change before the next block is predicted, and not when the unit's writes land.
+
+The MPKI target is judged on the five trace programs of ``dv/tests/cases`` run to their end (``make test-full``). CI's ``make test`` cuts three of them at 60,000 instructions and reports their ratio as well. The BTB victim way follows the branch offset alone (BTB training rule), so the two sides replace alike wherever their sets agree. The TAGE allocation choice still comes from an LFSR that steps per attempt (direction note, Allocation choice).
+
+With ``+branch_report`` a trace test lists, per conditional branch, the unit's and the baseline's mispredicts and sorts those that only the unit made by cause. The causes are judged for the unit's mispredict at the training of its entry, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cause
+     - the unit's mispredict
+   * - ``sweep``
+     - was predicted before the last cycle of a sweep of the BTB, bimodal or TAGE group
+   * - ``queued``
+     - would have been right with the writes formed before the block's FTQ write, which had not landed then (write latency and bank steering)
+   * - ``delay``
+     - would have been right with the writes of every older entry, formed after the block's FTQ write (training delay)
+   * - ``btb_way``
+     - missed a branch that the BTB no longer held even with every older write
+   * - ``allocation``
+     - had another provider table than the baseline at that record, with every older write
+   * - ``write_rule``
+     - had the baseline's provider table with another counter, with every older write
+   * - ``other``
+     - differs elsewhere (bimodal, corrector, use-alternate counter)
