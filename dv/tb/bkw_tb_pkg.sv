@@ -4916,6 +4916,97 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // The dispatch trace's costliest branch: a conditional branch that shares its window with the
+  // returns of four leaf functions, one more taken branch than the BTB set has ways. It is taken
+  // at four fixed iterations of a 32-iteration loop, two of them back to back, and the leaf
+  // functions run between the loop passes and evict it. Its mispredicts must stay within 4% of
+  // the immediate-training model's.
+  class bkw_test_full_window extends bkw_test;
+    localparam bit [31:0] Pattern = 32'h0402_0018;  // taken at iterations 3, 4, 17 and 26
+    vaddr_t branch_pc;
+
+    function new(string name);
+      super.new(name);
+      cycles = 60000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t window = {base[VaW-1:11], 11'b0} + vaddr_t'(39'h400);
+      vaddr_t leaf[4];
+      vaddr_t entry;
+      vaddr_t taken_exit;
+      vaddr_t top;
+      vaddr_t loop_top;
+      int leaf_off[4] = '{0, 2, 4, 9};
+      generator.image.base = base;
+
+      // Leaf returns at halfwords 1, 3, 5 and 10, the branch at 12 and its function entry at 11
+      foreach (leaf[k]) begin
+        generator.cursor = window + vaddr_t'(2 * leaf_off[k]);
+        leaf[k] = generator.cursor;
+        void'(generator.emit(BR_NONE, 1'b1));
+        void'(generator.emit(BR_RET, 1'b1));
+      end
+      generator.cursor = window + vaddr_t'(2 * 11);
+      entry = generator.cursor;
+      void'(generator.emit(BR_NONE, 1'b1));
+      branch_pc = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(Pattern, 32));
+      generator.fill_to(15);
+      generator.plains(2);
+      void'(generator.emit(BR_RET, 1'b1));
+      taken_exit = generator.cursor + vaddr_t'(39'h40);
+      generator.patch(branch_pc, taken_exit);
+      generator.cursor = taken_exit;
+      void'(generator.emit(BR_NONE, 1'b1));
+      void'(generator.emit(BR_RET, 1'b1));
+
+      // Main loop: 16 passes over the four leaf functions, then 32 calls of the branch's
+      // function, each call in a window of its own
+      generator.cursor = {base[VaW-1:11], 11'b0};
+      generator.image.boot_addr = generator.cursor;
+      top = generator.cursor;
+      loop_top = generator.cursor;
+      foreach (leaf[k]) begin
+        generator.plains(1);
+        void'(generator.emit(BR_CALL, 1'b0, leaf[k]));
+        generator.fill_to(15);
+      end
+      void'(generator.emit(BR_COND, 1'b1, loop_top, generator.nest_loop(16, 16)));
+      generator.fill_to(15);
+      loop_top = generator.cursor;
+      generator.plains(1);
+      void'(generator.emit(BR_CALL, 1'b0, entry));
+      generator.fill_to(15);
+      void'(generator.emit(BR_COND, 1'b1, loop_top, generator.nest_loop(32, 32)));
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      bkw_ref_pkg::bkw_ref_model baseline = new();
+      bkw_ref_pkg::bkw_accuracy_t accuracy;
+      int executed = 0;
+      int unit = 0;
+      int immediate = 0;
+      accuracy = baseline.run_trace(backend.trace, backend.image.boot_addr,
+                                    scoreboard.swept_records);
+      foreach (backend.trace[i]) begin
+        if (backend.trace[i].pc != branch_pc) continue;
+        executed++;
+        unit += int'(backend.trace_wrong[i]);
+        immediate += int'(baseline.trace_wrong[i]);
+      end
+      $display("METRIC full_window_executed %0d", executed);
+      $display("METRIC full_window_mispredicts %0d %0d", unit, immediate);
+      check(executed >= 1000, $sformatf("the branch ran only %0d times", executed));
+      check(immediate >= 20, $sformatf(
+            "the immediate-training model mispredicted the branch only %0d times", immediate));
+      check(real'(unit) <= 1.04 * real'(immediate), $sformatf(
+            "the unit mispredicted the branch %0d times, the immediate-training model %0d",
+            unit, immediate));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -4958,6 +5049,7 @@ package bkw_tb_pkg;
       "reset_mid_maint": test = bkw_test_reset_mid_pm::new(name, RESET_IN_MAINT);
       "reset_mid_pwr": test = bkw_test_reset_mid_pm::new(name, RESET_IN_PWR);
       "reset_mid_wake": test = bkw_test_reset_mid_pm::new(name, RESET_IN_WAKE);
+      "full_window": test = bkw_test_full_window::new(name);
       default: test = null;
     endcase
     return test;
