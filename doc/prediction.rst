@@ -275,7 +275,7 @@ Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped 
 
 1. When ``b`` is a slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way. The write is kept only if the entry changes.
 2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it.
-3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, a two-bit replacement counter of the bank picks way r (short fit) or way ``{1, r[0]}`` (long only), and the counter then advances by one.
+3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, the branch's offset ``off`` in the window gives ``r = off[1:0] ^ off[3:2]``, and way r (short fit) or way ``{1, r[0]}`` (long only) is replaced. A branch therefore always replaces the same way of a full set, whatever was filled before it.
 
 The new entry takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
 
@@ -298,7 +298,7 @@ Training takes two stages. In the cycle of acceptance the forwarding stage finds
 Sweeps
 ~~~~~~
 
-After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB and the replacement counters are cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
+After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB is cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
 
 * A block in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way from that first cycle on, even when the sweep has ended by the time it moves on.
 * A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. Such entries drop their writes to the swept groups anyway.
@@ -315,3 +315,28 @@ Accuracy baseline
 The reference model can also run a trace of committed branches with immediate training, which gives the baseline of the MPKI target. It predicts the committed path block by block with the rules of this note and of the direction note, and applies every training rule of a block, those of the corrector and the outcome history included, before it predicts the next block. There is no wrong path. A mispredicted block ends at the mispredicted instruction, and the next block starts at its outcome.
 
 The unit drops the training of the entries that it trains while the BTB, bimodal or TAGE group is swept after reset (Sweeps). The baseline therefore predicts and counts the trace records of these leading entries but trains nothing for them. Their predictions match the unit's, because neither side has trained anything yet. The testbench counts the records from the training port. Apart from this, the baseline differs from the unit only in when training takes effect. Its tables, outcome history, threshold and training state change before the next block is predicted, and not when the unit's writes land.
+
+The MPKI target is judged on the five trace programs of ``dv/tests/cases`` run to their end (``make test-full``). CI's ``make test`` cuts three of them at 60,000 instructions and reports their ratio as well. The BTB victim way follows the branch offset alone (BTB training rule), so the two sides replace alike wherever their sets agree. The TAGE allocation choice still comes from an LFSR that steps per attempt (direction note, Allocation choice).
+
+With ``+branch_report`` a trace test lists, per conditional branch, the unit's and the baseline's mispredicts and sorts those that only the unit made by cause. The causes are judged for the unit's mispredict at the training of its entry, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cause
+     - the unit's mispredict
+   * - ``sweep``
+     - was predicted before the last cycle of a sweep of the BTB, bimodal or TAGE group
+   * - ``queued``
+     - would have been right with the writes formed before the block's FTQ write, which had not landed then (write latency and bank steering)
+   * - ``delay``
+     - would have been right with the writes of every older entry, formed after the block's FTQ write (training delay)
+   * - ``btb_way``
+     - missed a branch that the BTB no longer held even with every older write
+   * - ``allocation``
+     - had another provider table than the baseline at that record, with every older write
+   * - ``write_rule``
+     - had the baseline's provider table with another counter, with every older write
+   * - ``other``
+     - differs elsewhere (bimodal, corrector, use-alternate counter)

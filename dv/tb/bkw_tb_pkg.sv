@@ -1111,6 +1111,7 @@ package bkw_tb_pkg;
     int ret_mispredicts = 0;
     int ind_mispredicts = 0;  // indirect jumps and calls
     bkw_ref_pkg::bkw_trace_rec_t records[$];
+    int wrong_record = -1;  // the record that mispredicted, if any
     int tail = 0;  // instructions after the last record
     bit backward_loop_mispredict = 0;
     bit first_of_two_mispredict = 0;
@@ -1176,6 +1177,7 @@ package bkw_tb_pkg;
     longint dropped_transfers = 0;
     longint blocks_beyond = 0;  // fetched after the last trace record, never committed
     bkw_ref_pkg::bkw_trace_rec_t trace[$];
+    bit trace_wrong[$];  // per trace record, the unit mispredicted it
     int unsigned carry = 0;
 
     function new(bkw_image program_image, bkw_oracle program_oracle, bkw_ctx_t start_ctx);
@@ -1376,6 +1378,7 @@ package bkw_tb_pkg;
         end
 
         if (!ok) begin
+          if (insn.br_type != BR_NONE) block.wrong_record = block.records.size() - 1;
           if (insn.br_type == BR_RET) block.ret_mispredicts++;
           if (is_indirect(insn.br_type)) block.ind_mispredicts++;
           if (insn.br_type == BR_COND) begin
@@ -1614,6 +1617,7 @@ package bkw_tb_pkg;
         record.insns += carry;
         carry = 0;
         trace.push_back(record);
+        trace_wrong.push_back(k == block.wrong_record);
       end
       carry += block.tail;
     endfunction
@@ -5251,6 +5255,94 @@ package bkw_tb_pkg;
             "only %0d return slots would differ if the stack were read a cycle after S1 fired",
             read_later_differs));
       check_reach();
+  // The dispatch trace's costliest branch: a conditional branch that shares its window with the
+  // returns of four leaf functions, one more taken branch than the BTB set has ways. It is taken
+  // at four fixed iterations of a 32-iteration loop, two of them back to back, and the leaf
+  // functions run between the loop passes and evict it. Its mispredicts must stay within 4% of
+  // the immediate-training model's.
+  class bkw_test_full_window extends bkw_test;
+    localparam bit [31:0] Pattern = 32'h0402_0018;  // taken at iterations 3, 4, 17 and 26
+    vaddr_t branch_pc;
+
+    function new(string name);
+      super.new(name);
+      cycles = 60000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t window = {base[VaW-1:11], 11'b0} + vaddr_t'(39'h400);
+      vaddr_t leaf[4];
+      vaddr_t entry;
+      vaddr_t taken_exit;
+      vaddr_t top;
+      vaddr_t loop_top;
+      int leaf_off[4] = '{0, 2, 4, 9};
+      generator.image.base = base;
+
+      // Leaf returns at halfwords 1, 3, 5 and 10, the branch at 12 and its function entry at 11
+      foreach (leaf[k]) begin
+        generator.cursor = window + vaddr_t'(2 * leaf_off[k]);
+        leaf[k] = generator.cursor;
+        void'(generator.emit(BR_NONE, 1'b1));
+        void'(generator.emit(BR_RET, 1'b1));
+      end
+      generator.cursor = window + vaddr_t'(2 * 11);
+      entry = generator.cursor;
+      void'(generator.emit(BR_NONE, 1'b1));
+      branch_pc = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(Pattern, 32));
+      generator.fill_to(15);
+      generator.plains(2);
+      void'(generator.emit(BR_RET, 1'b1));
+      taken_exit = generator.cursor + vaddr_t'(39'h40);
+      generator.patch(branch_pc, taken_exit);
+      generator.cursor = taken_exit;
+      void'(generator.emit(BR_NONE, 1'b1));
+      void'(generator.emit(BR_RET, 1'b1));
+
+      // Main loop: 16 passes over the four leaf functions, then 32 calls of the branch's
+      // function, each call in a window of its own
+      generator.cursor = {base[VaW-1:11], 11'b0};
+      generator.image.boot_addr = generator.cursor;
+      top = generator.cursor;
+      loop_top = generator.cursor;
+      foreach (leaf[k]) begin
+        generator.plains(1);
+        void'(generator.emit(BR_CALL, 1'b0, leaf[k]));
+        generator.fill_to(15);
+      end
+      void'(generator.emit(BR_COND, 1'b1, loop_top, generator.nest_loop(16, 16)));
+      generator.fill_to(15);
+      loop_top = generator.cursor;
+      generator.plains(1);
+      void'(generator.emit(BR_CALL, 1'b0, entry));
+      generator.fill_to(15);
+      void'(generator.emit(BR_COND, 1'b1, loop_top, generator.nest_loop(32, 32)));
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      bkw_ref_pkg::bkw_ref_model baseline = new();
+      bkw_ref_pkg::bkw_accuracy_t accuracy;
+      int executed = 0;
+      int unit = 0;
+      int immediate = 0;
+      accuracy = baseline.run_trace(backend.trace, backend.image.boot_addr,
+                                    scoreboard.swept_records);
+      foreach (backend.trace[i]) begin
+        if (backend.trace[i].pc != branch_pc) continue;
+        executed++;
+        unit += int'(backend.trace_wrong[i]);
+        immediate += int'(baseline.trace_wrong[i]);
+      end
+      $display("METRIC full_window_executed %0d", executed);
+      $display("METRIC full_window_mispredicts %0d %0d", unit, immediate);
+      check(executed >= 1000, $sformatf("the branch ran only %0d times", executed));
+      check(immediate >= 20, $sformatf(
+            "the immediate-training model mispredicted the branch only %0d times", immediate));
+      check(real'(unit) <= 1.04 * real'(immediate), $sformatf(
+            "the unit mispredicted the branch %0d times, the immediate-training model %0d",
+            unit, immediate));
     endfunction
   endclass
 
@@ -5299,6 +5391,7 @@ package bkw_tb_pkg;
       "maint_held_commits": test = bkw_test_maint_held::new(name);
       "triple_redirect": test = bkw_test_triple_redirect::new(name);
       "ras_read_timing": test = bkw_test_ras_timing::new(name);
+      "full_window": test = bkw_test_full_window::new(name);
       default: test = null;
     endcase
     return test;
@@ -5452,6 +5545,7 @@ package bkw_tb_pkg;
         );
         real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
         $display("METRIC mpki_model %0.3f", model_mpki);
+        $display("METRIC cond_mispredicts_model %0d", accuracy.misp);
         $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
@@ -5461,7 +5555,18 @@ package bkw_tb_pkg;
                                                                       accuracy.insns));
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
+        if (model != null && model.branch_report) report_branches(baseline);
       end
+
+      // Baseline with other allocation choices, for the spread of the trace programs
+      if (trace_oracle != null && $test$plusargs("alloc_variants"))
+        for (int variant = 0; variant < 8; variant++) begin
+          bkw_ref_pkg::bkw_ref_model other = new();
+          bkw_ref_pkg::bkw_accuracy_t accuracy;
+          other.alloc_variant = variant;
+          accuracy = other.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records);
+          $display("METRIC mpki_model_variant %0d %0.3f", variant, bkw_ref_pkg::mpki(accuracy));
+        end
 
       // Baseline without IMLI-SIC and IMLI-OH, for the trace programs
       if (trace_oracle != null) begin
@@ -5503,6 +5608,80 @@ package bkw_tb_pkg;
         $display("METRIC target_mpki_ratio 1.04 %s", verdict(ratio <= 1.04));
         $display("METRIC target_restores_late 0 %s", verdict(scoreboard.restores_late == 0));
       end
+    endfunction
+
+    // Mispredicts of every conditional branch by the unit and by the immediate-training model,
+    // with the causes of those that only the unit made. The unit's causes come from the
+    // monitor's model at training and are matched to the records in commit order.
+    typedef int cause_counts_t[bkw_ref_pkg::NumCauses+1];  // the last counts unmatched ones
+
+    function void report_branches(bkw_ref_pkg::bkw_ref_model baseline);
+      int executed[vaddr_t];
+      int unit[vaddr_t];
+      int immediate[vaddr_t];
+      int unit_only[vaddr_t];
+      int model_only[vaddr_t];
+      cause_counts_t causes[vaddr_t];
+      cause_counts_t total = '{default: 0};
+      int next = 0;
+
+      foreach (backend.trace[i]) begin
+        bkw_ref_pkg::bkw_trace_rec_t record = backend.trace[i];
+        vaddr_t pc = record.pc;
+        int cause = bkw_ref_pkg::NumCauses;
+        if (record.br_type != BR_COND) continue;
+        if (!executed.exists(pc)) begin
+          executed[pc] = 0;
+          unit[pc] = 0;
+          immediate[pc] = 0;
+          unit_only[pc] = 0;
+          model_only[pc] = 0;
+          causes[pc] = '{default: 0};
+        end
+        executed[pc]++;
+        unit[pc] += int'(backend.trace_wrong[i]);
+        immediate[pc] += int'(baseline.trace_wrong[i]);
+        if (!backend.trace_wrong[i]) begin
+          model_only[pc] += int'(baseline.trace_wrong[i]);
+          continue;
+        end
+
+        // Causes are listed for the unit's conditional mispredicts in training order
+        if (next < model.misp_pc.size() && model.misp_pc[next] == pc) begin
+          cause = int'(model.misp_cause[next]);
+          if (cause == int'(bkw_ref_pkg::CAUSE_OTHER)) begin
+            if (model.misp_provider[next] != baseline.trace_provider[i])
+              cause = int'(bkw_ref_pkg::CAUSE_ALLOCATION);
+            else if (model.misp_ctr[next] != baseline.trace_ctr[i])
+              cause = int'(bkw_ref_pkg::CAUSE_WRITE_RULE);
+          end
+          next++;
+        end
+        if (baseline.trace_wrong[i]) continue;
+        unit_only[pc]++;
+        causes[pc][cause]++;
+        total[cause]++;
+      end
+
+      $display("METRIC branch_columns pc executed unit model unit_only model_only %s unmatched",
+               cause_header());
+      foreach (executed[pc])
+      $display("METRIC branch %h %0d %0d %0d %0d %0d %s", pc, executed[pc], unit[pc],
+               immediate[pc], unit_only[pc], model_only[pc], cause_list(causes[pc]));
+      $display("METRIC branch_causes %s", cause_list(total));
+    endfunction
+
+    function string cause_header();
+      string text = "";
+      foreach (bkw_ref_pkg::CauseNames[k])
+      text = {text, k == 0 ? "" : " ", bkw_ref_pkg::CauseNames[k]};
+      return text;
+    endfunction
+
+    function string cause_list(cause_counts_t counts);
+      string text = "";
+      foreach (counts[k]) text = {text, k == 0 ? "" : " ", $sformatf("%0d", counts[k])};
+      return text;
     endfunction
 
     function string verdict(bit met);

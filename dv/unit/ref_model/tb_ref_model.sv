@@ -426,21 +426,24 @@ module tb_ref_model;
     expect_eq("long fill way", wr.way, 3);
     expect_eq("long fill target", wr.entry.target, 20'h3_0000);
 
-    // Replacement counter of the bank, short then long
+    // In a full set the branch offset picks the way, short then long, on every fill alike
     entry.meta.btb.way_valid = 4'b1111;
     entry.outcome.extra.target = 39'h5_0100;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace r0", wr.way, 0);
+    expect_eq("replace offset 5", wr.way, 0);
     wr = model.train_btb(entry, 0);
-    expect_eq("replace r1", wr.way, 1);
+    expect_eq("replace offset 5 again", wr.way, 0);
+    entry.block.end_off = 6;
+    entry.outcome.extra.off = 4'd6;
+    wr = model.train_btb(entry, 0);
+    expect_eq("replace offset 6", wr.way, 3);
     entry.outcome.extra.target = 39'h6_0000;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace long r2", wr.way, 2);
+    expect_eq("replace long offset 6", wr.way, 3);
+    entry.block.end_off = 5;
+    entry.outcome.extra.off = 4'd5;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace long r3", wr.way, 3);
-    wr = model.train_btb(entry, 0);
-    expect_eq("replace wraps", wr.way, 2);
-    expect_eq("other bank untouched", model.tables.repl[~btb_set(pc)&1], 0);
+    expect_eq("replace long offset 5", wr.way, 2);
 
     // A slot updated in place, and left alone when unchanged
     entry = '0;
