@@ -78,7 +78,7 @@ package bkw_pkg;
       ras_spec_entries: 64,
       updq_entries: 16,
       force_wait: 8,
-      s1_dir_entries: 256,
+      s1_dir_entries: 1024,
       s1_dir_tag_bits: 8
   };
 
@@ -808,10 +808,10 @@ package bkw_pkg;
 
   // S1 DIRECTION TABLE HASHES
   // The IMLI count keeps the iterations of a short loop apart where the path repeats, and the
-  // older path half is rotated so that a pattern of period four does not cancel out.
+  // older path half is rotated so that a pattern of period five does not cancel out.
   function automatic logic [S1DirIdxW-1:0] s1_dir_index(vaddr_t pc, path_t path, imli_t imli);
-    return pc[12:5] ^ {pc[4:1], pc[4:1]} ^ path[7:0] ^ {path[10:8], path[15:11]} ^
-        {imli[3:0], imli[7:4]};
+    return pc[14:5] ^ {pc[4:1], pc[4:1], pc[2:1]} ^ path[9:0] ^ {path[12:10], path[19:13]} ^
+        {imli[3:0], imli[7:4], 2'b00};
   endfunction
 
   function automatic logic [S1DirTagW-1:0] s1_dir_tag(vaddr_t pc);
