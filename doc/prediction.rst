@@ -123,7 +123,7 @@ The micro-BTB holds 32 blocks, fully associative. An entry keeps the start PC (b
 S0 looks up its PC with the current privilege and ASID hash.
 
 * A matching entry with counter 2 or 3 is a hit. It predicts a taken block as stored, except that a return takes the return address of the return stack.
-* A hit whose stored branch type is ``BR_COND`` is vetoed when the S1 direction table, read for the same block in the same cycle, hits while the TAGE group is open and holds the direction bit of the hit's taken slot clear. A vetoed hit predicts as a matching entry with counter 0 or 1 does (next bullet). The table follows S2's recent final directions under the block's path and IMLI count, so S0 no longer sends a block taken that S2 has recently called not taken in the same context.
+* A hit whose stored branch type is ``BR_COND`` is vetoed when the S1 direction table's veto read for the same block in the same cycle (S1 direction table) hits on a stable entry while the TAGE group is open, and the entry holds the direction bit of the hit's taken slot clear. A vetoed hit is not a hit. It predicts as a matching entry with counter 0 or 1 does (next bullet), S1's keep rule does not apply to its block, and for the bubble bounds the block counts as a micro-BTB miss. The table follows S2's recent final directions under the block's path and IMLI count, so S0 no longer sends a block taken that S2 has recently called not taken in the same context.
 * A matching entry with counter 0 or 1 predicts a block that ends at offset 15 and falls through. Its operation holds ``imli_clear`` when the entry's ``imli_inc`` or ``imli_clear`` bit is set, because the stored backward branch is then predicted not taken, and nothing else.
 * A miss predicts a block that ends at offset 15 and falls through, with no operation.
 
@@ -141,7 +141,7 @@ Reset clears every entry. In every cycle of a sweep of the BTB group the micro-B
 S1 direction table
 ------------------
 
-The S1 direction table lets S1 follow the final directions that S2 gave the same block under the same recent path and loop iteration. It has 1,024 entries of flops, direct mapped, each with a valid bit, an 8-bit tag and two direction bits, one for each slot of the block as the BTB gave them. S0 reads it for the veto of a micro-BTB hit (Micro-BTB), and S1 for its directions.
+The S1 direction table lets S1 follow the final directions that S2 gave the same block under the same recent path and loop iteration. It has 1,024 entries of flops, direct mapped, each with a valid bit, an 8-bit tag, two direction bits, one for each slot of the block as the BTB gave them, and a stable bit. S0 reads it for the veto of a micro-BTB hit (Micro-BTB), and S1 for its directions.
 
 .. list-table::
    :header-rows: 1
@@ -154,9 +154,9 @@ The S1 direction table lets S1 follow the final directions that S2 gave the same
    * - tag
      - ``s1_dir_tag``: ``pc[20:13] ^ {pc[4:1], 4'b0}``
 
-``pc`` is the block's start PC, and ``path`` and ``imli`` are the path history and the IMLI counter of its snapshot, the state before its own operation. The IMLI counter keeps the iterations of a short inner loop apart even where the taken-branch pattern repeats within the path bits, and the older half of the path is rotated so that it does not cancel the newer half. The table is read with the early tables, in every cycle in which S0 fires. It hits when the entry is valid and its tag equals the block's, except in the cycle that follows a back-end redirect, in which it gives no hit. In that cycle the speculative state is still being repaired, and the read takes its index from the registered state so that the repair stays off S0's next-PC path. A stalled S1 keeps what it read.
+``pc`` is the block's start PC, and ``path`` and ``imli`` are the path history and the IMLI counter of its snapshot, the state before its own operation. The IMLI counter keeps the iterations of a short inner loop apart even where the taken-branch pattern repeats within the path bits, and the older half of the path is rotated so that it does not cancel the newer half. The table is read with the early tables, in every cycle in which S0 fires. A read hits when the entry is valid and its tag equals the block's, and a stalled S1 keeps what it read. S0 reads the entry twice. The S1 read is indexed with S0's state, as every early table is, and S1 registers its result. The veto read of the micro-BTB (Micro-BTB) is indexed with the registered state and gives no hit in the cycle that follows a back-end redirect, because in that cycle the state is still being repaired and the repair must stay off S0's next-PC path. In every other cycle the two reads give the same result.
 
-Every block written to the FTQ writes the entry at its own index with valid set, its tag, and direction bit s set when the block is taken at slot s (both clear for a block that is not taken). The write is registered like the micro-BTB's training, so a block written to the FTQ in cycle w is seen by reads in cycle w + 2 and later, and a read in cycle w + 1 sees the entry as it was before. Reset clears every valid bit. So does every cycle of a sweep of the BTB group, a flush by ASID included, and a registered write that would land in such a cycle is dropped.
+Every block written to the FTQ writes the entry at its own index with valid set, its tag, and direction bit s set when the block is taken at slot s (both clear for a block that is not taken). The stable bit is set when the write finds the entry valid with the same tag and the same direction bits, and cleared otherwise, so only a direction that S2 gave twice in a row in one context can veto a micro-BTB hit. A one-off exit of a loop whose trip count changes from run to run therefore does not veto the next run's hit. The write is registered like the micro-BTB's training, so a block written to the FTQ in cycle w is seen by reads in cycle w + 2 and later, and a read in cycle w + 1 sees the entry as it was before. Reset clears every valid bit. So does every cycle of a sweep of the BTB group, a flush by ASID included, and a registered write that would land in such a cycle is dropped.
 
 S1 and S2 predictions
 ---------------------

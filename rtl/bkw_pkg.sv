@@ -589,7 +589,8 @@ package bkw_pkg;
 
   typedef struct packed {
     logic       hit;
-    logic [1:0] dir;  // final directions of slots 0 and 1
+    logic [1:0] dir;     // final directions of slots 0 and 1
+    logic       stable;  // the last two writes gave the same directions
   } bkw_s1_dir_resp_t;
 
   typedef struct packed {
