@@ -183,3 +183,35 @@ The micro-BTB's direction counter and replacement, the S1 direction table and th
      - low
      - Updated in the interface note and the README
      - not applicable
+
+The veto of a micro-BTB hit by the S1 direction table, and the table's growth to 1,024 entries, were reviewed the same way before their RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - A vetoed hit still counted as a hit, so S1's keep rule turned every veto back to taken, and a loop exit still cost two bubbles
+     - high
+     - A vetoed hit is a miss. S1's keep rule does not apply to its block, and the bubble bounds count it as a micro-BTB miss
+     - the bubble-by-cause check of every top-level test, ``top_short_loops``
+   * - C2
+     - A single not-taken exit of a loop whose trip count changes from run to run vetoed the correct hit of the next run, two bubbles on every run
+     - high
+     - The veto needs a stable entry, one whose last two writes in the same context gave the same directions
+     - ``unit-s1_dir``, the bubble-by-cause check of the trace tests
+   * - C3
+     - The veto puts a 1,024-entry read beside the micro-BTB compare on S0's one-cycle next-PC loop, with no timing figure
+     - high
+     - The veto read is indexed from registered state only and runs in parallel with the compare. The loop is timed by ``make synth``
+     - ``make synth``
+   * - C4
+     - Taking no hit in the cycle after a back-end redirect also took the S1 direction table away from the first block after every mispredict
+     - medium
+     - Only the veto read loses that cycle. S1's read keeps S0's repaired state, as every early table does
+     - ``unit-s1_dir``, the bubble-by-cause check of every top-level test
