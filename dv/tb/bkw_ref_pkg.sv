@@ -63,10 +63,9 @@ package bkw_ref_pkg;
     // Target predictors
     longint       s1_cycle;    // S1 fired the block, -1 before
     longint       op_cycle;    // the stage that settled the block's operation applied it
-    bit           ind_open_s1;
-    bit           ind_base_read;
-    bit           ind_late;    // ind_rd seen for the block
-    longint       ind_cycle;
+    longint       s1_redirect_cycle;  // s1_redirect for the block, -1 without
+    bit           ind_read;    // base and tagged indirect tables read with the early tables
+    bit           ind_rd_seen;
     bkw_ind_req_t ind_req;
     bit           s0_ras_known;
     vaddr_t       s0_ras_addr;  // return address S0 showed in the cycle it fired
@@ -919,10 +918,9 @@ package bkw_ref_pkg;
       snap.sc_thr = ScThrInit;
       snap.s1_cycle = -1;
       snap.op_cycle = -1;
-      snap.ind_open_s1 = 1'b0;
-      snap.ind_base_read = 1'b0;
-      snap.ind_late = 1'b0;
-      snap.ind_cycle = -1;
+      snap.s1_redirect_cycle = -1;
+      snap.ind_read = 1'b0;
+      snap.ind_rd_seen = 1'b0;
       snap.ind_req = '0;
       snap.s0_ras_known = 1'b0;
       snap.s0_ras_addr = '0;
@@ -1102,6 +1100,7 @@ package bkw_ref_pkg;
     int unsigned region_writes;
     int unsigned ind_allocations;
     int unsigned ind_sweeps;
+    int unsigned s1_fire_late;  // S1 held a block longer than the cycle-by-cycle view showed
 
     function new();
       tables = new();
@@ -1126,6 +1125,7 @@ package bkw_ref_pkg;
       region_writes = 0;
       ind_allocations = 0;
       ind_sweeps = 0;
+      s1_fire_late = 0;
       predictions = 0;
       writes = 0;
       trains = 0;
@@ -1433,12 +1433,11 @@ package bkw_ref_pkg;
       bit cond_dir[2];
       bit tage_read;
       bit ind_read;
-      int ind_slot;
       bkw_slot_t [1:0] btb_slots;
       entry = '0;
       resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
       tage_read = tage_on && snap.late && !snap.late_swept && has_cond(resp);
-      ind_read = tgt_on && (immediate ? ind_slot_of(resp, ind_slot) : snap.ind_late);
+      ind_read = tgt_on && (immediate || snap.ind_read);
       entry.ckpt = hist.ckpt(full || tage_read || ind_read);
       btb_slots = resp.slot;
       tgt_predict(snap, entry, resp);
@@ -1668,7 +1667,15 @@ package bkw_ref_pkg;
       // no early_rd. Such a block is accepted only when a sweep of the BTB or bimodal
       // group ran since shortly before the previous S2 write.
       if (inflight.size() > 0 && inflight[0].cycle <= cycle - 2) begin
+        longint s1_cycle;
         snap = inflight.pop_front();
+        s1_cycle = s1_fire_cycle(snap, last_write_cycle);
+        if (snap.s1_cycle != s1_cycle) s1_fire_late++;
+        if (snap.s1_redirect_cycle >= 0 && snap.s1_redirect_cycle != s1_cycle)
+          mismatch("s1_redirect outside the cycle in which S1 fires the block", wr.idx,
+                   snap.rd.pc, s1_cycle, snap.s1_redirect_cycle);
+        sweep_in_s1(snap, s1_cycle);
+        snap.s1_cycle = s1_cycle;
       end else begin
         bkw_rd_req_t rd;
         bit btb_swept = swept_at[GRP_BTB] >= last_write_cycle - 4;
@@ -2825,41 +2832,49 @@ package bkw_ref_pkg;
       return result;
     endfunction
 
-    // Return slots take the stack in the cycle S1 fired, the indirect slot the base target of
-    // the S0 read and then the tagged provider of the S1 read.
+    // Slot targets of S1. A return takes the stack of the block's snapshot as it was in the
+    // cycle S1 fired, and the indirect slot the longest tagged hit, else a base hit, of the S0
+    // read. The bubble check uses this too. A negative cycle reads the tables as they are now.
+    function bkw_slot_t [1:0] s1_targets(vaddr_t pc, priv_t priv, asid_hash_t hash,
+                                          bkw_spec_t ckpt, bkw_slot_t [1:0] slots, bit ind_read,
+                                          longint read_cycle, longint s1_cycle,
+                                          output bkw_ind_meta_t meta);
+      int ind_slot = -1;
+      bkw_ind_base_t base;
+      ind_lookup_t lookup;
+      meta = '0;
+      for (int i = 1; i >= 0; i--)
+      if (slots[i].valid && bkw_pkg::is_indirect(slots[i].br_type)) ind_slot = i;
+      for (int i = 0; i < 2; i++)
+      if (slots[i].valid && slots[i].br_type == BR_RET)
+        slots[i].target = targets.ras_addr(ckpt.ras, s1_cycle);
+      if (!ind_read) return slots;
+
+      meta.base_read = 1'b1;
+      meta.tagged_read = 1'b1;
+      base = targets.base_at(ind_base_index(pc, priv, hash), read_cycle);
+      meta.base_hit = base.valid && base.priv == priv;
+      lookup = ind_lookup(pc, priv, hash, ckpt, read_cycle);
+      meta.provider = IndProvW'(lookup.provider);
+      if (ind_slot < 0) return slots;
+      if (lookup.provider != 0) slots[ind_slot].target = lookup.target[lookup.provider-1];
+      else if (meta.base_hit)
+        slots[ind_slot].target = targets.stored_target(base.target, base.region, read_cycle);
+      return slots;
+    endfunction
+
     function void tgt_predict(read_snap_t snap, ref bkw_ftq_entry_t entry,
                               ref bkw_btb_resp_t resp);
-      int ind_slot;
-      bit has_ind = ind_slot_of(resp, ind_slot);
       longint s1_since = immediate ? -1 : snap.s1_cycle;
       if (!tgt_on) return;
-
+      resp.slot = s1_targets(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, entry.ckpt, resp.slot,
+                             immediate || snap.ind_read, immediate ? -1 : snap.cycle, s1_since,
+                             entry.meta.ind);
       for (int i = 0; i < 2; i++)
       if (resp.slot[i].valid && resp.slot[i].br_type == BR_RET) begin
-        resp.slot[i].target = targets.ras_addr(entry.ckpt.ras, s1_since);
         if (resp.slot[i].target != targets.ras_addr(entry.ckpt.ras, -1)) ret_slots_late++;
         ret_slots++;
         if (targets.ras_usable(entry.ckpt.ras, s1_since)) ret_slots_spec++;
-      end
-
-      entry.meta.ind.base_read = immediate || snap.ind_base_read;
-      if (entry.meta.ind.base_read) begin
-        longint since = immediate ? -1 : snap.cycle;
-        int idx = ind_base_index(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash);
-        bkw_ind_base_t base = targets.base_at(idx, since);
-        entry.meta.ind.base_hit = base.valid && base.priv == snap.rd.priv;
-        if (entry.meta.ind.base_hit && has_ind)
-          resp.slot[ind_slot].target = targets.stored_target(base.target, base.region, since);
-      end
-
-      entry.meta.ind.tagged_read = immediate ? has_ind : snap.ind_late;
-      if (entry.meta.ind.tagged_read) begin
-        ind_lookup_t lookup = ind_lookup(
-            snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, entry.ckpt, immediate ? -1 : snap.ind_cycle
-        );
-        entry.meta.ind.provider = IndProvW'(lookup.provider);
-        if (lookup.provider != 0 && has_ind)
-          resp.slot[ind_slot].target = lookup.target[lookup.provider-1];
       end
     endfunction
 
@@ -2881,30 +2896,60 @@ package bkw_ref_pkg;
       return last;
     endfunction
 
-    function void tgt_s1_fire();
+    // S1 fires the block it holds when the block's tagged TAGE read shows or, for a block that
+    // reads no tagged table, when S2 is empty or writes in this cycle. ftq_write sets the exact
+    // cycle again, because a block that S0 fired during a sweep showed no early read and can
+    // still hold S2. Call after sweep and before early_read.
+    function void s1_step(bit late_seen, bit s2_writes);
       int k = s1_block();
+      bit s2_busy = 1'b0;
       if (k < 0 || inflight[k].s1_cycle >= 0) return;
-      inflight[k].s1_cycle = cycle;
-      inflight[k].ind_open_s1 = !ind_closed;
+      for (int i = 0; i < k; i++) if (inflight[i].s1_cycle >= 0) s2_busy = 1'b1;
+      if (late_seen || (!reads_late(inflight[k]) && (s2_writes || !s2_busy)))
+        inflight[k].s1_cycle = cycle;
+    endfunction
+
+    function bit reads_late(read_snap_t snap);
+      if (!tage_on || closed_now[GRP_TAGE]) return 1'b0;
+      return has_cond(btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb,
+                                 snap.btb_swept));
+    endfunction
+
+    // Cycle in which S1 fired a block written now. A block without a tagged read moves on in
+    // the cycle after its S0 read, or in the cycle of the write before it, whichever is later.
+    function longint s1_fire_cycle(read_snap_t snap, longint previous_write);
+      if (snap.late) return snap.late_cycle;
+      return snap.cycle + 1 > previous_write ? snap.cycle + 1 : previous_write;
+    endfunction
+
+    // A sweep of the BTB or bimodal group that started while the block waited in S1
+    function void sweep_in_s1(ref read_snap_t snap, input longint s1_cycle);
+      if (sweep_start[GRP_BTB] > snap.cycle && sweep_start[GRP_BTB] <= s1_cycle)
+        snap.btb_swept = 1'b1;
+      if (sweep_start[GRP_BIM] > snap.cycle && sweep_start[GRP_BIM] <= s1_cycle) begin
+        snap.bim_swept = 1'b1;
+        snap.bim = bim_row_init();
+      end
     endfunction
 
     function void tgt_s1_redirect();
       int k = s1_block();
-      if (k >= 0) inflight[k].op_cycle = cycle;
+      if (k < 0 || inflight[k].s1_cycle >= 0 && inflight[k].s1_cycle != cycle) return;
+      inflight[k].op_cycle = cycle;
+      inflight[k].s1_redirect_cycle = cycle;
     endfunction
 
-    function void tgt_ind_read(bkw_ind_req_t rd);
-      int k = s1_block();
+    // The tagged indirect tables are read in every cycle of early_rd while the indirect group
+    // is open. Call after early_read.
+    function void tgt_ind_read(bkw_ind_req_t rd, bit early_seen);
+      int last = inflight.size() - 1;
+      bit want = early_seen && !ind_closed;
       if (!tgt_on) return;
-      if (k < 0 || inflight[k].ind_late) begin
-        mismatch("ind_rd without a block in S1", -1, rd.pc, 1, 0);
-        return;
-      end
-      check("ind_rd.pc", -1, inflight[k].rd.pc, inflight[k].rd.pc, rd.pc);
-      if (ind_closed) mismatch("ind_rd while the indirect group is closed", -1, rd.pc, 0, 1);
-      inflight[k].ind_late = 1'b1;
-      inflight[k].ind_cycle = cycle;
-      inflight[k].ind_req = rd;
+      check("ind_rd.valid", -1, rd.pc, want, rd.valid);
+      if (!want || rd.valid !== 1'b1 || last < 0 || inflight[last].cycle != cycle) return;
+      check("ind_rd.pc", -1, inflight[last].rd.pc, inflight[last].rd.pc, rd.pc);
+      inflight[last].ind_rd_seen = 1'b1;
+      inflight[last].ind_req = rd;
       ind_tagged_reads++;
     endfunction
 
@@ -2912,22 +2957,17 @@ package bkw_ref_pkg;
     function void tgt_early_read(vaddr_t ras_s0_addr, bit known);
       int last = inflight.size() - 1;
       if (last < 0 || inflight[last].cycle != cycle) return;
-      inflight[last].ind_base_read = tgt_on && !ind_closed;
+      inflight[last].ind_read = tgt_on && !ind_closed;
       inflight[last].s0_ras_known = known;
       inflight[last].s0_ras_addr = ras_s0_addr;
-      if (inflight[last].ind_base_read) ind_base_reads++;
+      if (inflight[last].ind_read) ind_base_reads++;
     endfunction
 
     // Checks of a written block that only the target predictors add
     function void tgt_check_write(read_snap_t snap, bkw_ftq_entry_t entry, bkw_ftq_wr_t wr,
                                   int idx);
-      bkw_btb_resp_t resp;
       vaddr_t pc = entry.block.start_pc;
-      int ind_slot;
-      bit has_ind;
       if (!tgt_on) return;
-      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
-      has_ind = ind_slot_of(resp, ind_slot);
       check("ftq_wr.meta.ind.base_read", idx, pc, entry.meta.ind.base_read,
             wr.entry.meta.ind.base_read);
       check("ftq_wr.meta.ind.base_hit", idx, pc, entry.meta.ind.base_hit,
@@ -2936,11 +2976,7 @@ package bkw_ref_pkg;
             wr.entry.meta.ind.tagged_read);
       check("ftq_wr.meta.ind.provider", idx, pc, entry.meta.ind.provider,
             wr.entry.meta.ind.provider);
-      if (has_ind && snap.s1_cycle >= 0 && snap.ind_open_s1 && !snap.ind_late)
-        mismatch("ind_rd missing for a block with an indirect slot", idx, pc, 1, 0);
-      if (!has_ind && snap.ind_late)
-        mismatch("ind_rd for a block without an indirect slot", idx, pc, 0, 1);
-      if (snap.ind_late) begin
+      if (snap.ind_rd_seen) begin
         check("ind_rd.priv", idx, pc, entry.block.priv, snap.ind_req.priv);
         check("ind_rd.asid_hash", idx, pc, entry.block.asid_hash, snap.ind_req.asid_hash);
         check("ind_rd.path", idx, pc, entry.ckpt.path, snap.ind_req.path);
@@ -3248,6 +3284,7 @@ package bkw_ref_pkg;
       $display("ref: %0d return-stack trainings, %0d committed writes, %0d redirects checked",
                ras_trains, ras_writes, ras_redirects_checked);
       $display("ref: %0d S0 return addresses compared", ras_s0_checked);
+      $display("ref: %0d blocks left S1 later than the cycle-by-cycle view showed", s1_fire_late);
       $display("ref: %0d indirect base reads, %0d tagged reads, %0d trained", ind_base_reads,
                ind_tagged_reads, ind_trained);
       $display("ref: %0d indirect entry writes, %0d region writes, %0d allocations, %0d sweeps",

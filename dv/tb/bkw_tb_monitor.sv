@@ -39,7 +39,6 @@ module bkw_tb_monitor
     input  bkw_tage_wr_t   [7:0] tage_wr_i,
     input  bkw_sc_wr_t           sc_wr_i,
     input  bkw_imli_wr_t         imli_wr_i,
-    input  logic                 s1_fire_i,
     input  bkw_spec_t            spec_i,
     input  bkw_ind_req_t         ind_rd_i,
     input  bkw_ind_wr_t          ind_wr_i,
@@ -122,10 +121,9 @@ module bkw_tb_monitor
       // FETCH PORT
       model.fetch_port(fetch_valid_i, fetch_ready_i, fetch_i);
 
-      // S1 EVENTS OF THE TARGET PREDICTORS
-      if (s1_fire_i === 1'b1) model.tgt_s1_fire();
+      // S1 FIRE, FROM THE READS AND THE S2 WRITE
+      model.s1_step(late_rd_i.valid === 1'b1, ftq_wr_i.valid === 1'b1 && !be_redirect_i.valid);
       if (s1_redirect_i && !be_redirect_i.valid) model.tgt_s1_redirect();
-      if (model.tgt_on && ind_rd_i.valid === 1'b1) model.tgt_ind_read(ind_rd_i);
 
       // LATE AND EARLY READS
       if (late_rd_i.valid) model.late_read(late_rd_i);
@@ -135,6 +133,7 @@ module bkw_tb_monitor
       end else begin
         model.early_read_missing();
       end
+      model.tgt_ind_read(ind_rd_i, early_rd_i.valid === 1'b1);
       model.tgt_redirect_check(spec_i.ras, early_rd_i.valid, ras_s0_addr_i, !$isunknown(
                                ras_s0_addr_i));
 

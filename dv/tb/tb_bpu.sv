@@ -82,7 +82,6 @@ module tb_bpu;
       .tage_wr_i      (dut.tage_wr),
       .sc_wr_i        (dut.sc_wr),
       .imli_wr_i      (dut.imli_wr),
-      .s1_fire_i      (dut.s1_fire),
       .spec_i         (dut.spec),
       .ind_rd_i       (dut.ind_rd),
       .ind_wr_i       (dut.ind_wr),

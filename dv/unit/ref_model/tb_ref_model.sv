@@ -1643,7 +1643,7 @@ module tb_ref_model;
     expect_eq("trap trains nothing", wr, '0);
   endtask
 
-  // Base target in S1 and tagged provider in S2 replace the BTB target of the indirect slot
+  // The S0 read gives S1 the tagged provider's target, else the base target when it hits
   task automatic test_ind_predict();
     vaddr_t pc = 39'h40_1230;
     vaddr_t far = 39'h12_3456_7890;
@@ -1661,36 +1661,40 @@ module tb_ref_model;
     snap = model.tables.snapshot(rd, 0, 0);
     snap.cycle = 20;
     snap.s1_cycle = 21;
-    snap.ind_base_read = 1'b1;
+    snap.ind_read = 1'b1;
 
     model.predict(snap, entry, op);
     expect_eq("cold target is the BTB's", entry.block.target, 39'h40_2000);
     expect_eq("cold base_hit", entry.meta.ind.base_hit, 0);
+    expect_eq("tagged read with the base", entry.meta.ind.tagged_read, 1);
 
+    // The first training writes the base and allocates in the first tagged table
     model.train_ind(ind_entry(pc, far), wr);
     model.apply_ind(wr, 5);
     model.predict(snap, entry, op);
-    expect_eq("base target", entry.block.target, far);
+    expect_eq("provider target", entry.block.target, far);
     expect_eq("slot keeps the BTB target", entry.block.slot[0].target, 39'h40_2000);
     expect_eq("base_hit", entry.meta.ind.base_hit, 1);
-    expect_eq("no tagged read", entry.meta.ind.tagged_read, 0);
+    expect_eq("provider", entry.meta.ind.provider, 1);
 
     // The S0 read came before the write
     snap.cycle = 4;
     model.predict(snap, entry, op);
     expect_eq("read before the write", entry.block.target, 39'h40_2000);
+    expect_eq("no provider before the write", entry.meta.ind.provider, 0);
 
-    // The tagged read provides, and a read before its write does not
+    // Without the tagged entry the base hit provides
     snap.cycle = 20;
-    snap.ind_late = 1'b1;
-    snap.ind_cycle = 22;
-    model.targets.write_base(ind_base_index(pc, '0, '0), '0, 6);
+    model.targets.write_tagged(0, wr.tagged_idx[0], '0, 6);
     model.predict(snap, entry, op);
-    expect_eq("provider", entry.meta.ind.provider, 1);
-    expect_eq("provider target", entry.block.target, far);
-    snap.ind_cycle = 5;
+    expect_eq("base target", entry.block.target, far);
+    expect_eq("base without provider", entry.meta.ind.provider, 0);
+
+    // A closed indirect group reads neither table
+    snap.ind_read = 1'b0;
     model.predict(snap, entry, op);
-    expect_eq("tagged read before the write", entry.meta.ind.provider, 0);
+    expect_eq("no read keeps the BTB target", entry.block.target, 39'h40_2000);
+    expect_eq("no tagged read", entry.meta.ind.tagged_read, 0);
 
     // A return slot takes the stack of its snapshot in the cycle S1 fired
     set[2] = way_entry(pc, 4'd9, BR_RET, 0, 39'h40_2000, 2);
