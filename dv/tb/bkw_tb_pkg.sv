@@ -1685,10 +1685,6 @@ package bkw_tb_pkg;
     logic           stall_late;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
-    logic           ras_known;      // the design shows the targets of S0 and S1
-    vaddr_t         ras_s0_addr;
-    vaddr_t         ras_s1_addr;
-    bkw_ind_resp_t  ind_base;
     int             since_release;  // rising edges since rst_ni rose
   } bkw_sample_t;
 
@@ -2020,86 +2016,222 @@ package bkw_tb_pkg;
   endfunction
 
   // MICRO-BTB SHADOW
-  // Keeps, per start PC and context, the taken block that S2 last wrote. Capacity is not
-  // modelled, so an entry that the design has evicted is recognised from S0's next read.
-  typedef struct {
-    int             cycle;
-    bkw_ubtb_resp_t view;
-  } bkw_ubtb_version_t;
+  // The micro-BTB entry by entry, with its counters, used bits and replacement. The block
+  // written to the FTQ in cycle w is looked up in cycle w + 1 and lands at the end of it.
+  typedef struct packed {
+    logic                valid;
+    vaddr_t              pc;
+    priv_t               priv;
+    asid_hash_t          asid_hash;
+    logic                taken_slot;
+    off_t                end_off;
+    br_type_e            br_type;
+    logic                rvc;
+    vaddr_t              target;
+    logic                imli_clear;
+    logic                imli_inc;
+    logic [UbtbCtrW-1:0] ctr;
+    logic                used;
+  } ubtb_entry_t;
 
-  typedef logic [VaW+PrivW+AsidHashW-1:0] ubtb_key_t;
+  // S0's lookup. A matching entry with counter 0 or 1 is weak and predicts a fall-through.
+  typedef struct packed {
+    logic        hit;
+    logic        weak_match;
+    ubtb_entry_t entry;
+  } ubtb_view_t;
 
   class bkw_ubtb_shadow;
-    localparam int Delay = 2;  // a write in cycle w is seen by S0 from cycle w + 2
-    bkw_ubtb_version_t versions[ubtb_key_t][$];
+    localparam int Entries = BKW_CFG.ubtb_entries;
+    ubtb_entry_t entry[Entries];
+    bit pending = 0;
+    bkw_block_t pending_block;
+    longint allocations = 0;
+    longint evictions = 0;
+    longint dropped = 0;  // trainings that met a sweep
 
-    function ubtb_key_t key(vaddr_t pc, priv_t priv, asid_hash_t hash);
-      return {pc, priv, hash};
+    function new();
+      clear();
     endfunction
 
     function void clear();
-      versions.delete();
+      foreach (entry[k]) entry[k] = '0;
+    endfunction
+
+    function void reset();
+      clear();
+      pending = 0;
     endfunction
 
     function void clear_hash(asid_hash_t hash);
-      ubtb_key_t keys[$];
-      foreach (versions[k]) if (k[AsidHashW-1:0] == hash) keys.push_back(k);
-      foreach (keys[i]) versions.delete(keys[i]);
+      foreach (entry[k]) if (entry[k].valid && entry[k].asid_hash == hash) entry[k] = '0;
     endfunction
 
-    function void train(bkw_block_t block, int cycle);
-      bkw_ubtb_version_t version;
-      ubtb_key_t index = key(block.start_pc, block.priv, block.asid_hash);
-      bkw_stage_pred_t pred;
-      version.cycle = cycle;
-      version.view  = '0;
+    function int find(vaddr_t pc, priv_t priv, asid_hash_t hash);
+      foreach (entry[k])
+      if (entry[k].valid && entry[k].pc == pc && entry[k].priv == priv &&
+          entry[k].asid_hash == hash)
+        return k;
+      return -1;
+    endfunction
+
+    function ubtb_view_t lookup(bkw_rd_req_t rd);
+      ubtb_view_t view = '0;
+      int k = find(rd.pc, rd.priv, rd.asid_hash);
+      if (k < 0) return view;
+      view.entry = entry[k];
+      view.hit = entry[k].ctr >= 2;
+      view.weak_match = !view.hit;
+      return view;
+    endfunction
+
+    // Lowest invalid entry, else the lowest whose used bit is clear
+    function int victim();
+      foreach (entry[k]) if (!entry[k].valid) return k;
+      foreach (entry[k]) if (!entry[k].used) return k;
+      check(0, "every micro-BTB shadow entry has its used bit set");
+      return 0;
+    endfunction
+
+    // A training that would leave every used bit set clears the others
+    function void touch(int k);
+      bit all = 1;
+      entry[k].used = 1'b1;
+      foreach (entry[j]) if (!entry[j].used) all = 0;
+      if (all) foreach (entry[j]) if (j != k) entry[j].used = 1'b0;
+    endfunction
+
+    function void train(bkw_block_t block);
+      int k = find(block.start_pc, block.priv, block.asid_hash);
       if (block.taken) begin
         bkw_slot_t slot = block.slot[block.taken_slot];
         logic [1:0] dir = '0;
+        bkw_stage_pred_t pred;
+        logic [UbtbCtrW-1:0] ctr = 2'd2;
         dir[block.taken_slot] = 1'b1;
         pred = form_pred(block.start_pc, block.slot, block.cut, dir);
-        version.view.hit = 1'b1;
-        version.view.taken_slot = block.taken_slot;
-        version.view.end_off = block.end_off;
-        version.view.br_type = slot.br_type;
-        version.view.rvc = slot.rvc;
-        version.view.target = block.target;
-        version.view.imli_clear = pred.imli_clear;
-        version.view.imli_inc = pred.imli_inc;
-      end else if (!versions.exists(index)) begin
-        return;
+        if (k < 0) begin
+          k = victim();
+          allocations++;
+          if (entry[k].valid) evictions++;
+        end else if (entry[k].ctr >= 2'd2) begin
+          ctr = 2'd3;
+        end
+        entry[k].valid = 1'b1;
+        entry[k].pc = block.start_pc;
+        entry[k].priv = block.priv;
+        entry[k].asid_hash = block.asid_hash;
+        entry[k].taken_slot = block.taken_slot;
+        entry[k].end_off = block.end_off;
+        entry[k].br_type = slot.br_type;
+        entry[k].rvc = slot.rvc;
+        entry[k].target = block.target;
+        entry[k].imli_clear = pred.imli_clear;
+        entry[k].imli_inc = pred.imli_inc;
+        entry[k].ctr = ctr;
+      end else begin
+        if (k < 0) return;
+        if (entry[k].ctr != '0) entry[k].ctr--;
       end
-      versions[index].push_back(version);
-      while (versions[index].size() > 8) void'(versions[index].pop_front());
+      touch(k);
     endfunction
 
-    function bkw_ubtb_resp_t lookup(bkw_rd_req_t rd, int cycle);
-      ubtb_key_t index = key(rd.pc, rd.priv, rd.asid_hash);
-      if (!versions.exists(index)) return '0;
-      for (int k = versions[index].size() - 1; k >= 0; k--)
-      if (versions[index][k].cycle + Delay <= cycle) return versions[index][k].view;
-      return '0;
+    // End of a cycle: the registered training lands unless a sweep of the BTB group clears
+    // the entries in this cycle, and the block written now is registered.
+    function void end_cycle(bkw_sweep_t sweep, bit write, bkw_block_t block);
+      bit swept = sweep.active[GRP_BTB];
+      if (pending) begin
+        if (swept && (!sweep.asid_only || pending_block.asid_hash == sweep.asid_hash)) dropped++;
+        else train(pending_block);
+      end
+      if (swept && sweep.asid_only) clear_hash(sweep.asid_hash);
+      else if (swept) clear();
+      pending = write;
+      pending_block = block;
     endfunction
   endclass
 
-  function automatic bkw_stage_pred_t ubtb_pred(vaddr_t pc, bkw_ubtb_resp_t view);
+  function automatic bkw_stage_pred_t ubtb_pred(vaddr_t pc, ubtb_view_t view, vaddr_t ret_addr);
     bkw_stage_pred_t pred = '0;
     if (!view.hit) begin
       pred.end_off = '1;
-      pred.target  = next_window(pc);
+      pred.target = next_window(pc);
+      pred.imli_clear = view.weak_match && (view.entry.imli_inc || view.entry.imli_clear);
       return pred;
     end
     pred.taken = 1'b1;
-    pred.taken_slot = view.taken_slot;
-    pred.end_off = view.end_off;
-    pred.target = view.target;
-    pred.call = view.br_type inside {BR_CALL, BR_INDCALL};
-    pred.ret = view.br_type == BR_RET;
-    if (pred.call || pred.ret) pred.ret_addr = after_insn(slot_pc(pc, view.end_off), view.rvc);
-    pred.imli_clear = view.imli_clear;
-    pred.imli_inc   = view.imli_inc;
+    pred.taken_slot = view.entry.taken_slot;
+    pred.end_off = view.entry.end_off;
+    pred.target = view.entry.br_type == BR_RET ? ret_addr : view.entry.target;
+    pred.call = view.entry.br_type inside {BR_CALL, BR_INDCALL};
+    pred.ret = view.entry.br_type == BR_RET;
+    if (pred.call || pred.ret)
+      pred.ret_addr = after_insn(slot_pc(pc, view.entry.end_off), view.entry.rvc);
+    pred.imli_clear = view.entry.imli_clear;
+    pred.imli_inc = view.entry.imli_inc;
     return pred;
   endfunction
+
+  // S1 DIRECTION TABLE SHADOW
+  // Writes land at the end of the cycle after the block's FTQ write, like the micro-BTB's.
+  // Each change is kept for a few cycles, so that a read can be replayed once the block's
+  // snapshot is known from its write.
+  typedef struct packed {
+    logic                 valid;
+    logic [S1DirTagW-1:0] tag;
+    logic [1:0]           dir;
+  } s1_dir_entry_t;
+
+  typedef struct {
+    int            cycle;
+    int            idx;
+    s1_dir_entry_t old;
+  } s1_dir_undo_t;
+
+  class bkw_s1_dir_shadow;
+    localparam int Keep = 8;  // cycles of changes kept for replay
+    s1_dir_entry_t entry[BKW_CFG.s1_dir_entries];
+    s1_dir_undo_t undo[$];  // oldest first
+    bit pending = 0;
+    int pending_idx;
+    s1_dir_entry_t pending_entry;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (entry[k]) entry[k] = '0;
+      undo.delete();
+      pending = 0;
+    endfunction
+
+    function void set(int idx, s1_dir_entry_t value, int cycle);
+      if (entry[idx] == value) return;
+      undo.push_back('{cycle: cycle, idx: idx, old: entry[idx]});
+      entry[idx] = value;
+    endfunction
+
+    // Entry as a read in cycle since saw it, before the changes of that cycle
+    function s1_dir_entry_t read_at(int idx, int since);
+      foreach (undo[k]) if (undo[k].cycle >= since && undo[k].idx == idx) return undo[k].old;
+      return entry[idx];
+    endfunction
+
+    function void end_cycle(bkw_sweep_t sweep, bit write, bkw_ftq_entry_t written, int cycle);
+      bit swept = sweep.active[GRP_BTB];
+      if (pending && !swept) set(pending_idx, pending_entry, cycle);
+      if (swept) foreach (entry[k]) if (entry[k].valid) set(k, '0, cycle);
+      pending = write;
+      pending_idx = int'(s1_dir_index(written.block.start_pc, written.ckpt.path,
+                                      written.ckpt.imli));
+      pending_entry.valid = 1'b1;
+      pending_entry.tag = s1_dir_tag(written.block.start_pc);
+      pending_entry.dir = '0;
+      if (written.block.taken) pending_entry.dir[written.block.taken_slot] = 1'b1;
+      while (undo.size() > 0 && undo[0].cycle < cycle - Keep) void'(undo.pop_front());
+    endfunction
+  endclass
 
   // BUBBLE CAUSES
   typedef enum int {
@@ -2111,21 +2243,40 @@ package bkw_tb_pkg;
   } cause_e;
   localparam int NumCauses = 5;
 
+  // Source of S1's direction for a conditional slot
+  typedef enum int {
+    S1_FROM_UBTB,
+    S1_FROM_TABLE,
+    S1_FROM_BIMODAL
+  } s1_source_e;
+
+  // Why S2 overrode S1, from the first slot at which the two differ
+  typedef enum int {
+    REASON_TAGE_VS_BIMODAL,
+    REASON_TAGE_VS_S1_TABLE,
+    REASON_TAGE_VS_UBTB_KEEP,
+    REASON_CORRECTOR,
+    REASON_INDIRECT,
+    REASON_OTHER
+  } reason_e;
+  localparam int NumReasons = 6;
+
   typedef struct packed {
-    logic          rd_valid;
-    bkw_rd_req_t   rd;
-    logic          ras_known;
-    vaddr_t        ras_s0_addr;
-    vaddr_t        ras_s1_addr;
-    bkw_ind_resp_t ind_base;
-    logic          s1_redirect;
-    logic          s2_redirect;
-    logic          disturbed;
+    logic        rd_valid;
+    bkw_rd_req_t rd;
+    ubtb_view_t  ubtb;         // S0's micro-BTB lookup in this cycle
+    int          cycle;
+    longint      model_cycle;  // the same cycle as the reference model counts it
+    logic        s1_redirect;
+    logic        s2_redirect;
+    logic        disturbed;
   } bkw_cycle_view_t;
 
   class bkw_bubble_check;
     bit enabled;
     bkw_ubtb_shadow ubtb;
+    bkw_s1_dir_shadow s1_dir;
+    bkw_ref_pkg::bkw_ref_model model;  // the monitor's model, set by the testbench
     bkw_cycle_view_t history[$];  // newest last
     string test_name;
 
@@ -2138,24 +2289,39 @@ package bkw_tb_pkg;
     string open_why;
     int open_gap;
     cause_e open_cause;
+    reason_e open_reason;
     int open_expected;
     bit open_s5;
     logic [1:0] open_redirects;  // seen S1 and S2 redirects
     logic [1:0] open_warranted;  // expected S1 and S2 redirects
     bkw_stage_pred_t open_pred[3];  // S0, S1 and S2
 
+    // last block whose gap closed, for the directed tests
+    bit closed_now = 0;
+    bkw_block_t closed_block;
+    cause_e closed_cause;
+    int closed_gap;
+    int closed_cycle;
+
     // results
     longint taken[NumCauses];
     longint bubbles[NumCauses];
     longint bubbles_taken[NumCauses];
+    longint overrides[NumReasons];
+    longint override_bubbles[NumReasons];
+    longint overrides_to_taken = 0;
+    longint overrides_to_not_taken = 0;
     longint checked = 0;
+    longint checked_not_taken = 0;
     longint failures = 0;
     longint unwarranted[2] = '{0, 0};
     longint missing[2] = '{0, 0};
-    longint not_taken_off = 0;  // gaps after not-taken blocks that differ, not checked
-    longint ubtb_evicted = 0;
-    longint ubtb_unexplained = 0;
-    longint ubtb_ambiguous = 0;
+    longint ubtb_next_pc_mismatches = 0;
+    longint ubtb_hits = 0;
+    longint ubtb_weak = 0;
+    longint s1_table_hits = 0;
+    longint s1_table_used = 0;
+    longint keep_rule = 0;
     longint s5_blocks = 0;
     longint s5_bubbles = 0;
     int cases_left = 25;
@@ -2165,10 +2331,15 @@ package bkw_tb_pkg;
       test_name = name;
       enabled = !$test$plusargs("no_bubble_check");
       ubtb = new();
+      s1_dir = new();
       foreach (taken[k]) begin
         taken[k] = 0;
         bubbles[k] = 0;
         bubbles_taken[k] = 0;
+      end
+      foreach (overrides[k]) begin
+        overrides[k] = 0;
+        override_bubbles[k] = 0;
       end
     endfunction
 
@@ -2182,26 +2353,40 @@ package bkw_tb_pkg;
       endcase
     endfunction
 
+    function string reason_name(reason_e reason);
+      case (reason)
+        REASON_TAGE_VS_BIMODAL: return "tage_vs_bimodal";
+        REASON_TAGE_VS_S1_TABLE: return "tage_vs_s1_table";
+        REASON_TAGE_VS_UBTB_KEEP: return "tage_vs_ubtb_keep";
+        REASON_CORRECTOR: return "corrector";
+        REASON_INDIRECT: return "indirect";
+        default: return "other";
+      endcase
+    endfunction
+
     function void reset();
       if (open) close(CAUSE_OTHER, 0);
       history.delete();
-      ubtb.clear();
+      ubtb.reset();
+      s1_dir.reset();
     endfunction
 
     function void step(bkw_sample_t seen, bit write, bit full, int cycle);
       bkw_cycle_view_t now;
+      closed_now = 0;
       now.rd_valid = seen.early_rd.valid;
       now.rd = seen.early_rd;
-      now.ras_known = seen.ras_known;
-      now.ras_s0_addr = seen.ras_s0_addr;
-      now.ras_s1_addr = seen.ras_s1_addr;
-      now.ind_base = seen.ind_base;
+      now.ubtb = seen.early_rd.valid ? ubtb.lookup(seen.early_rd) : '0;
+      now.cycle = cycle;
+      now.model_cycle = model != null ? model.cycle + 1 : -1;
       now.s1_redirect = seen.s1_redirect;
       now.s2_redirect = seen.s2_redirect;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
           seen.be_redirect.valid;
       history.push_back(now);
       if (history.size() > 3) void'(history.pop_front());
+      if (now.ubtb.hit) ubtb_hits++;
+      if (now.ubtb.weak_match) ubtb_weak++;
 
       if (open && now.disturbed) open_disturbed = 1;
       if (seen.be_redirect.valid) begin
@@ -2209,15 +2394,13 @@ package bkw_tb_pkg;
       end else if (write) begin
         if (open) finish();
         start(seen.ftq_wr.entry, cycle);
-        ubtb.train(seen.ftq_wr.entry.block, cycle);
       end else if (open && !full) begin
         open_gap++;
       end
 
-      // The micro-BTB is cleared at the end of a sweep cycle, after the lookups of the block
-      // written now and with its training dropped
-      if (seen.sweep.active[GRP_BTB] && seen.sweep.asid_only) ubtb.clear_hash(seen.sweep.asid_hash);
-      else if (seen.sweep.active[GRP_BTB]) ubtb.clear();
+      // Trainings land after the lookups of this cycle
+      ubtb.end_cycle(seen.sweep, write, seen.ftq_wr.entry.block);
+      s1_dir.end_cycle(seen.sweep, write, seen.ftq_wr.entry, cycle);
     endfunction
 
     function void close(cause_e cause, int gap);
@@ -2227,38 +2410,55 @@ package bkw_tb_pkg;
         bubbles_taken[cause] += longint'(gap);
       end
       open = 0;
+      closed_now = 1;
+      closed_block = open_block;
+      closed_cause = cause;
+      closed_gap = gap;
+      closed_cycle = open_cycle;
     endfunction
 
-    // Expected S0, S1 and S2 predictions of a written block for one micro-BTB result. S1's
-    // targets of a return and an indirect slot are those the design showed while S1 held the
-    // block, and S2's taken target is the written one.
-    function void expect_preds(bkw_ftq_entry_t entry, bkw_ubtb_resp_t view,
-                               bkw_cycle_view_t s1_view, output bkw_stage_pred_t pred[3],
-                               output bit keep);
+    // Expected S0, S1 and S2 predictions of a written block. S0 read it in the cycle of read
+    // and S1 fired it in the cycle of held. S2's taken target is the written one.
+    function void expect_preds(bkw_ftq_entry_t entry, bkw_cycle_view_t read, bkw_cycle_view_t held,
+                               output bkw_stage_pred_t pred[3], output bit keep,
+                               output s1_source_e source[2]);
       bkw_block_t block = entry.block;
+      ubtb_view_t view = read.ubtb;
       logic [1:0] dir;
-      bit indirect_seen = 0;
-      pred[0] = ubtb_pred(block.start_pc, view);
-      if (s1_view.ras_known)
-        for (int i = 0; i < 2; i++) begin
-          if (block.slot[i].br_type == BR_RET) block.slot[i].target = s1_view.ras_s1_addr;
-          // The base output holds its last value while the indirect group is closed
-          if (is_indirect(block.slot[i].br_type) && !indirect_seen && entry.meta.ind.base_read &&
-              s1_view.ind_base.hit)
-            block.slot[i].target = s1_view.ind_base.target;
-          if (is_indirect(block.slot[i].br_type)) indirect_seen = 1;
-        end
+      bkw_ind_meta_t ind;
+      s1_dir_entry_t table_entry;
+      bit table_hit;
+      vaddr_t ret_addr = model.targets.ras_addr(entry.ckpt.ras, read.model_cycle);
+      pred[0] = ubtb_pred(block.start_pc, view, ret_addr);
 
-      // S1 keeps the micro-BTB's directions when the BTB confirms its branch and target
+      // S1's return and indirect targets, by the model's rules and its copies of the tables
+      block.slot = model.s1_targets(block.start_pc, block.priv, block.asid_hash, entry.ckpt,
+                                    block.slot, entry.meta.ind.base_read, read.model_cycle,
+                                    held.model_cycle, ind);
+
+      // Keep rule first, then the S1 direction table for blocks that read the tagged tables
       keep = 0;
       for (int i = 0; i < 2; i++)
-      if (view.hit && block.slot[i].valid && block.slot[i].off == view.end_off &&
-          block.slot[i].br_type == view.br_type && block.slot[i].target == view.target)
+      if (view.hit && block.slot[i].valid && block.slot[i].off == view.entry.end_off &&
+          block.slot[i].br_type == view.entry.br_type && block.slot[i].target == pred[0].target)
         keep = 1;
+      table_entry = s1_dir.read_at(int'(s1_dir_index(block.start_pc, entry.ckpt.path,
+                                                     entry.ckpt.imli)), read.cycle);
+      table_hit = entry.meta.tage.read && table_entry.valid &&
+          table_entry.tag == s1_dir_tag(block.start_pc);
       for (int i = 0; i < 2; i++) begin
-        dir[i] = bkw_ref_pkg::bim_dir(entry.meta.bim, block.slot[i].off);
-        if (keep && block.slot[i].off <= view.end_off) dir[i] = block.slot[i].off == view.end_off;
+        if (keep && block.slot[i].off <= view.entry.end_off) begin
+          dir[i] = block.slot[i].off == view.entry.end_off;
+          source[i] = S1_FROM_UBTB;
+        end else if (table_hit) begin
+          dir[i] = table_entry.dir[i];
+          source[i] = S1_FROM_TABLE;
+        end else begin
+          dir[i] = bkw_ref_pkg::bim_dir(entry.meta.bim, block.slot[i].off);
+          source[i] = S1_FROM_BIMODAL;
+        end
       end
+      if (table_hit) s1_table_hits++;
       pred[1] = form_pred(block.start_pc, block.slot, btb_cut(block.start_pc, entry.meta.btb), dir);
 
       // S2 is the written block
@@ -2268,23 +2468,49 @@ package bkw_tb_pkg;
       if (block.taken) pred[2].target = entry.block.target;
     endfunction
 
+    // First slot at which S1 and S2 part, and where S2's direction came from
+    function reason_e override_reason(bkw_ftq_entry_t entry, bkw_stage_pred_t pred[3],
+                                      s1_source_e source[2]);
+      bkw_block_t block = entry.block;
+      for (int i = 0; i < 2; i++) begin
+        bkw_slot_t slot = block.slot[i];
+        bit s2_dir = block.taken && block.taken_slot == i;
+        bit s1_dir = pred[1].taken && pred[1].taken_slot == i && pred[1].end_off == slot.off;
+        if (!slot.valid) continue;
+        if (slot.br_type != BR_COND) return pred[1].target != pred[2].target ? REASON_INDIRECT :
+            REASON_OTHER;
+        if (s1_dir != s2_dir) begin
+          bkw_sc_slot_meta_t sc = entry.meta.sc.slot[i];
+          bit tage_dir = entry.meta.tage.slot[i].tage_taken;
+          if (!entry.meta.tage.read) return REASON_OTHER;
+          if (sc.used && sc.above && !sc.sum[ScSumW-1] != tage_dir && s2_dir != tage_dir)
+            return REASON_CORRECTOR;
+          case (source[i])
+            S1_FROM_UBTB: return REASON_TAGE_VS_UBTB_KEEP;
+            S1_FROM_TABLE: return REASON_TAGE_VS_S1_TABLE;
+            default: return REASON_TAGE_VS_BIMODAL;
+          endcase
+        end
+        if (s2_dir) return pred[1].target != pred[2].target ? REASON_INDIRECT : REASON_OTHER;
+      end
+      return REASON_OTHER;
+    endfunction
+
     function int cost(bkw_stage_pred_t pred[3]);
       return pred[2] != pred[1] ? 2 : pred[1] != pred[0] ? 1 : 0;
     endfunction
 
-    // The block written in cycle t was read by S0 in t-2 and held by S1 in t-1, and S0's next
-    // read in t-1 shows where the micro-BTB sent it.
+    // The block written in cycle t was read by S0 in t-2 and held by S1 in t-1. S0 fired its
+    // next block in t-1, so S1 fired this one then, and that read shows where the micro-BTB
+    // sent it.
     function void start(bkw_ftq_entry_t entry, int cycle);
       bkw_cycle_view_t read = history.size() == 3 ? history[0] : '0;
       bkw_cycle_view_t next = history.size() == 3 ? history[1] : '0;
       bkw_cycle_view_t now = history[history.size()-1];
       bkw_block_t block = entry.block;
-      vaddr_t fall = next_window(block.start_pc);
-      bkw_ubtb_resp_t view;
       bkw_stage_pred_t pred[3];
-      bkw_stage_pred_t missed[3];
+      s1_source_e source[2];
       bit keep;
-      bit keep_missed;
 
       open = 1;
       open_cycle = cycle;
@@ -2295,6 +2521,11 @@ package bkw_tb_pkg;
       open_why = "";
       open_s5 = 0;
       open_redirects = {now.s2_redirect, next.s1_redirect};
+      if (model == null) begin
+        open_unknown = 1;
+        open_why = "the reference model is not connected yet";
+        return;
+      end
       if (history.size() < 3 || !read.rd_valid || read.rd.pc != block.start_pc ||
           read.rd.priv != block.priv || read.rd.asid_hash != block.asid_hash) begin
         open_unknown = 1;
@@ -2307,27 +2538,16 @@ package bkw_tb_pkg;
         return;
       end
 
-      // A shadow hit whose target S0 did not follow was evicted from the design's micro-BTB. S0
-      // predicts a return with the stack as it read it.
-      view = ubtb.lookup(read.rd, cycle - 2);
-      if (view.hit && view.br_type == BR_RET && read.ras_known) view.target = read.ras_s0_addr;
-      if (view.hit && next.rd.pc != view.target && next.rd.pc == fall) begin
-        view = '0;
-        ubtb_evicted++;
-      end
-      if (next.rd.pc != (view.hit ? view.target : fall)) begin
-        ubtb_unexplained++;
+      expect_preds(entry, read, next, pred, keep, source);
+      if (next.rd.pc != pred[0].target) begin
+        ubtb_next_pc_mismatches++;
         open_unknown = 1;
         open_why = $sformatf(
-            "S0 continued at %h, the micro-BTB rules give %h",
-            next.rd.pc,
-            view.hit ? view.target : fall
+            "S0 continued at %h, the micro-BTB shadow gives %h", next.rd.pc, pred[0].target
         );
         if (enabled) check(0, $sformatf("block %h: %s", block.start_pc, open_why));
         return;
       end
-
-      expect_preds(entry, view, next, pred, keep);
       if (pred[2].taken != block.taken || pred[2].end_off != block.end_off ||
           pred[2].target != block.target) begin
         open_unknown = 1;
@@ -2335,23 +2555,20 @@ package bkw_tb_pkg;
         return;
       end
 
-      // A stored target at the next window looks the same as a miss, so an evicted entry cannot
-      // be told from a hit. Such a block is checked only when both give the same costs.
-      if (view.hit && view.target == fall) begin
-        expect_preds(entry, '0, next, missed, keep_missed);
-        if (missed[2] != missed[1] != (pred[2] != pred[1]) ||
-            missed[1] != missed[0] != (pred[1] != pred[0])) begin
-          ubtb_ambiguous++;
-          open_unknown = 1;
-          open_why = "a micro-BTB hit and a miss both continue at the next window";
-          return;
-        end
-      end
-
       open_pred = pred;
       open_warranted = {pred[2] != pred[1], pred[1] != pred[0]};
       open_expected = cost(pred);
       open_cause = open_expected == 2 ? CAUSE_OVERRIDE : open_expected == 1 ? CAUSE_BTB : CAUSE_UBTB;
+      open_reason = REASON_OTHER;
+      if (keep) keep_rule++;
+      foreach (source[i]) if (source[i] == S1_FROM_TABLE && block.slot[i].valid &&
+          block.slot[i].br_type == BR_COND) s1_table_used++;
+      if (open_expected == 2) begin
+        open_reason = override_reason(entry, pred, source);
+        overrides[open_reason]++;
+        if (block.taken) overrides_to_taken++;
+        else overrides_to_not_taken++;
+      end
 
       // Second review case S5: a confirmed micro-BTB hit that TAGE keeps taken against bimodal
       for (int i = 0; i < 2; i++)
@@ -2364,6 +2581,7 @@ package bkw_tb_pkg;
 
     function void finish();
       cause_e cause;
+      bit good;
       if (open_disturbed) cause = CAUSE_STALLED;
       else if (open_unknown) cause = CAUSE_OTHER;
       else cause = open_cause;
@@ -2372,32 +2590,30 @@ package bkw_tb_pkg;
         $display("BUBBLE OTHER cycle %0d pc %h: %s", open_cycle, open_block.start_pc, open_why);
       end
       if (cause != CAUSE_STALLED && cause != CAUSE_OTHER) begin
-        bit good = open_gap == open_expected && open_redirects == open_warranted;
-        if (open_block.taken) begin
-          checked++;
-          if (open_s5) begin
-            s5_blocks++;
-            s5_bubbles += longint'(open_gap);
-          end
-          for (int stage = 0; stage < 2; stage++) begin
-            if (open_redirects[stage] && !open_warranted[stage]) unwarranted[stage]++;
-            if (!open_redirects[stage] && open_warranted[stage]) missing[stage]++;
-          end
-          if (!good) report_case();
-          if (enabled)
-            check(good, $sformatf(
-                  "block %h written in cycle %0d: %0d bubbles, its cause %s gives %0d",
-                  open_block.start_pc,
-                  open_cycle,
-                  open_gap,
-                  cause_name(
-                      open_cause
-                  ),
-                  open_expected
-                  ));
-        end else if (!good) begin
-          not_taken_off++;
+        good = open_gap == open_expected && open_redirects == open_warranted;
+        if (open_block.taken) checked++;
+        else checked_not_taken++;
+        if (cause == CAUSE_OVERRIDE) override_bubbles[open_reason] += longint'(open_gap);
+        if (open_s5) begin
+          s5_blocks++;
+          s5_bubbles += longint'(open_gap);
         end
+        for (int stage = 0; stage < 2; stage++) begin
+          if (open_redirects[stage] && !open_warranted[stage]) unwarranted[stage]++;
+          if (!open_redirects[stage] && open_warranted[stage]) missing[stage]++;
+        end
+        if (!good) report_case();
+        if (enabled)
+          check(good, $sformatf(
+                "block %h written in cycle %0d: %0d bubbles, its cause %s gives %0d",
+                open_block.start_pc,
+                open_cycle,
+                open_gap,
+                cause_name(
+                    open_cause
+                ),
+                open_expected
+                ));
       end
       close(cause, open_gap);
     endfunction
@@ -2418,6 +2634,7 @@ package bkw_tb_pkg;
     function void final_report();
       longint total_taken = 0;
       longint total_bubbles = 0;
+      longint total_overrides = 0;
       if (open) close(CAUSE_OTHER, 0);
       for (int k = 0; k < NumCauses; k++) begin
         string name = cause_name(cause_e'(k));
@@ -2429,17 +2646,32 @@ package bkw_tb_pkg;
       end
       $display("METRIC bubble_split_taken_blocks %0d", total_taken);
       $display("METRIC bubble_split_bubbles %0d", total_bubbles);
+      for (int k = 0; k < NumReasons; k++) begin
+        string name = reason_name(reason_e'(k));
+        total_overrides += overrides[k];
+        $display("METRIC s2_override_%s %0d", name, overrides[k]);
+        $display("METRIC bubbles_s2_override_%s %0d", name, override_bubbles[k]);
+      end
+      $display("METRIC s2_override_blocks %0d", total_overrides);
+      $display("METRIC s2_override_to_taken %0d", overrides_to_taken);
+      $display("METRIC s2_override_to_not_taken %0d", overrides_to_not_taken);
       $display("METRIC bubble_check_enabled %0d", enabled);
       $display("METRIC bubble_checked %0d", checked);
+      $display("METRIC bubble_checked_not_taken %0d", checked_not_taken);
       $display("METRIC bubble_mismatches %0d", failures);
       $display("METRIC s1_redirect_unwarranted %0d", unwarranted[0]);
       $display("METRIC s1_redirect_missing %0d", missing[0]);
       $display("METRIC s2_redirect_unwarranted %0d", unwarranted[1]);
       $display("METRIC s2_redirect_missing %0d", missing[1]);
-      $display("METRIC bubble_not_taken_differ %0d", not_taken_off);
-      $display("METRIC ubtb_evicted %0d", ubtb_evicted);
-      $display("METRIC ubtb_unexplained %0d", ubtb_unexplained);
-      $display("METRIC ubtb_ambiguous %0d", ubtb_ambiguous);
+      $display("METRIC ubtb_next_pc_mismatches %0d", ubtb_next_pc_mismatches);
+      $display("METRIC ubtb_hit_reads %0d", ubtb_hits);
+      $display("METRIC ubtb_weak_reads %0d", ubtb_weak);
+      $display("METRIC ubtb_allocations %0d", ubtb.allocations);
+      $display("METRIC ubtb_evictions %0d", ubtb.evictions);
+      $display("METRIC ubtb_trainings_dropped %0d", ubtb.dropped);
+      $display("METRIC ubtb_keep_rule %0d", keep_rule);
+      $display("METRIC s1_table_hits %0d", s1_table_hits);
+      $display("METRIC s1_table_slots_used %0d", s1_table_used);
       $display("METRIC s5_blocks %0d", s5_blocks);
       $display("METRIC s5_bubbles %0d", s5_bubbles);
     endfunction
@@ -2474,8 +2706,10 @@ package bkw_tb_pkg;
     // bubble accounting
     bit              gap_open               = 0;
     bit              gap_valid              = 0;
+    bit              gap_taken              = 0;  // the block before the gap is taken
     int              gap                    = 0;
     longint          bubbles                = 0;
+    longint          bubbles_taken_only     = 0;
     longint          taken_blocks           = 0;
     longint          restores               = 0;
     longint          restores_late          = 0;
@@ -2801,8 +3035,10 @@ package bkw_tb_pkg;
       end
       if (write) begin
         if (gap_open && gap_valid) bubbles += longint'(gap);
+        if (gap_open && gap_valid && gap_taken) bubbles_taken_only += longint'(gap);
         gap_open = 1;
         gap_valid = 1;
+        gap_taken = seen.ftq_wr.entry.block.taken;
         gap = 0;
         if (seen.ftq_wr.entry.block.taken) taken_blocks++;
       end else if (gap_open && !full) begin
@@ -5083,6 +5319,7 @@ package bkw_tb_pkg;
       real kilo_insns = real'(backend.insns) / 1000.0;
       real mpki = kilo_insns > 0 ? real'(backend.cond_mispredicts) / kilo_insns : 0.0;
       real per_taken = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles) / real'(scoreboard.taken_blocks) : 0.0;
+      real per_taken_only = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles_taken_only) / real'(scoreboard.taken_blocks) : 0.0;
       real ratio = 0.0;
       $display("METRIC test %s", test.name);
       if (trace_oracle != null) report_trace();
@@ -5145,6 +5382,8 @@ package bkw_tb_pkg;
       $display("METRIC taken_blocks %0d", scoreboard.taken_blocks);
       $display("METRIC bubbles %0d", scoreboard.bubbles);
       $display("METRIC bubbles_per_taken %0.3f", per_taken);
+      $display("METRIC bubbles_taken_only %0d", scoreboard.bubbles_taken_only);
+      $display("METRIC bubbles_per_taken_taken_only %0.3f", per_taken_only);
       scoreboard.causes.final_report();
       scoreboard.tage.final_report();
       scoreboard.sc.final_report();
