@@ -5148,6 +5148,198 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // SHORT LOOPS AND A STABLE SWITCH
+  // Review case B2: one-block inner loops of three to five iterations, each entered many times
+  // from an outer loop that closes with a jump, so that the IMLI count restarts at every entry.
+  // Entering a loop costs no bubble, and leaving it at most two.
+  class bkw_test_short_loops extends bkw_test;
+    localparam int WarmUp = 2000;  // cycles before the checks start
+    int trips_low[3] = '{3, 4, 3};
+    int trips_high[3] = '{3, 4, 5};
+    bit head[vaddr_t];
+    vaddr_t previous_start = '0;
+    longint entries = 0;
+    longint entries_checked = 0;
+    longint entry_bubbles = 0;
+    longint exits_checked = 0;
+    longint exit_bubbles[3] = '{0, 0, 0};  // exits with 0, 1 and 2 bubbles
+    longint exits_over = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    // Every loop fills a window from its head at offset 0, and a window of plain instructions
+    // after it takes the fall-through of the exit.
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = {base[VaW-1:5], 5'b0};
+      generator.image.base = base;
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      generator.fill_to(15);
+      foreach (trips_low[k]) begin
+        vaddr_t loop_head = generator.cursor;
+        head[loop_head] = 1'b1;
+        generator.fill_to(generator.rng.range(2, 12));
+        void'(generator.emit(BR_COND, 1'b1, loop_head,
+                             generator.nest_loop(trips_low[k], trips_high[k])));
+        generator.fill_to(15);
+        generator.fill_to(15);
+      end
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    // Blocks whose gap has just closed, in write order
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_bubble_check causes = env_now.scoreboard.causes;
+      bkw_block_t block = causes.closed_block;
+      bit followed;
+      if (!causes.closed_now) return;
+      followed = causes.closed_cause != CAUSE_STALLED && causes.closed_cause != CAUSE_OTHER &&
+          causes.closed_cycle >= WarmUp;
+      if (head.exists(block.start_pc)) begin
+        if (previous_start != block.start_pc && block.taken) begin
+          entries++;
+          if (followed) begin
+            entries_checked++;
+            entry_bubbles += longint'(causes.closed_gap);
+            check(causes.closed_gap == 0, $sformatf(
+                  "entry into the loop at %h written in cycle %0d cost %0d bubbles",
+                  block.start_pc,
+                  causes.closed_cycle,
+                  causes.closed_gap
+                  ));
+          end
+        end
+        if (!block.taken && followed) begin
+          exits_checked++;
+          if (causes.closed_gap <= 2) exit_bubbles[causes.closed_gap]++;
+          else exits_over++;
+          check(causes.closed_gap <= 2, $sformatf(
+                "exit from the loop at %h written in cycle %0d cost %0d bubbles",
+                block.start_pc,
+                causes.closed_cycle,
+                causes.closed_gap
+                ));
+        end
+      end
+      previous_start = block.start_pc;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC short_loop_entries %0d", entries);
+      $display("METRIC short_loop_entries_checked %0d", entries_checked);
+      $display("METRIC short_loop_entry_bubbles %0d", entry_bubbles);
+      $display("METRIC short_loop_exits_checked %0d", exits_checked);
+      $display("METRIC short_loop_exits_by_bubbles %0d %0d %0d", exit_bubbles[0], exit_bubbles[1],
+               exit_bubbles[2]);
+      check(entries_checked >= 500, $sformatf(
+            "only %0d loop entries were followed without a stall", entries_checked));
+      check(exits_checked >= 300, $sformatf(
+            "only %0d loop exits that S2 predicted were followed without a stall", exits_checked));
+    endfunction
+  endclass
+
+  // Review case B9: a switch whose indirect jump keeps one target for runs of 40 to 160
+  // executions. The tagged and base tables learn each new target, S1 takes it, and S2 never
+  // changes it, so after warm-up a taken switch block costs at most one bubble.
+  class bkw_test_stable_switch extends bkw_test;
+    localparam int WarmUp = 2000;
+    localparam int Cases = 4;
+    localparam int Runs = 24;
+    vaddr_t dispatch_block;
+    longint checked = 0;
+    longint no_bubble = 0;
+    longint one_bubble = 0;
+    longint from_tagged = 0;  // taken switch blocks whose target came from a tagged table
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    // The switch window at the top, then one window per case that jumps back to it
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      bkw_behaviour runs = new();
+      vaddr_t cases[$];
+      vaddr_t dispatch;
+      generator.image.base = base;
+      generator.cursor = {base[VaW-1:5], 5'b0};
+      dispatch_block = generator.cursor;
+      generator.image.boot_addr = dispatch_block;
+      generator.fill_to(generator.rng.range(0, 6));
+      dispatch = generator.emit(BR_IND, 1'b1);
+      generator.fill_to(15);
+      for (int k = 0; k < Cases; k++) begin
+        generator.fill_to(generator.rng.range(0, 3));
+        cases.push_back(generator.cursor);
+        generator.plains(generator.rng.range(1, 4));
+        void'(generator.emit(BR_JUMP, 1'b1, dispatch_block));
+        generator.fill_to(15);
+      end
+
+      // Targets in runs, each run on another case than the one before
+      runs.kind = TARGET_CYCLE;
+      for (int r = 0; r < Runs; r++) begin
+        int length = generator.rng.range(40, 160);
+        vaddr_t target = cases[(r + generator.rng.range(0, Cases - 2)) % Cases];
+        if (r > 0 && target == runs.targets[$]) target = cases[(r + Cases - 1) % Cases];
+        repeat (length) runs.targets.push_back(target);
+      end
+      begin
+        insn_t insn = generator.image.insn[dispatch];
+        insn.behaviour = generator.add_behaviour(runs);
+        generator.image.insn[dispatch] = insn;
+      end
+      return 1;
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_bubble_check causes = env_now.scoreboard.causes;
+      bkw_block_t block = causes.closed_block;
+      bkw_ftq_entry_t written = seen.ftq_wr.entry;
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid && written.block.start_pc == dispatch_block &&
+          written.block.taken && written.meta.ind.provider != '0)
+        from_tagged++;
+      if (!causes.closed_now || block.start_pc != dispatch_block || !block.taken) return;
+      if (causes.closed_cause == CAUSE_STALLED || causes.closed_cause == CAUSE_OTHER) return;
+      if (causes.closed_cycle < WarmUp) return;
+      checked++;
+      if (causes.closed_gap == 0) no_bubble++;
+      if (causes.closed_gap == 1) one_bubble++;
+      check(causes.closed_gap <= 1, $sformatf(
+            "switch block written in cycle %0d cost %0d bubbles", causes.closed_cycle,
+            causes.closed_gap));
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC switch_blocks_checked %0d", checked);
+      $display("METRIC switch_no_bubble %0d", no_bubble);
+      $display("METRIC switch_one_bubble %0d", one_bubble);
+      $display("METRIC switch_tagged_targets %0d", from_tagged);
+      check(checked >= 1000, $sformatf(
+            "only %0d taken switch blocks were followed without a stall", checked));
+      check(one_bubble >= 5, $sformatf(
+            "only %0d switch blocks took a new target from S1", one_bubble));
+      check(from_tagged >= 100, $sformatf(
+            "only %0d taken switch blocks took their target from a tagged table", from_tagged));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -5190,6 +5382,8 @@ package bkw_tb_pkg;
       "reset_mid_maint": test = bkw_test_reset_mid_pm::new(name, RESET_IN_MAINT);
       "reset_mid_pwr": test = bkw_test_reset_mid_pm::new(name, RESET_IN_PWR);
       "reset_mid_wake": test = bkw_test_reset_mid_pm::new(name, RESET_IN_WAKE);
+      "short_loops": test = bkw_test_short_loops::new(name);
+      "stable_switch": test = bkw_test_stable_switch::new(name);
       default: test = null;
     endcase
     return test;
