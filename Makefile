@@ -19,7 +19,7 @@ PYTHON ?= python3
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt
 SLANG_LINT := $(SLANG) -q -Werror
 
-.PHONY: all test unit cov lint elab clean versions top-filelist
+.PHONY: all test suite-metrics unit cov lint elab clean versions top-filelist
 
 all: lint test elab
 
@@ -36,6 +36,11 @@ elab: top-filelist
 test: traces
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --root $(BUILD) --jobs $(JOBS) \
 	  --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
+	$(if $(filter dv/tests/top.list,$(TEST_LISTS)),$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test)
+
+# Suite figures of the trace tests that the last 'make test' ran
+suite-metrics:
+	$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test
 
 unit: $(addprefix unit-,$(UNITS))
 

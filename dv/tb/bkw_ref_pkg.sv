@@ -1281,6 +1281,8 @@ package bkw_ref_pkg;
       $display(
           "ref: %0d tagged writes, %0d columns, %0d trained conditional branches, %0.3f columns per branch",
           tage_writes, tage_columns, cond_trained, tage_write_rate());
+      $display("METRIC tage_columns %0d", tage_columns);
+      $display("METRIC tage_cond_trained %0d", cond_trained);
       $display("ref: %0d allocations, %0d failures, %0d aged, %0d throttled, %0d alternates used",
                tage_allocations, tage_failures, tage_aged, tage_throttled, alt_used);
       $display(
