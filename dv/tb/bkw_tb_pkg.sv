@@ -5151,12 +5151,16 @@ package bkw_tb_pkg;
   // SHORT LOOPS AND A STABLE SWITCH
   // Review case B2: one-block inner loops of three to five iterations, each entered many times
   // from an outer loop that closes with a jump, so that the IMLI count restarts at every entry.
-  // Entering a loop costs no bubble, and leaving it at most two.
+  // Entering a loop costs no bubble, and leaving it at most two. A back-end redirect in a loop
+  // can train its micro-BTB entry down twice, so the next entry may miss it. Only entries after
+  // a visit without a redirect are checked.
   class bkw_test_short_loops extends bkw_test;
     localparam int WarmUp = 2000;  // cycles before the checks start
     int trips_low[3] = '{3, 4, 3};
     int trips_high[3] = '{3, 4, 5};
     bit head[vaddr_t];
+    bit redirected[vaddr_t];  // a back-end redirect since the loop was last entered
+    bit entry_open = 0;  // the block written last entered a loop after a visit without one
     vaddr_t previous_start = '0;
     longint entries = 0;
     longint entries_checked = 0;
@@ -5187,6 +5191,7 @@ package bkw_tb_pkg;
       foreach (trips_low[k]) begin
         vaddr_t loop_head = generator.cursor;
         head[loop_head] = 1'b1;
+        redirected[loop_head] = 1'b1;
         generator.fill_to(generator.rng.range(2, 12));
         void'(generator.emit(BR_COND, 1'b1, loop_head,
                              generator.nest_loop(trips_low[k], trips_high[k])));
@@ -5197,27 +5202,26 @@ package bkw_tb_pkg;
       return 1;
     endfunction
 
-    // Blocks whose gap has just closed, in write order
+    // An entry is marked when it is written, and checked once its gap has closed
     virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
       bkw_bubble_check causes = env_now.scoreboard.causes;
       bkw_block_t block = causes.closed_block;
-      bit followed;
-      if (!causes.closed_now) return;
-      followed = causes.closed_cause != CAUSE_STALLED && causes.closed_cause != CAUSE_OTHER &&
+      bkw_block_t written = seen.ftq_wr.entry.block;
+      bit followed = causes.closed_cause != CAUSE_STALLED && causes.closed_cause != CAUSE_OTHER &&
           causes.closed_cycle >= WarmUp;
-      if (head.exists(block.start_pc)) begin
-        if (previous_start != block.start_pc && block.taken) begin
-          entries++;
-          if (followed) begin
-            entries_checked++;
-            entry_bubbles += longint'(causes.closed_gap);
-            check(causes.closed_gap == 0, $sformatf(
-                  "entry into the loop at %h written in cycle %0d cost %0d bubbles",
-                  block.start_pc,
-                  causes.closed_cycle,
-                  causes.closed_gap
-                  ));
-          end
+      if (seen.be_redirect.valid && head.exists(window_base(seen.be_redirect.target)))
+        redirected[window_base(seen.be_redirect.target)] = 1'b1;
+
+      if (causes.closed_now && head.exists(block.start_pc)) begin
+        if (entry_open && followed) begin
+          entries_checked++;
+          entry_bubbles += longint'(causes.closed_gap);
+          check(causes.closed_gap == 0, $sformatf(
+                "entry into the loop at %h written in cycle %0d cost %0d bubbles",
+                block.start_pc,
+                causes.closed_cycle,
+                causes.closed_gap
+                ));
         end
         if (!block.taken && followed) begin
           exits_checked++;
@@ -5231,7 +5235,17 @@ package bkw_tb_pkg;
                 ));
         end
       end
-      previous_start = block.start_pc;
+
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid) begin
+        entry_open = 0;
+        if (head.exists(written.start_pc) && previous_start != written.start_pc && written.taken)
+        begin
+          entries++;
+          entry_open = !redirected[written.start_pc];
+          redirected[written.start_pc] = 1'b0;
+        end
+        previous_start = written.start_pc;
+      end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
