@@ -97,13 +97,13 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | missed: 0.74 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.64 to 0.89). The bubbles after taken blocks alone give 0.38 (per trace 0.27 to 0.45) | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 49 top-level tests, no block over its bound | `make test` |
-| conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.18), met on the other four traces (0.94 to 1.01) | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in all 51 top-level tests | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | missed: 0.64 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.42 to 0.76). The bubbles after taken blocks alone give 0.28 (per trace 0.18 to 0.41). S2 overrides give 0.52 of the 0.64 and S1 overrides 0.11 | `make test`, `make suite-metrics` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall in all 51 top-level tests (451,383 taken and 206,818 not-taken blocks), against models of the micro-BTB and the S1 direction table that follow every entry. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.23), met on the other four traces (0.94 to 1.04) | `make test` |
 | first prediction after a mispredict in the next cycle, return stack restored | no late restart in any test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
-| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.26 over the trace suite (per trace 0.03 to 0.33) | `make test` |
+| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.28 over the trace suite (per trace 0.03 to 0.34) | `make test` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
@@ -113,23 +113,33 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
 |---|---|---|---|---|---|---|---|---|---|
-| nested_loops | 59,995 | 40.8 | 40.7 | 1.00 | 54.8 | 0.00 (0.00) | 0.00 (0.00) | 0.79 | 0.29 |
-| outer_history | 36,817 | 69.9 | 72.0 | 0.97 | 74.8 | 0.03 (0.03) | 0.00 (0.00) | 0.89 | 0.32 |
-| recursion | 50,796 | 10.0 | 9.9 | 1.01 | 10.0 | 2.07 (2.03) | 0.00 (0.00) | 0.68 | 0.15 |
-| dispatch | 59,996 | 2.5 | 2.1 | 1.18 | 3.5 | 1.68 (2.95) | 13.3 (13.4) | 0.64 | 0.03 |
-| random_branches | 59,996 | 73.5 | 78.6 | 0.94 | 85.7 | 0.00 (0.00) | 0.00 (0.00) | 0.73 | 0.33 |
+| nested_loops | 59,995 | 41.2 | 40.7 | 1.01 | 54.8 | 0.00 (0.00) | 0.00 (0.00) | 0.76 | 0.34 |
+| outer_history | 36,817 | 71.0 | 72.0 | 0.99 | 74.8 | 0.03 (0.03) | 0.00 (0.00) | 0.70 | 0.32 |
+| recursion | 50,796 | 10.3 | 9.9 | 1.04 | 10.0 | 2.05 (2.01) | 0.00 (0.00) | 0.64 | 0.14 |
+| dispatch | 59,996 | 2.6 | 2.1 | 1.23 | 3.5 | 1.70 (2.95) | 13.4 (13.4) | 0.42 | 0.03 |
+| random_branches | 59,996 | 74.0 | 78.6 | 0.94 | 85.7 | 0.00 (0.00) | 0.00 (0.00) | 0.74 | 0.34 |
 
-The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 37.7 conditional MPKI. Return and indirect MPKI count mispredicted returns and indirect jumps and calls, with the immediate-training model's figure in parentheses. In that model every call is trained before the next block, so no speculative entry is live and returns come from the committed array alone. The bubble column counts the bubbles after every block against the taken blocks, as the suite figure above does.
+The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 38.1 conditional MPKI. Return and indirect MPKI count mispredicted returns and indirect jumps and calls, with the immediate-training model's figure in parentheses. In that model every call is trained before the next block, so no speculative entry is live and returns come from the committed array alone. The bubble column counts the bubbles after every block against the taken blocks, as the suite figure above does.
+
+`make suite-metrics` prints the suite figures from the logs of the last `make test`, which prints them too. The bubbles by cause and the S2 overrides by reason below come from it. A cause's figure counts the bubbles after the blocks of that cause against all taken blocks, and an override's reason is taken from the first slot at which S1 and S2 differ.
+
+| trace | micro-BTB | S1 override | S2 override | stalled | S2 overrides: TAGE against the micro-BTB keep rule | TAGE against bimodal | TAGE against the S1 table | corrector | indirect target | to not taken |
+|---|---|---|---|---|---|---|---|---|---|---|
+| nested_loops | 0.000 | 0.059 | 0.696 | 0.002 | 5,284 | 618 | 396 | 2,163 | 0 | 5,426 |
+| outer_history | 0.000 | 0.067 | 0.635 | 0.000 | 4,253 | 331 | 794 | 1,267 | 0 | 4,969 |
+| recursion | 0.000 | 0.162 | 0.472 | 0.001 | 1,229 | 235 | 631 | 109 | 0 | 1,689 |
+| dispatch | 0.000 | 0.216 | 0.185 | 0.015 | 497 | 1,689 | 228 | 197 | 0 | 2,505 |
+| random_branches | 0.000 | 0.067 | 0.663 | 0.012 | 5,682 | 1,077 | 909 | 2,802 | 0 | 5,178 |
+| suite | 0.000 | 0.114 | 0.520 | 0.008 | 16,945 | 3,950 | 2,958 | 6,538 | 0 | 19,767 |
 
 ## Known issues
 
 Each line is a missed target or a weakness found by a test, a probe or by reasoning.
 
-- Bubbles per taken branch miss the 0.6 target over the suite (0.74) when every bubble after any block is counted against the taken blocks. Most of them follow S2 overrides, by TAGE, the corrector or the tagged indirect target, which cost two bubbles, and many follow overrides that turn a block to not taken. Counted after taken blocks only the figure is 0.38. The testbench's partner models draw their random numbers differently since the maintenance and power partners were added, and the same traces now run with fewer wrong-path blocks and more cycles with a full FTQ, so the figure cannot be compared with earlier runs.
-- The tagged indirect tables are read as late tables, so a correct tagged target that differs from the base target costs two bubbles (dispatch: 3,668 taken blocks overridden in S2). Reading them with the early tables would let S1 take the tagged target for one bubble. It is not built.
-- The MPKI ratio to the immediate-training model misses the 4% target on dispatch (1.18, 147 against 125 mispredicted conditional branches in 60,000 instructions). The few conditional branches of dispatch make the ratio sensitive. The same trace gave 1.06 in a run before the maintenance changes, with other back-end timing. The differences are training delay and allocation randomness, and earlier runs showed that the allocation LFSR seed alone moves the immediate-training model's MPKI on recursion between 9.0 and 11.0.
+- Bubbles per taken branch miss the 0.6 target over the suite (0.64) when every bubble after any block is counted against the taken blocks, and give 0.28 counted after taken blocks only. S2 overrides cost 0.52 of the 0.64. Of the 30,391 S2 overrides of the suite, 16,945 turn a block whose micro-BTB hit the BTB confirmed, so the keep rule held S1 to the micro-BTB's taken direction and TAGE turned the block in S2, mostly to not taken at a loop exit. The figure was 0.74 before the micro-BTB's direction counter, the S1 direction table and the early read of the tagged indirect tables, with the same partner models.
+- The MPKI ratio to the immediate-training model misses the 4% target on dispatch (1.23, 154 against 125 mispredicted conditional branches in 60,000 instructions), and recursion is at the limit (1.038). The few conditional branches of dispatch make the ratio sensitive. The same trace gave 1.18 before the bubble changes and 1.06 in a run before the maintenance changes, with other timing. The differences are training delay and allocation randomness, and earlier runs showed that the allocation LFSR seed alone moves the immediate-training model's MPKI on recursion between 9.0 and 11.0.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
-- Tagged writes meet the 0.3 target over the trace suite, but not on outer_history (0.32) and random_branches (0.33) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
+- Tagged writes meet the 0.3 target over the trace suite (0.28), but not on nested_loops (0.34), outer_history (0.32) and random_branches (0.34) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
 - Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the ten directed tests run one seed each.
 - The longest time from acceptance to `maint_done_o` was 1,039 cycles, for a flush by ASID, against the limit of 1,100. No test holds commits back to approach the limit.
 - An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush. Fills of the flushed hash from such entries are swept.
@@ -137,7 +147,8 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
 - The corrector and indirect tables are flops. In reduced mode their clocks are gated and their contents kept in simulation, and the wake sweep overwrites them. No test removes their contents while they are parked.
 - The return stack is read by S1 in the cycle it fires. No test produced a return slot whose address would differ if the stack were read after the S2 write, so that timing is not checked. The corrector's threshold is likewise read in the cycle S1 fires, and at most two threshold flags per test would change if it were read a cycle later.
-- The bubble check takes S1's return and indirect targets from the design's `ras_s1_addr` and `ind_base` nets, and the model takes the cycle in which S1 fires from `s1_fire`. A wrong S1 fire cycle in the design would not be seen by these checks.
+- The model and the bubble check take the cycle in which S1 fires from `late_rd`, the early reads and the FTQ writes, and S1's return and indirect targets from the model's copies of the return stack and the indirect tables, so neither reads `s1_fire`, `ras_s1_addr` or `ind_base`. A block that S0 fires during a sweep of the BTB or bimodal group shows no early read, so while it waits in S2 behind a full FTQ the cycle-by-cycle view lets the next block leave S1 too early. The model sets the exact cycle again at the FTQ write, a correction that no test has needed (0 blocks in the model's summary of every test). The testbench still reads `stall_early` and `stall_late` to keep stalled blocks out of the bubble check, and the monitor reads `ras_s0_addr`, `spec` and `rule_valid`, which the interface note does not list as observation nets.
+- The S1 direction table's write timing is hardly observable. A copy of the bubble check in which a read in the cycle after a block's FTQ write already sees that block's entry passed top_random_1, top_tight_loop and top_short_loops (12,000 to 15,000 cycles each). The same entry comes round three blocks after its write only in a cycle of three taken blocks without a backward conditional branch, whose first block misses the micro-BTB and changes direction, and no test builds that case. Copies with a new micro-BTB entry at counter 3, or with the highest clear used bit as the victim, failed at once.
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter, which keeps counting through such branches, cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
 - The reference model clears the corrector and indirect tables in the first cycle of a sweep, while the design clears them row by row. No stage reads them during a sweep of their group, so the two cannot differ.
@@ -147,7 +158,6 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
-- The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
 - The coverage build of the testbench (`make coverage`, measured on commit b342583) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed there. Three were reference-model errors around maintenance and reduced-mode events (an indirect write of an entry whose rule stage met the first sweep cycle, a block held in S1 across the start of a BTB sweep, and the bubble model taking a stale indirect base target while the group was parked), all fixed in the testbench since. The other three were scenario checks that found too few of their events, and the stimulus of top_r6_ind_base, top_reset_mid_pwr and top_reset_mid_wake now reaches them for every seed tried. The coverage target has not been run again since these fixes.
 - top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
