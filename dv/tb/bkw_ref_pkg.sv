@@ -2810,13 +2810,6 @@ package bkw_ref_pkg;
     // Reads replay the tables as they were in the cycle of the stage that read them. Rule-stage
     // writes are stamped with their cycle, so the monitor must call tgt_rule_stage before
     // resolve and ftq_write of the same cycle.
-    function bit ind_slot_of(bkw_btb_resp_t resp, output int slot_idx);
-      slot_idx = -1;
-      for (int i = 1; i >= 0; i--)
-      if (resp.slot[i].valid && bkw_pkg::is_indirect(resp.slot[i].br_type)) slot_idx = i;
-      return slot_idx >= 0;
-    endfunction
-
     function ind_lookup_t ind_lookup(vaddr_t pc, priv_t priv, asid_hash_t hash, bkw_spec_t ckpt,
                                      longint since);
       ind_lookup_t result;
