@@ -82,7 +82,6 @@ module tb_bpu;
       .tage_wr_i      (dut.tage_wr),
       .sc_wr_i        (dut.sc_wr),
       .imli_wr_i      (dut.imli_wr),
-      .s1_fire_i      (dut.s1_fire),
       .spec_i         (dut.spec),
       .ind_rd_i       (dut.ind_rd),
       .ind_wr_i       (dut.ind_wr),
@@ -187,10 +186,6 @@ module tb_bpu;
     seen.stall_late = dut.stall_late;
     seen.sweep = dut.sweep;
     seen.sweeping = |dut.sweep.active;
-    seen.ras_known = 1'b1;
-    seen.ras_s0_addr = dut.ras_s0_addr;
-    seen.ras_s1_addr = dut.ras_s1_addr;
-    seen.ind_base = dut.ind_base;
     seen.tage_wr = dut.tage_wr;
     seen.sc_wr = dut.sc_wr;
     seen.imli_wr = dut.imli_wr;
@@ -241,8 +236,9 @@ module tb_bpu;
     #(Period / 4);
     seen = observe();
     if (trace_on) print_cycle(seen);
-    env.scoreboard.step(seen);
     if (env.model == null) env.model = monitor.model;
+    env.scoreboard.causes.model = env.model;
+    env.scoreboard.step(seen);
     env.maint.observe(seen);
     env.pwr.observe(seen, env.maint.pending_before, env.maint.waiting_before);
     test.on_cycle(env, seen);
