@@ -8,19 +8,11 @@ module bkw_btb_train
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // The rule keeps no state since the victim way follows the branch offset, so the sweep
-    // and accept flags are left unused.
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic                           clear_i,
-    // verilator lint_on UNUSEDSIGNAL
     // Training reads the block, the BTB metadata and the outcomes of the entry.
     // verilator lint_off UNUSEDSIGNAL
     input  entry_t                         entry_i,
     // verilator lint_on UNUSEDSIGNAL
     input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,     // index 0 is the newest record
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic                           accept_i,
-    // verilator lint_on UNUSEDSIGNAL
     output wr_req_t                        wr_o
 );
 

@@ -177,7 +177,6 @@ module bkw_update
   tage_wr_t      [NumTage-1:0] tage_rule_wr;
   tage_use_alt_t               use_alt_q;
   tage_use_alt_t               use_alt_next;
-  logic                        btb_taken;
   logic                        tage_taken;
 
   bkw_btb_train #(
@@ -187,10 +186,8 @@ module bkw_update
   ) u_btb_train (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .clear_i (btb_swept),
       .entry_i (rule_entry_q),
       .fwd_i   (btb_fwd),
-      .accept_i(btb_taken),
       .wr_o    (btb_rule_wr)
   );
 
@@ -257,7 +254,6 @@ module bkw_update
   assign btb_keep = btb_formed && !btb_swept;
   assign bim_keep = bim_formed && !bim_swept;
   assign push = btb_formed || bim_formed || (tage_formed != '0);
-  assign btb_taken = push && !btb_drop_q;
   assign tage_taken = rule_valid_q && !tage_drop_q;
 
   // The record accepted now enters slot 0 a cycle later and moves on after one more cycle,

@@ -8,10 +8,8 @@ module bkw_btb_train
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           clear_i,
     input  entry_t                         entry_i,
     input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,
-    input  logic                           accept_i,
     output wr_req_t                        wr_o
 );
 
@@ -23,6 +21,6 @@ module bkw_btb_train
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{clk_i, rst_ni, clear_i, fwd_i, accept_i};
+  assign unused_inputs = ^{clk_i, rst_ni, fwd_i};
 
 endmodule

@@ -29,19 +29,15 @@ module tb_btb;
       .busy_o (busy)
   );
 
-  logic train_clear;
   bkw_ftq_entry_t train_entry;
   bkw_btb_wr_t [NumFwd-1:0] train_fwd;
-  logic train_accept;
   bkw_btb_wr_t train_wr;
 
   bkw_btb_train train (
       .clk_i   (clk),
       .rst_ni  (rst_ni),
-      .clear_i (train_clear),
       .entry_i (train_entry),
       .fwd_i   (train_fwd),
-      .accept_i(train_accept),
       .wr_o    (train_wr)
   );
 
@@ -882,12 +878,6 @@ module tb_btb;
     check(!train_wr.valid, what);
   endtask
 
-  task automatic accept_pulse();
-    @(negedge clk);
-    train_accept = 1'b1;
-    @(negedge clk);
-    train_accept = 1'b0;
-  endtask
 
   function automatic bkw_btb_wr_t record(int way, vaddr_t pc, int off, br_type_e kind,
                                          vaddr_t target, priv_t priv, asid_hash_t ah);
@@ -915,10 +905,7 @@ module tb_btb;
 
     @(negedge clk);
     train_fwd = '0;
-    train_accept = 1'b0;
-    train_clear = 1'b1;
     @(negedge clk);
-    train_clear = 1'b0;
 
     // in-place update of a held slot
     train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
@@ -979,7 +966,7 @@ module tb_btb;
     train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
     train_entry.meta.btb.way_valid = 4'b1111;
     expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1");
-    accept_pulse();
+    repeat (2) @(negedge clk);
     expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1 after an accepted fill");
     train_entry = extra_entry(5, BR_CALL, at(5) + 39'h40);
     train_entry.meta.btb.way_valid = 4'b1111;
@@ -997,9 +984,7 @@ module tb_btb;
     train_entry.meta.btb.way_valid = 4'b1111;
     expect_write(2, at(8) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 2");
     @(negedge clk);
-    train_clear = 1'b1;
-    accept_pulse();
-    train_clear = 1'b0;
+    repeat (2) @(negedge clk);
     expect_write(2, at(8) + 39'h10_0000, BR_CALL, "a sweep leaves the victim way");
 
     // forwarded records override the metadata
@@ -1074,10 +1059,7 @@ module tb_btb;
 
     @(negedge clk);
     train_fwd = '0;
-    train_accept = 1'b0;
-    train_clear = 1'b1;
     @(negedge clk);
-    train_clear = 1'b0;
 
     // bank 0, bank 0, bank 1, bank 0 in four consecutive cycles, every set full, at offsets
     // 11, 5, 8 and 12
@@ -1095,7 +1077,6 @@ module tb_btb;
       for (int k = 0; k < previous.size() && k < NumFwd; k++) begin
         train_fwd[k] = previous[previous.size()-1-k];
       end
-      train_accept = 1'b1;
       #1;
       check(
           train_wr.valid && int'(train_wr.way) == expect_way[n] &&
@@ -1110,12 +1091,10 @@ module tb_btb;
       previous.push_back(train_wr);
       @(negedge clk);
     end
-    train_accept = 1'b0;
     train_fwd = '0;
 
     // an in-place update in between changes no victim
     train_entry = slot_entry(0, 6, 1, BR_COND, at(6) + 39'h100, at(6) + 39'h120);
-    train_accept = 1'b1;
     #1;
     check(train_wr.valid && train_wr.way == 2'd1, "in-place update between fills");
     @(negedge clk);
@@ -1124,7 +1103,6 @@ module tb_btb;
     #1;
     check(train_wr.valid && train_wr.way == 2'd1, "offset 11 still replaces way 1");
     @(negedge clk);
-    train_accept = 1'b0;
   endtask
 
   // TRAINING MODEL
@@ -1273,9 +1251,7 @@ module tb_btb;
     foreach (windows[i]) windows[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
     windows[3] = windows[2] ^ 39'h20;  // same row, other bank
     @(negedge clk);
-    train_clear = 1'b1;
     @(negedge clk);
-    train_clear = 1'b0;
     for (int n = 0; n < 4000; n++) begin
       bkw_ftq_entry_t e = '0;
       train_result_t exp;
@@ -1371,9 +1347,7 @@ module tb_btb;
       if (exp.valid && exp.from_victim) fills++;
       else if (exp.valid) in_place++;
       else quiet++;
-      train_accept = $urandom_range(0, 1);
       @(negedge clk);
-      train_accept = 1'b0;
     end
     check(fills > 100 && in_place > 100 && quiet > 100, $sformatf(
           "random training reached victims (%0d), other writes (%0d), no write (%0d)",
@@ -1388,10 +1362,8 @@ module tb_btb;
     rd = '0;
     wr = '0;
     sweep = '0;
-    train_clear = 1'b0;
     train_entry = '0;
     train_fwd = '0;
-    train_accept = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 

@@ -8,27 +8,10 @@ module bkw_btb_train
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           clear_i,
     input  entry_t                         entry_i,
     input  wr_req_t [Cfg.updq_entries-1:0] fwd_i,
-    input  logic                           accept_i,
     output wr_req_t                        wr_o
 );
-
-  // REPLACEMENT COUNTER
-  // The counter is placed in the privilege field so the testbench can see
-  // when accept_i and clear_i reach it.
-  logic [1:0] counter_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q <= '0;
-    end else if (clear_i) begin
-      counter_q <= '0;
-    end else if (accept_i) begin
-      counter_q <= counter_q + 2'd1;
-    end
-  end
 
   // NEWEST MATCHING RECORD
   logic [BtbSetW-1:0] set;
@@ -55,7 +38,6 @@ module bkw_btb_train
     wr_o.set = set;
     wr_o.way = entry_i.block.slot[0].way;
     wr_o.entry.tag = hit ? hit_tag + BtbTagW'(1) : btb_tag(entry_i.block.start_pc);
-    wr_o.entry.priv = counter_q;
     wr_o.entry.asid_hash = entry_i.block.asid_hash;
     wr_o.entry.off = entry_i.block.slot[0].off;
     wr_o.entry.br_type = entry_i.block.slot[0].br_type;
@@ -64,6 +46,6 @@ module bkw_btb_train
   end
 
   logic unused_fields;  // most of the entry has no part in the stand-in
-  assign unused_fields = ^{entry_i, Cfg};
+  assign unused_fields = ^{entry_i, Cfg, clk_i, rst_ni};
 
 endmodule

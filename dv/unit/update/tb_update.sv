@@ -89,7 +89,6 @@ module tb_update;
 
   record_t queue[$];  // index 0 is the oldest record, with a few beyond the newest Depth kept
 
-  bit [1:0] counter;
   tage_use_alt_t tage_counter;
   bit restart;  // S0 holds the first block after a back-end redirect
   int cycle;
@@ -115,7 +114,6 @@ module tb_update;
 
   function automatic void model_reset();
     queue.delete();
-    counter = '0;
     tage_counter = '0;
     restart = 0;
   endfunction
@@ -171,7 +169,7 @@ module tb_update;
     end else if (counting && found >= 0 && found == queue.size() - Depth - 1) begin
       beyond_hits++;
     end
-    wr.entry.priv = counter;
+    wr.entry.priv = '0;
     wr.entry.asid_hash = entry.block.asid_hash;
     wr.entry.off = entry.block.slot[0].off;
     wr.entry.br_type = entry.block.slot[0].br_type;
@@ -403,11 +401,6 @@ module tb_update;
       rec.formed = cycle;
       queue.push_back(rec);
       pushes++;
-    end
-    if (btb_swept) begin
-      counter = '0;
-    end else if (push) begin
-      counter++;
     end
     if (tage_swept) begin
       tage_counter = '0;
@@ -848,8 +841,6 @@ module tb_update;
       for (int n = 0; n < 3; n++) begin
         check(btb_log[n].entry.tag == HomeTag + BtbTagW'(n), $sformatf(
               "back-to-back record %0d chains the BTB way", n));
-        check(btb_log[n].entry.priv == 2'(n), $sformatf(
-              "back-to-back record %0d sees the counter after the one before", n));
         check(bim_log[n].data[0] == BimLaneW'(3 + n), $sformatf(
               "back-to-back record %0d chains the bimodal lane", n));
         check(tage_log[n].data[0].tag == chained_tage(n), $sformatf(
@@ -1027,8 +1018,7 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 1 && tage_log.size() == 1,
           "entry in the rule stage at a sweep writes nothing");
     expect_home(0, "after a sweep in the rule stage");
-    check(btb_log.size() == 1 && btb_log[0].entry.priv == 2'd0,
-          "sweep in the rule stage clears the replacement counter");
+    check(btb_log.size() == 1, "one BTB write after a sweep in the rule stage");
     check(use_alt == 1, "only the entry after the sweep moves the counter");
 
     // BTB group swept in the rule stage, the other tables keep the record
@@ -1040,7 +1030,7 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
           "BTB sweep in the rule stage drops the BTB write only");
     if (btb_log.size() == 1) begin
-      check(btb_log[0].entry.tag == HomeTag && btb_log[0].entry.priv == 2'd0,
+      check(btb_log[0].entry.tag == HomeTag,
             "BTB write after a sweep in the rule stage forwards nothing");
     end
     check(home_bim_lane() == BimLaneW'(4) && home_tage_tag() == chained_tage(1),
@@ -1054,8 +1044,8 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
           "BTB sweep at acceptance drops the BTB write only");
     if (btb_log.size() == 1) begin
-      check(btb_log[0].entry.tag == HomeTag && btb_log[0].entry.priv == 2'd0,
-            "entry accepted in a BTB sweep leaves the replacement counter");
+      check(btb_log[0].entry.tag == HomeTag,
+            "entry accepted in a BTB sweep forwards nothing");
     end
 
     // Sweep starts with one entry in the rule stage and another accepted
@@ -1092,8 +1082,7 @@ module tb_update;
     offer(home_entry());
     idle(4);
     expect_home(0, "entry after a reset");
-    check(btb_log.size() == 1 && btb_log[0].entry.priv == 2'd0,
-          "reset clears the replacement counter");
+    check(btb_log.size() == 1, "one BTB write after a reset");
   endtask
 
   // A record in every cycle with every bank held by the prediction stages. Every write must
