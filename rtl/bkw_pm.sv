@@ -411,6 +411,127 @@ module bkw_pm
                    maint_done_q |-> state_q == PM_IDLE && $past(
       state_q
   ) == PM_SWEEP);
+
+  // HANDSHAKES
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !pwr_ack_q && !maint_ready_q && !maint_done_q);
+
+  a_ack_rise_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $rose(pwr_ack_q) |-> pwr_req_q && pwr_off_q && off_now == PowerGroups);
+
+  a_ack_fall_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $fell(pwr_ack_q) |-> !pwr_req_q && off_now == '0 && active_now == '0);
+
+  // PARKED GROUPS
+  a_parked_not_swept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (active_now & off_now) == '0);
+
+  a_parked_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) off_now == '0 || off_now == PowerGroups);
+
+  a_down_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pwr_off_q |-> off_now == PowerGroups && (clk_en_o & PowerGroups) == '0);
+
+  // A parked group leaves the parked set only into its wake sweep
+  a_parked_until_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rst_ni |=> ($past(off_now) & ~(off_now | active_now)) == '0);
+
+  a_down_after_s2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rst_ni && !fresh_q && !pwr_off_q && s2_tage_i |=> !pwr_off_q);
+
+  a_up_with_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rst_ni && pwr_off_q |=> pwr_off_q || (active_now & PowerGroups) == PowerGroups);
+
+  // SWEEP LENGTH
+  // Rows step once per cycle from 0, every two cycles for the ASID sweep, and the sweep ends
+  // after its last row.
+  localparam int unsigned RunW = SweepRowW + 2;
+
+  logic [RunW-1:0] sweep_run_q;  // cycles of the sweep before this one
+  logic            asid_only_before_q;
+
+  function automatic logic [RunW-1:0] sweep_length(logic asid_only);
+    return asid_only ? RunW'(2 << SweepRowW) : RunW'(1 << SweepRowW);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_run_q <= '0;
+      asid_only_before_q <= 1'b0;
+    end else begin
+      sweep_run_q <= (active_now != '0) ? sweep_run_q + RunW'(1) : '0;
+      asid_only_before_q <= asid_only_q;
+    end
+  end
+
+  a_sweep_row_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_now != '0 |-> sweep_run_q < sweep_length(asid_only_q) &&
+                   row_q == (asid_only_q ? SweepRowW'(sweep_run_q >> 1) : SweepRowW'(sweep_run_q)));
+
+  a_sweep_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_now == '0 && sweep_run_q != '0 |->
+                   sweep_run_q == sweep_length(asid_only_before_q));
+
+  // MAINTENANCE TIME
+  // The limit holds when training reaches the recorded commit position within DrainLimit
+  // cycles of acceptance. A slower drain only clears the check for that operation.
+  localparam int unsigned DrainLimit = 68;
+  localparam int unsigned DoneLimit = 1100;
+  localparam int unsigned AgeW = 11;
+
+  logic            op_pending_q;
+  logic [AgeW-1:0] op_age_q;
+  ftq_ptr_t        op_mark_q;
+  ftq_ptr_t        op_mark;
+  logic            op_slow_q;  // training missed the mark at DrainLimit
+  logic            op_transfer;
+  logic            op_reached;
+
+  assign op_transfer = maint_valid_i && maint_ready_o;
+  assign op_mark = (op_age_q == AgeW'(1)) ? commit_ptr_i : op_mark_q;
+  assign op_reached = ptr_dist(train_ptr_i, op_mark) <= ptr_dist(commit_ptr_i, op_mark);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_pending_q <= 1'b0;
+      op_age_q <= '0;
+      op_mark_q <= '0;
+      op_slow_q <= 1'b0;
+    end else begin
+      if (op_transfer) begin
+        op_pending_q <= 1'b1;
+        op_age_q <= AgeW'(1);
+        op_slow_q <= 1'b0;
+      end else if (maint_done_q) begin
+        op_pending_q <= 1'b0;
+        op_age_q <= '0;
+      end else if (op_pending_q && (op_age_q != '1)) begin
+        op_age_q <= op_age_q + AgeW'(1);
+      end
+      if (op_pending_q && (op_age_q >= AgeW'(DrainLimit)) && !op_reached) begin
+        op_slow_q <= 1'b1;
+      end
+      op_mark_q <= op_mark;
+    end
+  end
+
+  a_one_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_transfer |-> !op_pending_q);
+
+  a_done_for_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) maint_done_q |-> op_pending_q);
+
+  a_done_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   op_pending_q && !op_slow_q |-> op_age_q <= AgeW'(DoneLimit));
 `endif
 
 endmodule
