@@ -336,6 +336,92 @@ module bkw_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_i |-> !$isunknown(
       {train_o.oldest, train_o.write}
   ));
+
+  // REPAIR AND UPDATE
+  // The repaired state is the checkpoint with the repair's own operation applied
+  a_repair_restores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid |-> spec_o.wr == repair_base.wr + spec_idx_t'(repair_i.op.call) &&
+    spec_o.depth == repair_base.depth + spec_idx_t'(repair_i.op.call) -
+                    spec_idx_t'(repair_i.op.ret) &&
+    spec_o.top == (repair_i.op.call ? repair_base.wr :
+                   (repair_i.op.ret && repair_usable) ? repair_link : repair_base.top));
+
+  a_repair_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && repair_i.valid && !upd_i.valid |=> state_q == $past(spec_o));
+
+  a_update_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && upd_i.valid |=>
+    state_q.wr == $past(upd_i.base.ras.wr + spec_idx_t'(upd_i.op.call)) &&
+    state_q.depth == $past(upd_i.base.ras.depth + spec_idx_t'(upd_i.op.call) -
+                           spec_idx_t'(upd_i.op.ret)));
+
+  // LIVE READS
+  // Every entry read is one pushed since reset and not yet freed by training
+  logic [SpecEntries-1:0] pushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < SpecEntries; e++) begin
+        if (spec_idx_t'(spec_idx_t'(e) - oldest_q) < spec_idx_t'(oldest_d - oldest_q)) begin
+          pushed_q[e] <= 1'b0;
+        end
+        if ((repair_push && (repair_base.wr == spec_idx_t'(e))) ||
+            (upd_push && picked.push_entry[e])) begin
+          pushed_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_s0_read_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !repair_i.valid && held_usable |-> pushed_q[state_q.top]);
+
+  a_repair_read_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repair_i.valid && !repair_i.op.call && repaired_usable |-> pushed_q[repair_next.top]);
+
+  // S1 also reads in a cycle that squashes its block, with a snapshot that may lie outside
+  // the live range. Such reads are dropped, so only snapshots inside the range are checked.
+  a_s1_read_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_usable &&
+    spec_idx_t'(s1_snap_i.wr - oldest_q) <= spec_idx_t'(state_q.wr - oldest_q) |->
+    pushed_q[s1_snap_i.top]);
+
+  // COMMITTED ARRAY
+  // Trained calls and returns give the depth of the committed path, which every trained
+  // checkpoint must carry.
+  spec_idx_t trained_depth_q;
+  logic      final_ret;
+
+  assign final_ret = final_branch.found && (final_branch.br_type == BR_RET);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trained_depth_q <= '0;
+    end else if (train_i) begin
+      trained_depth_q <= trained_depth_q + spec_idx_t'(final_call) - spec_idx_t'(final_ret);
+    end
+  end
+
+  a_trained_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    train_i |-> entry_i.ckpt.ras.depth == trained_depth_q);
+
+  a_trained_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    train_i |-> entry_i.ckpt.ras.wr == oldest_q);
+
+  a_commit_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && train_o.write |=>
+    commit_q[$past(train_o.idx)] == $past(train_o.addr[VaW-1:HalfW]));
 `endif
 
 endmodule
