@@ -4,7 +4,22 @@ FORMAL_SRC := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 
 # Jobs named file_task
-FORMAL_JOBS := ftq_bmc ftq_cover update_prove update_drain update_cover update_bmc
+FORMAL_JOBS := ftq_bmc ftq_cover update_prove update_drain update_cover update_bmc \
+               ras_prove ras_cover pm_prove pm_cover
+
+# The return-stack index widths come from the package, so the return-stack jobs read a copy of
+# it with 16 speculative and 8 committed entries. A copy that does not differ in exactly those
+# two lines is removed, and the jobs then end in ERROR.
+FORMAL_GEN := $(FORMAL_BUILD)/gen
+export BKW_FORMAL_GEN := $(abspath $(FORMAL_GEN))
+
+$(FORMAL_GEN)/bkw_pkg.sv: rtl/bkw_pkg.sv
+	@mkdir -p $(@D)
+	@sed -e 's/^\( *ras_entries: \)32,$$/\18,/' -e 's/^\( *ras_spec_entries: \)64,$$/\116,/' $< > $@
+	@test "$$(diff $< $@ | grep -c '^>')" -eq 2 || \
+	  { echo "error: return-stack sizes not found in $<"; rm -f $@; }
+
+$(FORMAL_BUILD)/ras_prove.result $(FORMAL_BUILD)/ras_cover.result: $(FORMAL_GEN)/bkw_pkg.sv
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_JOBS)))
 
