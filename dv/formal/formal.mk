@@ -4,7 +4,7 @@ FORMAL_SRC := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 
 # Jobs named file_task
-FORMAL_JOBS := ftq_bmc ftq_cover update_prove update_drain update_cover update_bmc \
+FORMAL_JOBS := ftq_prove ftq_cover update_prove update_drain update_cover update_bmc \
                ras_prove ras_cover pm_prove pm_cover
 
 # The return-stack index widths come from the package, so the return-stack jobs read a copy of

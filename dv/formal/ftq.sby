@@ -1,15 +1,20 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 16
-timeout 240
+prove: timeout 600
+bmc: timeout 240
+cover: timeout 240
 
 [engines]
+prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 
