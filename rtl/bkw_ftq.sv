@@ -820,6 +820,57 @@ module bkw_ftq
   // Resolve decisions are known for every live entry and offset
   a_offset_masks_known :
   assert property (!$isunknown({mispredict_at, plain_at}));
+
+  // POINTER RULES
+  function automatic ftq_count_t commit_position(ftq_idx_t idx);
+    return (idx >= commit_idx) ? ftq_count_t'(idx) - ftq_count_t'(commit_idx) :
+        ftq_count_t'(idx) + ftq_count_t'(Depth) - ftq_count_t'(commit_idx);
+  endfunction
+
+  a_pointers_in_range :
+  assert property (ptr_idx(alloc_q) < ftq_idx_t'(Depth) && ptr_idx(issue_q) < ftq_idx_t'(Depth) &&
+                   ptr_idx(commit_q) < ftq_idx_t'(Depth) && ptr_idx(train_q) < ftq_idx_t'(Depth));
+
+  // A commit that names neither the oldest entry nor, after port 0, the next one is ignored
+  a_commit_ignored :
+  assert property (rst_ni && !(commit_valid_i[0] && commit_i[0].ftq_idx == commit_idx) &&
+                   !(commit_valid_i[1] && commit_i[1].ftq_idx == commit_idx) |=>
+                   $stable(commit_q));
+
+  ftq_count_t winner_position;
+
+  assign winner_position = commit_position(win_resolve.ftq_idx);
+
+  a_redirect_alloc :
+  assert property (rst_ni && redirect_valid |=>
+                   ptr_dist(alloc_q, $past(commit_q)) == $past(winner_position) + ftq_count_t'(1));
+
+  // Each allocation is trained once, unless a redirect drops it first
+  ftq_onehot_t held_q;  // allocated and neither trained nor dropped
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Depth; e++) begin
+        if (redirect_valid && live[e] && (commit_position(ftq_idx_t'(e)) > winner_position)) begin
+          held_q[e] <= 1'b0;
+        end
+        if (train_fire && (ptr_idx(train_q) == ftq_idx_t'(e))) begin
+          held_q[e] <= 1'b0;
+        end
+        if (alloc_we && (ptr_idx(alloc_q) == ftq_idx_t'(e))) begin
+          held_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_free_entry :
+  assert property (alloc_we |-> !index_select(held_q, ptr_idx(alloc_q)));
+
+  a_train_held_entry :
+  assert property (train_fire |-> index_select(held_q, ptr_idx(train_q)));
 `endif
 
 endmodule
