@@ -35,7 +35,7 @@ module bkw_ras_formal
   typedef logic [2:0] pos_t;
   typedef logic [3:0] count_t;
 
-  // A held block: its checkpoint, its own operation, the address it pushes and the state after it
+  // Held block with its checkpoint, operation, pushed address and resulting state
   typedef struct packed {
     bkw_ras_ckpt_t ckpt;
     bkw_ras_ckpt_t after;
