@@ -2196,6 +2196,7 @@ package bkw_tb_pkg;
     logic                 valid;
     logic [S1DirTagW-1:0] tag;
     logic [1:0]           dir;
+    logic                 stable;  // the last write found the same tag and directions
   } s1_dir_entry_t;
 
   typedef struct {
@@ -2211,6 +2212,7 @@ package bkw_tb_pkg;
     bit pending = 0;
     int pending_idx;
     s1_dir_entry_t pending_entry;
+    longint stable_writes = 0;
 
     function new();
       reset();
@@ -2234,16 +2236,23 @@ package bkw_tb_pkg;
       return entry[idx];
     endfunction
 
+    // The stable bit compares the landing write with the entry as it is when the write lands
     function void end_cycle(bkw_sweep_t sweep, bit write, bkw_ftq_entry_t written, int cycle);
       bit swept = sweep.active[GRP_BTB];
-      if (pending && !swept) set(pending_idx, pending_entry, cycle);
+      if (pending && !swept) begin
+        s1_dir_entry_t present = entry[pending_idx];
+        pending_entry.stable = present.valid && present.tag == pending_entry.tag &&
+            present.dir == pending_entry.dir;
+        if (pending_entry.stable) stable_writes++;
+        set(pending_idx, pending_entry, cycle);
+      end
       if (swept) foreach (entry[k]) if (entry[k].valid) set(k, '0, cycle);
       pending = write;
       pending_idx = int'(s1_dir_index(written.block.start_pc, written.ckpt.path,
                                       written.ckpt.imli));
+      pending_entry = '0;
       pending_entry.valid = 1'b1;
       pending_entry.tag = s1_dir_tag(written.block.start_pc);
-      pending_entry.dir = '0;
       if (written.block.taken) pending_entry.dir[written.block.taken_slot] = 1'b1;
       while (undo.size() > 0 && undo[0].cycle < cycle - Keep) void'(undo.pop_front());
     endfunction
@@ -2271,21 +2280,34 @@ package bkw_tb_pkg;
     REASON_TAGE_VS_BIMODAL,
     REASON_TAGE_VS_S1_TABLE,
     REASON_TAGE_VS_UBTB_KEEP,
+    REASON_TAGE_VS_VETO,
     REASON_CORRECTOR,
     REASON_INDIRECT,
     REASON_OTHER
   } reason_e;
-  localparam int NumReasons = 6;
+  localparam int NumReasons = 7;
+
+  // What the veto read gave a micro-BTB hit of type BR_COND whose entry holds its taken slot
+  // not taken. An unstable entry vetoes nothing, and neither does a stable one in the cycle
+  // after a back-end redirect.
+  typedef enum int {
+    VETO_NONE,
+    VETO_APPLIED,
+    VETO_UNSTABLE,
+    VETO_BLIND
+  } veto_e;
 
   typedef struct packed {
     logic        rd_valid;
     bkw_rd_req_t rd;
-    ubtb_view_t  ubtb;         // S0's micro-BTB lookup in this cycle
+    ubtb_view_t  ubtb;            // S0's micro-BTB lookup in this cycle
     int          cycle;
-    longint      model_cycle;  // the same cycle as the reference model counts it
+    longint      model_cycle;     // the same cycle as the reference model counts it
     logic        s1_redirect;
     logic        s2_redirect;
     logic        disturbed;
+    logic        tage_open;
+    logic        after_redirect;  // a back-end redirect in the cycle before
   } bkw_cycle_view_t;
 
   class bkw_bubble_check;
@@ -2294,6 +2316,7 @@ package bkw_tb_pkg;
     bkw_s1_dir_shadow s1_dir;
     bkw_ref_pkg::bkw_ref_model model;  // the monitor's model, set by the testbench
     bkw_cycle_view_t history[$];  // newest last
+    bit last_be_redirect = 0;
     string test_name;
 
     // block whose gap is open
@@ -2311,6 +2334,9 @@ package bkw_tb_pkg;
     logic [1:0] open_redirects;  // seen S1 and S2 redirects
     logic [1:0] open_warranted;  // expected S1 and S2 redirects
     bkw_stage_pred_t open_pred[3];  // S0, S1 and S2
+    bkw_spec_t open_ckpt;
+    veto_e open_veto;
+    bit open_hit_right;  // S0 hit the micro-BTB and S2 wrote its prediction
 
     // last block whose gap closed, for the directed tests
     bit closed_now = 0;
@@ -2318,6 +2344,9 @@ package bkw_tb_pkg;
     cause_e closed_cause;
     int closed_gap;
     int closed_cycle;
+    bkw_spec_t closed_ckpt;
+    veto_e closed_veto;
+    bit closed_hit_right;
 
     // results
     longint taken[NumCauses];
@@ -2338,6 +2367,12 @@ package bkw_tb_pkg;
     longint s1_table_hits = 0;
     longint s1_table_used = 0;
     longint keep_rule = 0;
+    longint vetoes = 0;
+    longint vetoes_confirmed = 0;  // S2 wrote the block not taken
+    longint vetoes_overturned = 0;  // S2 took the block at the vetoed branch
+    longint vetoes_taken_elsewhere = 0;  // S2 took the block at another branch
+    longint vetoes_unstable = 0;
+    longint vetoes_blind = 0;
     longint s5_blocks = 0;
     longint s5_bubbles = 0;
     int cases_left = 25;
@@ -2374,6 +2409,7 @@ package bkw_tb_pkg;
         REASON_TAGE_VS_BIMODAL: return "tage_vs_bimodal";
         REASON_TAGE_VS_S1_TABLE: return "tage_vs_s1_table";
         REASON_TAGE_VS_UBTB_KEEP: return "tage_vs_ubtb_keep";
+        REASON_TAGE_VS_VETO: return "tage_vs_veto";
         REASON_CORRECTOR: return "corrector";
         REASON_INDIRECT: return "indirect";
         default: return "other";
@@ -2383,6 +2419,7 @@ package bkw_tb_pkg;
     function void reset();
       if (open) close(CAUSE_OTHER, 0);
       history.delete();
+      last_be_redirect = 0;
       ubtb.reset();
       s1_dir.reset();
     endfunction
@@ -2399,6 +2436,9 @@ package bkw_tb_pkg;
       now.s2_redirect = seen.s2_redirect;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
           seen.be_redirect.valid;
+      now.tage_open = !group_closed(seen.sweep, GRP_TAGE);
+      now.after_redirect = last_be_redirect;
+      last_be_redirect = seen.be_redirect.valid;
       history.push_back(now);
       if (history.size() > 3) void'(history.pop_front());
       if (now.ubtb.hit) ubtb_hits++;
@@ -2431,20 +2471,40 @@ package bkw_tb_pkg;
       closed_cause = cause;
       closed_gap = gap;
       closed_cycle = open_cycle;
+      closed_ckpt = open_ckpt;
+      closed_veto = open_veto;
+      closed_hit_right = open_hit_right;
     endfunction
 
     // Expected S0, S1 and S2 predictions of a written block. S0 read it in the cycle of read
-    // and S1 fired it in the cycle of held. S2's taken target is the written one.
+    // and S1 fired it in the cycle of held. S2's taken target is the written one. The veto
+    // read and the S1 read of the direction table share one entry, which S0 read in the cycle
+    // of read with the block's snapshot.
     function void expect_preds(bkw_ftq_entry_t entry, bkw_cycle_view_t read, bkw_cycle_view_t held,
                                output bkw_stage_pred_t pred[3], output bit keep,
-                               output s1_source_e source[2]);
+                               output s1_source_e source[2], output veto_e veto);
       bkw_block_t block = entry.block;
       ubtb_view_t view = read.ubtb;
       logic [1:0] dir;
       bkw_ind_meta_t ind;
       s1_dir_entry_t table_entry;
+      bit table_match;
       bit table_hit;
       vaddr_t ret_addr = model.targets.ras_addr(entry.ckpt.ras, read.model_cycle);
+      table_entry = s1_dir.read_at(int'(s1_dir_index(block.start_pc, entry.ckpt.path,
+                                                     entry.ckpt.imli)), read.cycle);
+      table_match = table_entry.valid && table_entry.tag == s1_dir_tag(block.start_pc);
+
+      // Veto of a conditional micro-BTB hit, which then predicts as a weak entry does
+      veto = VETO_NONE;
+      if (view.hit && view.entry.br_type == BR_COND && read.tage_open && table_match &&
+          !table_entry.dir[view.entry.taken_slot])
+        veto = !table_entry.stable ? VETO_UNSTABLE : read.after_redirect ? VETO_BLIND :
+            VETO_APPLIED;
+      if (veto == VETO_APPLIED) begin
+        view.hit = 1'b0;
+        view.weak_match = 1'b1;
+      end
       pred[0] = ubtb_pred(block.start_pc, view, ret_addr);
 
       // S1's return and indirect targets, by the model's rules and its copies of the tables
@@ -2458,10 +2518,7 @@ package bkw_tb_pkg;
       if (view.hit && block.slot[i].valid && block.slot[i].off == view.entry.end_off &&
           block.slot[i].br_type == view.entry.br_type && block.slot[i].target == pred[0].target)
         keep = 1;
-      table_entry = s1_dir.read_at(int'(s1_dir_index(block.start_pc, entry.ckpt.path,
-                                                     entry.ckpt.imli)), read.cycle);
-      table_hit = entry.meta.tage.read && table_entry.valid &&
-          table_entry.tag == s1_dir_tag(block.start_pc);
+      table_hit = entry.meta.tage.read && table_match;
       for (int i = 0; i < 2; i++) begin
         if (keep && block.slot[i].off <= view.entry.end_off) begin
           dir[i] = block.slot[i].off == view.entry.end_off;
@@ -2486,7 +2543,7 @@ package bkw_tb_pkg;
 
     // First slot at which S1 and S2 part, and where S2's direction came from
     function reason_e override_reason(bkw_ftq_entry_t entry, bkw_stage_pred_t pred[3],
-                                      s1_source_e source[2]);
+                                      s1_source_e source[2], veto_e veto, off_t vetoed_off);
       bkw_block_t block = entry.block;
       for (int i = 0; i < 2; i++) begin
         bkw_slot_t slot = block.slot[i];
@@ -2501,6 +2558,8 @@ package bkw_tb_pkg;
           if (!entry.meta.tage.read) return REASON_OTHER;
           if (sc.used && sc.above && !sc.sum[ScSumW-1] != tage_dir && s2_dir != tage_dir)
             return REASON_CORRECTOR;
+          if (veto == VETO_APPLIED && source[i] == S1_FROM_TABLE && slot.off == vetoed_off)
+            return REASON_TAGE_VS_VETO;
           case (source[i])
             S1_FROM_UBTB: return REASON_TAGE_VS_UBTB_KEEP;
             S1_FROM_TABLE: return REASON_TAGE_VS_S1_TABLE;
@@ -2526,16 +2585,20 @@ package bkw_tb_pkg;
       bkw_block_t block = entry.block;
       bkw_stage_pred_t pred[3];
       s1_source_e source[2];
+      veto_e veto;
       bit keep;
 
       open = 1;
       open_cycle = cycle;
       open_block = block;
+      open_ckpt = entry.ckpt;
       open_gap = 0;
       open_disturbed = read.disturbed || next.disturbed || now.disturbed;
       open_unknown = 0;
       open_why = "";
       open_s5 = 0;
+      open_veto = VETO_NONE;
+      open_hit_right = 0;
       open_redirects = {now.s2_redirect, next.s1_redirect};
       if (model == null) begin
         open_unknown = 1;
@@ -2554,7 +2617,9 @@ package bkw_tb_pkg;
         return;
       end
 
-      expect_preds(entry, read, next, pred, keep, source);
+      expect_preds(entry, read, next, pred, keep, source, veto);
+      open_veto = veto;
+      open_hit_right = read.ubtb.hit && veto != VETO_APPLIED && pred[0] == pred[2];
       if (next.rd.pc != pred[0].target) begin
         ubtb_next_pc_mismatches++;
         open_unknown = 1;
@@ -2577,10 +2642,21 @@ package bkw_tb_pkg;
       open_cause = open_expected == 2 ? CAUSE_OVERRIDE : open_expected == 1 ? CAUSE_BTB : CAUSE_UBTB;
       open_reason = REASON_OTHER;
       if (keep) keep_rule++;
+      case (veto)
+        VETO_APPLIED: begin
+          vetoes++;
+          if (!block.taken) vetoes_confirmed++;
+          else if (block.end_off == read.ubtb.entry.end_off) vetoes_overturned++;
+          else vetoes_taken_elsewhere++;
+        end
+        VETO_UNSTABLE: vetoes_unstable++;
+        VETO_BLIND: vetoes_blind++;
+        default: ;
+      endcase
       foreach (source[i]) if (source[i] == S1_FROM_TABLE && block.slot[i].valid &&
           block.slot[i].br_type == BR_COND) s1_table_used++;
       if (open_expected == 2) begin
-        open_reason = override_reason(entry, pred, source);
+        open_reason = override_reason(entry, pred, source, veto, read.ubtb.entry.end_off);
         overrides[open_reason]++;
         if (block.taken) overrides_to_taken++;
         else overrides_to_not_taken++;
@@ -2686,6 +2762,13 @@ package bkw_tb_pkg;
       $display("METRIC ubtb_evictions %0d", ubtb.evictions);
       $display("METRIC ubtb_trainings_dropped %0d", ubtb.dropped);
       $display("METRIC ubtb_keep_rule %0d", keep_rule);
+      $display("METRIC ubtb_vetoes %0d", vetoes);
+      $display("METRIC ubtb_vetoes_confirmed %0d", vetoes_confirmed);
+      $display("METRIC ubtb_vetoes_overturned %0d", vetoes_overturned);
+      $display("METRIC ubtb_vetoes_taken_elsewhere %0d", vetoes_taken_elsewhere);
+      $display("METRIC ubtb_vetoes_withheld_unstable %0d", vetoes_unstable);
+      $display("METRIC ubtb_vetoes_withheld_after_redirect %0d", vetoes_blind);
+      $display("METRIC s1_table_stable_writes %0d", s1_dir.stable_writes);
       $display("METRIC s1_table_hits %0d", s1_table_hits);
       $display("METRIC s1_table_slots_used %0d", s1_table_used);
       $display("METRIC s5_blocks %0d", s5_blocks);
