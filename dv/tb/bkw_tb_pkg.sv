@@ -5876,6 +5876,151 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // LOOP EXITS AND THE VETO
+  // A loop of constant trip count and a triangular loop run in turn, from an outer loop that
+  // closes with a jump. Every taken branch sits at halfword 0, 5, 10 or 15, whose path bits
+  // are zero, so the path history stays zero and the S1 direction table tells the iterations
+  // of a loop apart by the IMLI count alone. The triangular loop runs 2 to 7 iterations in
+  // turn, so its exits at 2 to 6 iterations are one-offs in their context and the next run
+  // takes the same branch in it.
+  class bkw_test_loop_veto extends bkw_test;
+    localparam int WarmUp = 2000;
+    localparam int TripLow = 2;
+    localparam int TripHigh = 7;
+    vaddr_t fixed_head;
+    vaddr_t growing_head;
+    int fixed_trip;
+
+    // constant loop
+    int clean_runs = 0;  // runs in a row without a back-end redirect into the loop
+    bit run_redirected = 0;
+    longint fixed_exits = 0;
+    longint fixed_checked = 0;
+    longint fixed_vetoed = 0;
+    longint fixed_bubbles = 0;
+
+    // triangular loop
+    longint one_off = 0;
+    longint one_off_followed = 0;
+    longint one_off_bubbles = 0;
+    longint growing_vetoes = 0;
+    longint nonzero_path = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    // Each loop fills one window from its head at halfword 0, and the jump opens a third
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      bit [31:0] pattern = '0;
+      int length = 0;
+      int fixed_off = generator.rng.chance(50) ? 5 : 10;
+      int growing_off = generator.rng.chance(50) ? 5 : 10;
+      vaddr_t top = {base[VaW-1:5], 5'b0};
+      generator.image.base = base;
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      fixed_trip = generator.rng.range(3, 5);
+
+      fixed_head = top;
+      generator.fill_to(fixed_off - 1);
+      void'(generator.emit(BR_COND, 1'b1, fixed_head,
+                           generator.nest_loop(fixed_trip, fixed_trip)));
+      generator.fill_to(15);
+
+      for (int trip = TripLow; trip <= TripHigh; trip++) begin
+        pattern |= ((32'd1 << (trip - 1)) - 1) << length;
+        length += trip;
+      end
+      growing_head = generator.cursor;
+      generator.fill_to(growing_off - 1);
+      void'(generator.emit(BR_COND, 1'b1, growing_head,
+                           generator.pattern_behaviour(pattern, length)));
+      generator.fill_to(15);
+
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    // The exit of the constant loop is checked once the two runs before it and its own run
+    // went without a back-end redirect into the loop. Their exits then wrote the exit's entry
+    // not taken twice, so the entry is stable, S0's hit is vetoed and S1 takes the table's
+    // direction, and neither stage differs from S2. A redirect for a wrong exit can write the
+    // entry taken, and one just before the exit's read leaves the veto read blind.
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_bubble_check causes = env_now.scoreboard.causes;
+      bkw_block_t block = causes.closed_block;
+      bit followed = causes.closed_cause != CAUSE_STALLED;
+
+      if (causes.closed_now && (block.start_pc == fixed_head || block.start_pc == growing_head) &&
+          causes.closed_ckpt.path != '0)
+        nonzero_path++;
+
+      // Constant loop
+      if (causes.closed_now && block.start_pc == fixed_head && !block.taken &&
+          int'(causes.closed_ckpt.imli) == fixed_trip - 1) begin
+        bit clean = !run_redirected;
+        fixed_exits++;
+        if (followed && clean && clean_runs >= 2 && causes.closed_cycle >= WarmUp) begin
+          fixed_checked++;
+          fixed_bubbles += longint'(causes.closed_gap);
+          if (causes.closed_veto == VETO_APPLIED) fixed_vetoed++;
+          check(causes.closed_veto == VETO_APPLIED && causes.closed_gap == 0, $sformatf(
+                "exit of the constant loop written in cycle %0d: veto %s, %0d bubbles",
+                causes.closed_cycle, causes.closed_veto.name(), causes.closed_gap));
+        end
+        clean_runs = clean ? clean_runs + 1 : 0;
+        run_redirected = 0;
+      end
+      if (seen.be_redirect.valid && window_base(seen.be_redirect.target) == fixed_head)
+        run_redirected = 1;
+
+      // Triangular loop. A hit that S2 takes and whose entry holds the last run's one-off exit
+      // must cost nothing, because an unstable entry vetoes nothing and the keep rule then
+      // holds S1 to the hit. A design that vetoes it anyway falls through in S0 and pays two
+      // bubbles, which the bubble check also reports as a wrong next PC.
+      if (causes.closed_now && block.start_pc == growing_head) begin
+        if (causes.closed_veto == VETO_APPLIED) growing_vetoes++;
+        if (causes.closed_veto == VETO_UNSTABLE && causes.closed_hit_right) begin
+          one_off++;
+          if (followed) begin
+            one_off_followed++;
+            one_off_bubbles += longint'(causes.closed_gap);
+            check(causes.closed_gap == 0, $sformatf(
+                  "taken block of the triangular loop written in cycle %0d at IMLI count %0d cost %0d bubbles after a one-off exit",
+                  causes.closed_cycle, causes.closed_ckpt.imli, causes.closed_gap));
+          end
+        end
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC loop_veto_fixed_trip %0d", fixed_trip);
+      $display("METRIC loop_veto_fixed_exits %0d", fixed_exits);
+      $display("METRIC loop_veto_fixed_exits_checked %0d", fixed_checked);
+      $display("METRIC loop_veto_fixed_exits_vetoed %0d", fixed_vetoed);
+      $display("METRIC loop_veto_fixed_exit_bubbles %0d", fixed_bubbles);
+      $display("METRIC loop_veto_one_off_hits %0d", one_off);
+      $display("METRIC loop_veto_one_off_hits_followed %0d", one_off_followed);
+      $display("METRIC loop_veto_one_off_bubbles %0d", one_off_bubbles);
+      $display("METRIC loop_veto_triangular_vetoes %0d", growing_vetoes);
+      check(nonzero_path == 0, $sformatf(
+            "%0d loop blocks saw a path history other than zero", nonzero_path));
+      check(fixed_checked >= 200, $sformatf(
+            "only %0d exits of the constant loop followed two clean runs", fixed_checked));
+      check(one_off_followed >= 200, $sformatf(
+            "only %0d taken blocks of the triangular loop met a one-off exit's entry",
+            one_off_followed));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -5924,6 +6069,7 @@ package bkw_tb_pkg;
       "full_window": test = bkw_test_full_window::new(name);
       "short_loops": test = bkw_test_short_loops::new(name);
       "stable_switch": test = bkw_test_stable_switch::new(name);
+      "loop_veto": test = bkw_test_loop_veto::new(name);
       default: test = null;
     endcase
     return test;
