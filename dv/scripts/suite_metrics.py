@@ -5,14 +5,18 @@ from pathlib import Path
 
 TRACES = ["nested_loops", "outer_history", "recursion", "dispatch", "random_branches"]
 CAUSES = ["ubtb", "btb", "override", "stalled", "other"]
-REASONS = ["tage_vs_bimodal", "tage_vs_s1_table", "tage_vs_ubtb_keep", "corrector", "indirect",
-           "other"]
+REASONS = ["tage_vs_bimodal", "tage_vs_s1_table", "tage_vs_ubtb_keep", "tage_vs_veto", "corrector",
+           "indirect", "other"]
+VETOES = ["ubtb_vetoes", "ubtb_vetoes_confirmed", "ubtb_vetoes_overturned",
+          "ubtb_vetoes_taken_elsewhere", "ubtb_vetoes_withheld_unstable",
+          "ubtb_vetoes_withheld_after_redirect"]
 NEEDED = (["taken_blocks", "bubbles", "bubbles_taken_only", "mpki_rtl", "mpki_model",
            "mpki_ratio", "tage_columns", "tage_cond_trained", "s2_override_blocks",
            "s2_override_to_taken", "s2_override_to_not_taken"]
           + [f"bubbles_{cause}" for cause in CAUSES]
           + [f"s2_override_{reason}" for reason in REASONS]
-          + [f"bubbles_s2_override_{reason}" for reason in REASONS])
+          + [f"bubbles_s2_override_{reason}" for reason in REASONS]
+          + VETOES)
 
 
 class MissingFigure(Exception):
@@ -109,6 +113,17 @@ def main():
                  for reason in REASONS]
         print(f"{name:16} " + " ".join(f"{cell:>18}" for cell in cells)
               + f" {row['s2_override_to_taken']:9.0f} {row['s2_override_to_not_taken']:12.0f}")
+    print()
+
+    print("Vetoed micro-BTB hits of blocks followed from their read: S2 confirmed (not taken), "
+          "overturned (taken at the vetoed branch) or taken elsewhere, and hits whose entry held "
+          "a not-taken direction without a veto")
+    print(f"{'trace':16} {'vetoes':>8} {'confirmed':>10} {'overturned':>10} {'elsewhere':>10} "
+          f"{'unstable':>9} {'blind':>6}")
+    for name in TRACES + ["suite"]:
+        row = total if name == "suite" else rows[name]
+        print(f"{name:16} " + " ".join(
+            f"{row[key]:{width}.0f}" for key, width in zip(VETOES, [8, 10, 10, 10, 9, 6])))
     return 0
 
 
