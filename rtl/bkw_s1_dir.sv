@@ -11,6 +11,8 @@ module bkw_s1_dir
     input  logic       rst_ni,
     input  rd_t        rd_i,
     output resp_t      resp_o,
+    input  rd_t        veto_rd_i,    // micro-BTB veto read of S0
+    output resp_t      veto_resp_o,
     input  wr_t        wr_i,
     // Only the BTB group of the sweep is read.
     // verilator lint_off UNUSEDSIGNAL
@@ -24,24 +26,39 @@ module bkw_s1_dir
   typedef logic [S1DirTagW-1:0] tag_t;
 
   // STATE
-  logic [Entries-1:0] valid_q;
-  tag_t               tag_q   [Entries];
-  logic [        1:0] dir_q   [Entries];
+  // Packed arrays keep synthesis from taking the 8,192 tag bits for a RAM
+  logic [Entries-1:0]       valid_q;
+  tag_t [Entries-1:0]       tag_q;
+  logic [Entries-1:0][1:0]  dir_q;
+  logic [Entries-1:0]       stable_q;
 
-  // READ
-  // The read is combinational, and S0 registers the result with its block for S1. The
-  // directions are zero without a hit, so no unwritten entry reaches the stage payload.
-  idx_t rd_idx;
-  logic rd_hit;
+  // READS
+  // Both reads are combinational. The S1 read goes to S0's payload, and the veto read to the
+  // micro-BTB hit beside it. Without a hit the directions and the stable bit are zero, so no
+  // unwritten entry reaches a stage.
+  rd_t   [1:0] port_rd;
+  resp_t [1:0] port_resp;
 
-  assign rd_idx = rd_i.idx;
-  assign rd_hit = rd_i.valid && valid_q[rd_idx] && (tag_q[rd_idx] == rd_i.tag);
+  assign port_rd[0] = rd_i;
+  assign port_rd[1] = veto_rd_i;
 
-  always_comb begin
-    resp_o = '0;
-    resp_o.hit = rd_hit;
-    resp_o.dir = rd_hit ? dir_q[rd_idx] : 2'b00;
+  for (genvar p = 0; p < 2; p++) begin : gen_read
+    idx_t idx;
+    logic hit;
+
+    assign idx = port_rd[p].idx;
+    assign hit = port_rd[p].valid && valid_q[idx] && (tag_q[idx] == port_rd[p].tag);
+
+    always_comb begin
+      port_resp[p] = '0;
+      port_resp[p].hit = hit;
+      port_resp[p].dir = hit ? dir_q[idx] : 2'b00;
+      port_resp[p].stable = hit && stable_q[idx];
+    end
   end
+
+  assign resp_o      = port_resp[0];
+  assign veto_resp_o = port_resp[1];
 
   // WRITE REGISTER
   // The write from S2 is registered, so a block written to the FTQ in one cycle is seen by
@@ -71,9 +88,11 @@ module bkw_s1_dir
   // which also drops the write that lands in it.
   logic clear;
   idx_t wr_idx;
+  logic wr_repeats;  // the entry already holds this block with the same directions
 
-  assign clear  = sweep_i.active[GRP_BTB];
+  assign clear = sweep_i.active[GRP_BTB];
   assign wr_idx = wr_q.idx;
+  assign wr_repeats = valid_q[wr_idx] && (tag_q[wr_idx] == wr_q.tag) && (dir_q[wr_idx] == wr_q.dir);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,11 +104,13 @@ module bkw_s1_dir
     end
   end
 
-  // Tags and directions have no reset because the valid bits guard every read of them.
+  // Tags, directions and stable bits have no reset because the valid bits guard every read
+  // of them.
   always_ff @(posedge clk_i) begin
     if (wr_valid_q) begin
-      tag_q[wr_idx] <= wr_q.tag;
-      dir_q[wr_idx] <= wr_q.dir;
+      tag_q[wr_idx]    <= wr_q.tag;
+      dir_q[wr_idx]    <= wr_q.dir;
+      stable_q[wr_idx] <= wr_repeats;
     end
   end
 
@@ -101,7 +122,7 @@ module bkw_s1_dir
 
   a_known_control :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rd_i.valid, wr_i.valid, wr_valid_q, clear, valid_q}
+      {rd_i.valid, veto_rd_i.valid, wr_i.valid, wr_valid_q, clear, valid_q}
   ))
   else $error("S1 direction table control unknown");
 
@@ -110,6 +131,12 @@ module bkw_s1_dir
       {rd_i.idx, rd_i.tag}
   ))
   else $error("S1 direction table read address unknown");
+
+  a_known_veto_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) veto_rd_i.valid |-> !$isunknown(
+      {veto_rd_i.idx, veto_rd_i.tag}
+  ))
+  else $error("S1 direction table veto read address unknown");
 
   a_known_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_q |-> !$isunknown(wr_q))
@@ -123,9 +150,21 @@ module bkw_s1_dir
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_o.hit |-> rd_i.valid)
   else $error("S1 direction table hit without a read");
 
+  a_veto_hit_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) veto_resp_o.hit |-> veto_rd_i.valid)
+  else $error("S1 direction table veto hit without a read");
+
   a_hit_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_o.hit |-> !$isunknown(resp_o.dir))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_o.hit |-> !$isunknown(
+      {resp_o.dir, resp_o.stable}
+  ))
   else $error("S1 direction table hit on an entry without directions");
+
+  a_veto_hit_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) veto_resp_o.hit |-> !$isunknown(
+      {veto_resp_o.dir, veto_resp_o.stable}
+  ))
+  else $error("S1 direction table veto hit on an entry without directions");
 `endif
 
 endmodule
