@@ -9,6 +9,8 @@ module bkw_hist
     input  bkw_hist_upd_t repair_i,  // back-end repair, applied before upd_i
     input  bkw_hist_upd_t upd_i,
     output bkw_spec_t     spec_o,
+    output path_t         path_reg_o,  // path and IMLI count of spec_q, without the repair
+    output imli_t         imli_reg_o,
     output bkw_leave_t    leave_o
 );
 
@@ -224,6 +226,10 @@ module bkw_hist
   end
 
   assign spec_o = current;
+
+  // The registered fields keep the repair mux off the S0 veto read
+  assign path_reg_o = spec_q.path;
+  assign imli_reg_o = spec_q.imli;
 
   // LEAVING BITS
   // Bits below a restored pointer stay valid only while the wrong path wrote
