@@ -92,11 +92,15 @@ module bkw_bpu
   bkw_s1_dir_rd_t                        s1_dir_rd;
   bkw_s1_dir_resp_t                      s1_dir_resp;
   bkw_s1_dir_wr_t                        s1_dir_wr;
+  bkw_s1_dir_rd_t                        veto_rd;
+  bkw_s1_dir_resp_t                      veto_resp;
   bkw_btb_resp_t                         btb_resp;
   bkw_bim_row_t                          bim_read_row;
   bkw_hist_upd_t                         hist_upd;
   bkw_spec_t                             hist_spec;
   bkw_spec_t                             spec;  // history state with the return-stack fields
+  path_t                                 path_reg;
+  imli_t                                 imli_reg;
   bkw_leave_t                            leave;
   logic                                  s1_redirect;
   logic                                  s2_redirect;
@@ -183,9 +187,13 @@ module bkw_bpu
       .s1_dir_rd_o    (s1_dir_rd),
       .s1_dir_resp_i  (s1_dir_resp),
       .s1_dir_wr_o    (s1_dir_wr),
+      .veto_rd_o      (veto_rd),
+      .veto_resp_i    (veto_resp),
       .btb_resp_i     (btb_resp),
       .bim_row_i      (bim_read_row),
       .spec_i         (spec),
+      .path_reg_i     (path_reg),
+      .imli_reg_i     (imli_reg),
       .leave_i        (leave),
       .hist_upd_o     (hist_upd),
       .ras_upd_src_o  (ras_upd_src),
@@ -230,23 +238,27 @@ module bkw_bpu
   bkw_s1_dir #(
       .Cfg(Cfg)
   ) u_s1_dir (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .rd_i   (s1_dir_rd),
-      .resp_o (s1_dir_resp),
-      .wr_i   (s1_dir_wr),
-      .sweep_i(sweep)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .rd_i       (s1_dir_rd),
+      .resp_o     (s1_dir_resp),
+      .veto_rd_i  (veto_rd),
+      .veto_resp_o(veto_resp),
+      .wr_i       (s1_dir_wr),
+      .sweep_i    (sweep)
   );
 
   bkw_hist #(
       .Cfg(Cfg)
   ) u_hist (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .repair_i(be_repair),
-      .upd_i   (hist_upd),
-      .spec_o  (hist_spec),
-      .leave_o (leave)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .repair_i  (be_repair),
+      .upd_i     (hist_upd),
+      .spec_o    (hist_spec),
+      .path_reg_o(path_reg),
+      .imli_reg_o(imli_reg),
+      .leave_o   (leave)
   );
 
   bkw_ras #(

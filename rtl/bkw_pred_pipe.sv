@@ -21,9 +21,13 @@ module bkw_pred_pipe
     output bkw_s1_dir_rd_t                    s1_dir_rd_o,
     input  bkw_s1_dir_resp_t                  s1_dir_resp_i,
     output bkw_s1_dir_wr_t                    s1_dir_wr_o,
+    output bkw_s1_dir_rd_t                    veto_rd_o,
+    input  bkw_s1_dir_resp_t                  veto_resp_i,
     input  bkw_btb_resp_t                     btb_resp_i,
     input  bkw_bim_row_t                      bim_row_i,
     input  bkw_spec_t                         spec_i,
+    input  path_t                             path_reg_i,        // spec_i without the repair
+    input  imli_t                             imli_reg_i,
     input  bkw_leave_t                        leave_i,
     output bkw_hist_upd_t                     hist_upd_o,
     output bkw_upd_src_t                      ras_upd_src_o,
@@ -199,11 +203,14 @@ module bkw_pred_pipe
   // The boot address stays out of the micro-BTB lookup. The micro-BTB is empty
   // after reset, so a forced miss in the boot cycle changes nothing.
   logic ubtb_hit;
+  logic ubtb_veto;
+  logic s0_hit;  // a micro-BTB hit that the S1 direction table does not veto
 
   assign s0_pc = boot_q ? boot_addr_q : pc_q;
   assign s0_asid_hash = ctx_asid_hash_q;
   assign tables_swept = group_closed(sweep_i, GRP_BTB) || group_closed(sweep_i, GRP_BIM);
   assign ubtb_hit = ubtb_resp_i.hit && !boot_q;
+  assign s0_hit = ubtb_hit && !ubtb_veto;
 
   assign ubtb_lookup_o = '{valid: !boot_q, pc: pc_q, priv: ctx_priv_q, asid_hash: s0_asid_hash};
   assign s0_blk_o = '{valid: 1'b1, pc: s0_pc, priv: ctx_priv_q, asid_hash: s0_asid_hash};
@@ -221,6 +228,33 @@ module bkw_pred_pipe
           idx: s1_dir_index(s0_pc, spec_i.path, spec_i.imli),
           tag: s1_dir_tag(s0_pc)
       };
+
+  // MICRO-BTB VETO
+  // The veto read is indexed with the registered path and IMLI count, so the back-end repair
+  // stays off the next-PC loop. Only in the cycle after a back-end redirect does the state
+  // differ from S0's, and the read is turned off then. It leaves out s0_fire and the stalls as
+  // well, because a block that does not fire uses no prediction. The boot cycle, which has no
+  // micro-BTB hit, reads at pc_q as the lookup does.
+  logic       repair_pending_q;
+  logic [1:0] veto_slot;  // the table calls this slot not taken on a stable entry
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_pending_q <= 1'b0;
+    end else begin
+      repair_pending_q <= be_valid;
+    end
+  end
+
+  assign veto_rd_o = '{
+          valid: !repair_pending_q && !tables_swept,
+          idx: s1_dir_index(pc_q, path_reg_i, imli_reg_i),
+          tag: s1_dir_tag(pc_q)
+      };
+
+  assign veto_slot = (veto_resp_i.hit && veto_resp_i.stable && !group_closed(sweep_i, GRP_TAGE)) ?
+      ~veto_resp_i.dir : 2'b00;
+  assign ubtb_veto = (ubtb_resp_i.br_type == BR_COND) && veto_slot[ubtb_resp_i.taken_slot];
 
   logic s0_sc_read;
 
@@ -266,9 +300,15 @@ module bkw_pred_pipe
   // only the hit's type picks it.
   assign s0_hit_target = (ubtb_resp_i.br_type == BR_RET) ? ras_s0_addr_i : ubtb_resp_i.target;
 
+  // A vetoed hit clears the IMLI count as a matching entry with a low counter does. The
+  // micro-BTB gives imli_inc for hits only, so the term is zero for every other miss.
+  logic s0_miss_clear;
+
+  assign s0_miss_clear = ubtb_resp_i.imli_clear || ubtb_resp_i.imli_inc;
+
   always_comb begin
     s0_pred = '0;
-    if (ubtb_hit) begin
+    if (s0_hit) begin
       s0_pred.taken = 1'b1;
       s0_pred.taken_slot = ubtb_resp_i.taken_slot;
       s0_pred.end_off = ubtb_resp_i.end_off;
@@ -287,8 +327,8 @@ module bkw_pred_pipe
     end else begin
       s0_pred.end_off = '1;
       s0_pred.target = s0_fall_through;
-      s0_pred.op.valid = ubtb_resp_i.imli_clear;
-      s0_pred.op.imli_clear = ubtb_resp_i.imli_clear;
+      s0_pred.op.valid = s0_miss_clear;
+      s0_pred.op.imli_clear = s0_miss_clear;
     end
   end
 
@@ -719,7 +759,7 @@ module bkw_pred_pipe
           oh: group_closed(sweep_i, GRP_SC) ? '0 : imli_oh_i,
           ind_read: s0_ind_read,
           pred: s0_pred,
-          ubtb_type: ubtb_hit ? ubtb_resp_i.br_type : BR_NONE,
+          ubtb_type: s0_hit ? ubtb_resp_i.br_type : BR_NONE,
           dir_idx: s1_dir_rd_o.idx,
           dir_tag: s1_dir_rd_o.tag,
           dir_table: s1_dir_resp_i,
@@ -827,6 +867,16 @@ module bkw_pred_pipe
   a_s1_ind_provider :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && s1_ind_hit && !s1_base_hit |-> ind_s1_i.provider != '0);
+
+  a_veto_same_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !boot_q && !repair_pending_q |-> veto_rd_o.idx == s1_dir_rd_o.idx &&
+        veto_rd_o.tag == s1_dir_rd_o.tag);
+
+  a_veto_cond_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ubtb_hit && !s0_hit |-> ubtb_resp_i.br_type == BR_COND &&
+        veto_resp_i.hit && veto_resp_i.stable);
 
   a_s0_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
