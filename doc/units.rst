@@ -16,7 +16,7 @@ Units
    * - ``bkw_ubtb``
      - 32-entry fully associative micro-BTB with direction counters and not-recently-used replacement, looked up in S0 and trained from S2
    * - ``bkw_s1_dir``
-     - 256-entry S1 direction table in flops, read in S0 and written by every block that S2 writes
+     - 1,024-entry S1 direction table in flops with a stable bit per entry, read twice in S0 (for S1 and for the veto of a micro-BTB hit) and written by every block that S2 writes
    * - ``bkw_btb``, ``bkw_btb_train``
      - main BTB lookup and slot selection, and its training rule
    * - ``bkw_bimodal``, ``bkw_bim_train``
@@ -81,6 +81,10 @@ Connections
      - ``bkw_s1_dir_rd_t``, ``bkw_s1_dir_resp_t``
      - pipe, s1_dir
      - combinational S0 read at the block's index and tag, valid with ``early_rd``. S1 keeps the result in its payload
+   * - ``veto_rd``, ``veto_resp``
+     - ``bkw_s1_dir_rd_t``, ``bkw_s1_dir_resp_t``
+     - pipe, s1_dir
+     - combinational S0 read for the micro-BTB veto, at ``pc_q`` with the registered path and IMLI count. Valid unless the BTB or bimodal group is closed or a back-end repair is pending, whether S0 fires or not
    * - ``s1_dir_wr``
      - ``bkw_s1_dir_wr_t``
      - pipe, s1_dir
@@ -100,7 +104,11 @@ Connections
    * - ``spec``, ``leave``
      - ``bkw_spec_t``, ``bkw_leave_t``
      - hist, pipe
-     - registered speculative state and the bits leaving at its pointer
+     - speculative state with a pending back-end repair applied, and the bits leaving at its pointer
+   * - ``path_reg``, ``imli_reg``
+     - ``path_t``, ``imli_t``
+     - hist, pipe
+     - path history and IMLI counter of the state register, without the pending repair, for the veto read
    * - ``ftq_wr``
      - ``bkw_ftq_wr_t``
      - pipe, ftq
@@ -217,7 +225,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``veto_rd_o``, ``veto_resp_i``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``path_reg_i``, ``imli_reg_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 
@@ -225,7 +233,7 @@ Ports of each unit
 
 ``bkw_ubtb``: ``lookup_i``, ``resp_o``, ``train_i``, ``sweep_i``. ``resp_o.hit`` is set for a matching entry whose counter is 2 or 3. For a matching entry with counter 0 or 1, ``resp_o.imli_clear`` gives the fall-through block's operation, and the other fields show the entry but are not used. Every cycle of a sweep of the BTB group invalidates every entry, or for a flush by ASID the entries with a matching ASID hash, at the end of the cycle, so a lookup in the first cycle can still hit. A registered training that would write such an entry is dropped, and a training offered in the last sweep cycle lands after the sweep.
 
-``bkw_s1_dir``: ``rd_i``, ``resp_o`` (combinational, directions zero without a hit), ``wr_i`` (registered, written at the end of the next cycle), ``sweep_i``. Every cycle of a sweep of the BTB group, a flush by ASID included, clears every valid bit, and the registered write of that cycle is dropped.
+``bkw_s1_dir``: ``rd_i``, ``resp_o``, ``veto_rd_i``, ``veto_resp_o`` (two combinational reads, directions and stable bit zero without a hit), ``wr_i`` (registered, written at the end of the next cycle), ``sweep_i``. The registered write sets the entry's stable bit when it finds the entry valid with the same tag and directions, and clears it otherwise. Every cycle of a sweep of the BTB group, a flush by ASID included, clears every valid bit, and the registered write of that cycle is dropped.
 
 ``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
@@ -239,7 +247,7 @@ Ports of each unit
 
 ``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps, of which the stack takes the valid bit and the operation), ``upd_src_i`` (the stage whose state is the base of ``upd_i``), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``s2_snap_i``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
 
-``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o``, ``leave_o``.
+``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o`` (with the repair applied), ``path_reg_o``, ``imli_reg_o`` (of the register, without it), ``leave_o``.
 
 ``bkw_ftq``: ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block), ``commit_ptr_o``, ``train_ptr_o``, ``alloc_ptr_o``. Between writes ``wr_i`` still shows the S2 block.
 

@@ -70,9 +70,11 @@ Software does not address the unit. It is controlled through the maintenance por
 | IMLI outcome history | 256 entries of 1 bit | 256 |
 | indirect | base 64 entries of 27 bits, four tagged tables of 64 entries of 37 bits, region table 16 entries of 18 bits | 11,488 |
 | return stack | 64 speculative entries of 50 bits, 32 committed entries of 38 bits (path state, outside the plan's table budget) | 4,416 |
+| S1 direction table | 1,024 entries of 12 bits: valid 1, tag 8, directions 2, stable 1 (outside the plan's table budget, because it copies S2's own final directions) | 12,288 |
 | total of the tables | | 392,672 (47.9 KB) |
+| total with the return stack and the S1 direction table | | 409,376 (50.0 KB) |
 
-The tagged indirect entries carry a valid bit that the plan did not have, which adds 256 bits (target note). The corrector, the outcome history, the indirect tables and the return stack are below the macro threshold and are built from flops. The FTQ, with 48 entries of 1,118 bits (53,664 flops), is not part of the table budget. Of each entry, the corrector's metadata takes 33 bits, the indirect metadata 6 bits, and the checkpoint 16 bits of j-1 vector and 18 bits of return-stack pointers.
+The tagged indirect entries carry a valid bit that the plan did not have, which adds 256 bits (target note). The corrector, the outcome history, the indirect tables and the return stack are below the macro threshold and are built from flops. The S1 direction table is above it and is built from flops too, because S0 reads it twice in the cycle of the lookup. The FTQ, with 48 entries of 1,118 bits (53,664 flops), is not part of the table budget. Of each entry, the corrector's metadata takes 33 bits, the indirect metadata 6 bits, and the checkpoint 16 bits of j-1 vector and 18 bits of return-stack pointers.
 
 ## Build and test
 
