@@ -2288,12 +2288,13 @@ package bkw_tb_pkg;
   localparam int NumReasons = 7;
 
   // What the veto read gave a micro-BTB hit of type BR_COND whose entry holds its taken slot
-  // not taken. An unstable entry vetoes nothing, and neither does a stable one in the cycle
-  // after a back-end redirect.
+  // not taken. An unstable entry vetoes nothing, and neither does a stable one while the TAGE
+  // group is closed or in the cycle after a back-end redirect.
   typedef enum int {
     VETO_NONE,
     VETO_APPLIED,
     VETO_UNSTABLE,
+    VETO_CLOSED,
     VETO_BLIND
   } veto_e;
 
@@ -2372,6 +2373,7 @@ package bkw_tb_pkg;
     longint vetoes_overturned = 0;  // S2 took the block at the vetoed branch
     longint vetoes_taken_elsewhere = 0;  // S2 took the block at another branch
     longint vetoes_unstable = 0;
+    longint vetoes_closed = 0;
     longint vetoes_blind = 0;
     longint s5_blocks = 0;
     longint s5_bubbles = 0;
@@ -2497,10 +2499,10 @@ package bkw_tb_pkg;
 
       // Veto of a conditional micro-BTB hit, which then predicts as a weak entry does
       veto = VETO_NONE;
-      if (view.hit && view.entry.br_type == BR_COND && read.tage_open && table_match &&
+      if (view.hit && view.entry.br_type == BR_COND && table_match &&
           !table_entry.dir[view.entry.taken_slot])
-        veto = !table_entry.stable ? VETO_UNSTABLE : read.after_redirect ? VETO_BLIND :
-            VETO_APPLIED;
+        veto = !table_entry.stable ? VETO_UNSTABLE : !read.tage_open ? VETO_CLOSED :
+            read.after_redirect ? VETO_BLIND : VETO_APPLIED;
       if (veto == VETO_APPLIED) begin
         view.hit = 1'b0;
         view.weak_match = 1'b1;
@@ -2650,6 +2652,7 @@ package bkw_tb_pkg;
           else vetoes_taken_elsewhere++;
         end
         VETO_UNSTABLE: vetoes_unstable++;
+        VETO_CLOSED: vetoes_closed++;
         VETO_BLIND: vetoes_blind++;
         default: ;
       endcase
@@ -2767,6 +2770,7 @@ package bkw_tb_pkg;
       $display("METRIC ubtb_vetoes_overturned %0d", vetoes_overturned);
       $display("METRIC ubtb_vetoes_taken_elsewhere %0d", vetoes_taken_elsewhere);
       $display("METRIC ubtb_vetoes_withheld_unstable %0d", vetoes_unstable);
+      $display("METRIC ubtb_vetoes_withheld_group_closed %0d", vetoes_closed);
       $display("METRIC ubtb_vetoes_withheld_after_redirect %0d", vetoes_blind);
       $display("METRIC s1_table_stable_writes %0d", s1_dir.stable_writes);
       $display("METRIC s1_table_hits %0d", s1_table_hits);
