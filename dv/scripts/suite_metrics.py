@@ -115,9 +115,10 @@ def main():
               + f" {row['s2_override_to_taken']:9.0f} {row['s2_override_to_not_taken']:12.0f}")
     print()
 
-    print("Vetoed micro-BTB hits of blocks followed from their read: S2 confirmed (not taken), "
-          "overturned (taken at the vetoed branch) or taken elsewhere, and hits whose entry held "
-          "a not-taken direction without a veto")
+    print("Vetoed micro-BTB hits of the blocks whose reads the bubble check followed, which S2 "
+          "confirmed (not taken), overturned (taken at the vetoed branch) or took at another "
+          "branch, and the hits that an unstable entry or the cycle after a back-end redirect "
+          "kept from a veto")
     print(f"{'trace':16} {'vetoes':>8} {'confirmed':>10} {'overturned':>10} {'elsewhere':>10} "
           f"{'unstable':>9} {'blind':>6}")
     for name in TRACES + ["suite"]:
