@@ -101,16 +101,14 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | target (requirement) | measured | make target |
 |---|---|---|
 | predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests of the last full run. Of the three tests added since, top_maint_held and top_ras_read_timing report none, and top_triple_redirect reports its late restarts (known issues) | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | missed: 0.74 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.64 to 0.89). The bubbles after taken blocks alone give 0.38 (per trace 0.27 to 0.45) | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 49 top-level tests, no block over its bound | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.18), met on the other four traces (0.94 to 1.01) | `make test` |
 | first prediction after a mispredict in the next cycle, return stack restored | missed: S0 restarts a cycle late in 30 of 1,544 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.26 over the trace suite (per trace 0.03 to 0.33) | `make test` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,056 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | predictions and table writes agree with the reference model | 0 mismatches in all 51 top-level tests | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | missed: 0.64 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.42 to 0.76). The bubbles after taken blocks alone give 0.28 (per trace 0.18 to 0.41). S2 overrides give 0.52 of the 0.64 and S1 overrides 0.11 | `make test`, `make suite-metrics` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall in all 51 top-level tests (451,383 taken and 206,818 not-taken blocks), against models of the micro-BTB and the S1 direction table that follow every entry. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.55 over the trace suite with the micro-BTB veto, counting every bubble after any block against the taken blocks (per trace 0.31 to 0.72). The bubbles after taken blocks alone give 0.27 (per trace 0.15 to 0.31). S2 overrides give 0.43 of the 0.55 and S1 overrides 0.11 | `make test`, `make suite-metrics` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall in the 19 top-level tests run after the veto was merged (the five trace tests, top_random_1 to 3, top_loop_exit, top_tight_loop, top_short_loops, top_stable_switch, top_s5_ubtb_keep, top_maint_flush_asid, top_random_pm_1, top_pwr_inflight, top_r9, top_reset_mid and top_loop_veto), 212,973 taken and 95,225 not-taken blocks, against models of the micro-BTB with its veto and of the S1 direction table with its stable bit that follow every entry. A vetoed hit counts as a micro-BTB miss. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the model, over 13,984 vetoed hits. The other 37 top-level tests were not run after the veto | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace | missed on dispatch (1.23), met on the other four traces (0.94 to 1.04) | `make test` |
 | first prediction after a mispredict in the next cycle, return stack restored | no late restart in any test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
@@ -118,8 +116,6 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | predictions and table writes agree with the reference model | 0 mismatches in all 49 top-level tests before the BTB replacement change. After it, 0 mismatches in the five full trace runs, trace_dispatch, trace_random_branches, top_full_window and top_random_1, and the other top-level tests were not run again | `make test`, `make test-full` |
-| bubbles per taken branch, suite average at most 0.6 | missed: 0.74 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.64 to 0.89). The bubbles after taken blocks alone give 0.38 (per trace 0.27 to 0.45) | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every taken block without a stall in all 49 top-level tests, no block over its bound | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | met: dispatch 1.011, the other four traces 0.967 to 1.008, suite 37.72 MPKI | `make test-full` |
 | the same ratio on the cut runs of CI | met: dispatch 1.01, random_branches 0.98, and nested_loops, outer_history and recursion 0.97 to 1.01 from the runs before the change, which their figures equal because no BTB set of theirs ever fills | `make test` |
 | first prediction after a mispredict in the next cycle, return stack restored | no late restart in any test, and the return-stack state compared after every back-end redirect | `make test` |
@@ -149,23 +145,32 @@ The dispatch and random_branches rows come from runs after the BTB replacement c
 
 The immediate-training model leaves untrained the trace records that the design could not train during its post-reset sweep (prediction note, Accuracy baseline). The column without IMLI comes from the same model with the IMLI-SIC and IMLI-OH counters left out of the sum and out of training. Over the suite the design gives 38.1 conditional MPKI. Return and indirect MPKI count mispredicted returns and indirect jumps and calls, with the immediate-training model's figure in parentheses. In that model every call is trained before the next block, so no speculative entry is live and returns come from the committed array alone. The bubble column counts the bubbles after every block against the taken blocks, as the suite figure above does.
 
-`make suite-metrics` prints the suite figures from the logs of the last `make test`, which prints them too. The bubbles by cause and the S2 overrides by reason below come from it. A cause's figure counts the bubbles after the blocks of that cause against all taken blocks, and an override's reason is taken from the first slot at which S1 and S2 differ.
+`make suite-metrics` prints the suite figures from the logs of the last `make test`, which prints them too. The bubbles by cause, the S2 overrides by reason and the vetoes below come from it, for the trace tests run after the veto was merged. A cause's figure counts the bubbles after the blocks of that cause against all taken blocks, and an override's reason is taken from the first slot at which S1 and S2 differ. An override counts against a vetoed hit when S1 took the S1 table's direction for the branch whose micro-BTB hit was vetoed and TAGE turned it.
 
-| trace | micro-BTB | S1 override | S2 override | stalled | S2 overrides: TAGE against the micro-BTB keep rule | TAGE against bimodal | TAGE against the S1 table | corrector | indirect target | to not taken |
-|---|---|---|---|---|---|---|---|---|---|---|
-| nested_loops | 0.000 | 0.059 | 0.696 | 0.002 | 5,284 | 618 | 396 | 2,163 | 0 | 5,426 |
-| outer_history | 0.000 | 0.067 | 0.635 | 0.000 | 4,253 | 331 | 794 | 1,267 | 0 | 4,969 |
-| recursion | 0.000 | 0.162 | 0.472 | 0.001 | 1,229 | 235 | 631 | 109 | 0 | 1,689 |
-| dispatch | 0.000 | 0.216 | 0.185 | 0.015 | 497 | 1,689 | 228 | 197 | 0 | 2,505 |
-| random_branches | 0.000 | 0.067 | 0.663 | 0.012 | 5,682 | 1,077 | 909 | 2,802 | 0 | 5,178 |
-| suite | 0.000 | 0.114 | 0.520 | 0.008 | 16,945 | 3,950 | 2,958 | 6,538 | 0 | 19,767 |
+| trace | micro-BTB | S1 override | S2 override | stalled | S2 overrides: TAGE against the micro-BTB keep rule | TAGE against a vetoed hit | TAGE against bimodal | TAGE against the S1 table | corrector | indirect target | to not taken |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| nested_loops | 0.000 | 0.060 | 0.660 | 0.001 | 4,717 | 114 | 491 | 323 | 2,539 | 0 | 5,073 |
+| outer_history | 0.000 | 0.080 | 0.619 | 0.000 | 3,100 | 509 | 338 | 973 | 1,509 | 0 | 3,837 |
+| recursion | 0.000 | 0.170 | 0.268 | 0.001 | 592 | 13 | 152 | 486 | 111 | 0 | 930 |
+| dispatch | 0.000 | 0.210 | 0.081 | 0.019 | 320 | 17 | 155 | 493 | 264 | 0 | 978 |
+| random_branches | 0.000 | 0.047 | 0.551 | 0.006 | 3,778 | 397 | 1,009 | 791 | 2,506 | 0 | 4,516 |
+| suite | 0.000 | 0.112 | 0.430 | 0.007 | 12,507 | 1,050 | 2,145 | 3,066 | 6,929 | 0 | 15,334 |
+
+A vetoed hit is confirmed when S2 writes the block not taken and overturned when S2 takes the vetoed branch. The last two columns count the hits whose entry held the branch not taken but vetoed nothing, because the entry was not stable or because the read came in the cycle after a back-end redirect.
+
+| trace | vetoed hits | confirmed | overturned | taken at another branch | not vetoed, entry not stable | not vetoed, after a redirect |
+|---|---|---|---|---|---|---|
+| nested_loops | 499 | 235 | 177 | 87 | 1,898 | 41 |
+| outer_history | 2,529 | 1,459 | 834 | 236 | 2,648 | 103 |
+| recursion | 1,153 | 1,110 | 37 | 6 | 310 | 1 |
+| dispatch | 329 | 299 | 17 | 13 | 139 | 0 |
+| random_branches | 950 | 208 | 488 | 254 | 2,989 | 65 |
+| suite | 5,460 | 3,311 | 1,553 | 596 | 7,984 | 210 |
 
 ## Known issues
 
 Each line is a missed target or a weakness found by a test, a probe or by reasoning.
 
-- Bubbles per taken branch miss the 0.6 target over the suite (0.74) when every bubble after any block is counted against the taken blocks. Most of them follow S2 overrides, by TAGE, the corrector or the tagged indirect target, which cost two bubbles, and many follow overrides that turn a block to not taken. Counted after taken blocks only the figure is 0.38. The testbench's partner models draw their random numbers differently since the maintenance and power partners were added, and the same traces now run with fewer wrong-path blocks and more cycles with a full FTQ, so the figure cannot be compared with earlier runs.
-- The tagged indirect tables are read as late tables, so a correct tagged target that differs from the base target costs two bubbles (dispatch: 3,668 taken blocks overridden in S2). Reading them with the early tables would let S1 take the tagged target for one bubble. It is not built.
 - The MPKI target is judged on the full trace runs of `make test-full`, where every trace meets it since BTB replacement follows the branch offset (dispatch 1.011, the others 0.967 to 1.008). The TAGE allocation choice still comes from an LFSR that steps per attempt, so the unit and the immediate-training model allocate differently once their attempts drift apart. This is the largest class of the mispredicts that only the unit makes (`+branch_report`), and the baseline moves by several percent over LFSR seeds (recursion 9.39 to 10.26 MPKI, outer_history 70.19 to 73.17). A rule that picks the table by the parity of the first candidate's row index was built and measured, and it cost outer_history 3.1% and recursion 3.8% MPKI, so it was left out (direction note, Allocation choice).
 - The offset rule of BTB replacement makes two returns of dispatch's four-function window share a victim way, and they evict each other on every pass. Return MPKI on the full dispatch run rose from 1.68 to 4.33 (immediate-training model 2.95 to 6.90), while its conditional MPKI fell from 2.09 to 1.05 and the suite's from 39.66 to 37.72 (`make test-full`).
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
@@ -181,8 +186,9 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
 - The corrector and indirect tables are flops. Their simulation model turns the contents to X at the first clock edge after parking starts, and because the groups' clocks are stopped while parked, that edge is the first cycle of the wake sweep. A read in a parked cycle before it would still see the old contents, but it would register nothing with the clock stopped, and the model reports any write to a parked group. The reduced-mode tests pass with the loss modelled, so no stage read lost contents before the wake sweep rewrote them.
 - The return stack is read by S1 in the cycle it fires, and top_ras_read_timing checks that timing with 28 return slots whose address would differ if the stack were read a cycle later. The corrector's threshold is also read in the cycle S1 fires, but no test tells that timing apart, because at most two threshold flags per test would change if it were read a cycle later.
-- The bubble check takes S1's return and indirect targets from the design's `ras_s1_addr` and `ind_base` nets, and the model takes the cycle in which S1 fires from `s1_fire`. A wrong S1 fire cycle in the design would not be seen by these checks.
-- Bubbles per taken branch miss the 0.6 target over the suite (0.64) when every bubble after any block is counted against the taken blocks, and give 0.28 counted after taken blocks only. S2 overrides cost 0.52 of the 0.64. Of the 30,391 S2 overrides of the suite, 16,945 turn a block whose micro-BTB hit the BTB confirmed, so the keep rule held S1 to the micro-BTB's taken direction and TAGE turned the block in S2, mostly to not taken at a loop exit. The figure was 0.74 before the micro-BTB's direction counter, the S1 direction table and the early read of the tagged indirect tables, with the same partner models.
+- Bubbles per taken branch meet the 0.6 target over the suite (0.55) with the micro-BTB veto, but nested_loops (0.72), outer_history (0.70) and random_branches (0.61) miss it alone. S2 overrides still cost 0.43 of the 0.55. Of the 25,697 S2 overrides of the suite, 12,507 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped, mostly to not taken at a loop exit. Before the veto the figures were 0.64 and 16,945 of 30,391. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 1,553 of the 5,460 vetoes on the traces (random_branches 488 of 950), and 1,050 of these overrides are counted against the vetoed hit. A stable entry needs two equal writes in one context, so 7,984 hits met an entry that held their branch not taken without a veto.
+- The veto is checked through S0's next PC and the S1 and S2 redirects of each block, not through the veto read itself, which the testbench does not watch. Copies of the bubble check that veto on an unstable entry, in the cycle after a back-end redirect, or while the TAGE group is closed each failed against the design (top_loop_veto and top_short_loops, top_random_1 and top_short_loops, top_pwr_inflight and top_random_pm_1). top_loop_veto checks 1,617 exits of its constant loop after two clean runs, each vetoed and without a bubble, and 1,418 taken blocks of its triangular loop whose entry held the last run's one-off exit, each without a bubble. Its loops keep the path history at zero, so the S1 direction table tells their iterations apart by the IMLI count alone, and it depends on TAGE predicting the triangular loop's exits, because the table learns only the directions that S2 writes.
+- The trace tests run after the veto was merged gave MPKI ratios of 1.025 (nested_loops), 0.985 (outer_history), 1.042 (recursion), 1.034 (dispatch) and 0.968 (random_branches) in `make test`. recursion runs to its end there and misses the 4% target. `make test-full` was not run after the veto.
 - The MPKI ratio to the immediate-training model misses the 4% target on dispatch (1.23, 154 against 125 mispredicted conditional branches in 60,000 instructions), and recursion is at the limit (1.038). The few conditional branches of dispatch make the ratio sensitive. The same trace gave 1.18 before the bubble changes and 1.06 in a run before the maintenance changes, with other timing. The differences are training delay and allocation randomness, and earlier runs showed that the allocation LFSR seed alone moves the immediate-training model's MPKI on recursion between 9.0 and 11.0.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose). The baseline does not model those events. The target applies to the trace suite.
 - Tagged writes meet the 0.3 target over the trace suite (0.28), but not on nested_loops (0.34), outer_history (0.32) and random_branches (0.34) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
