@@ -2196,6 +2196,7 @@ package bkw_tb_pkg;
     logic                 valid;
     logic [S1DirTagW-1:0] tag;
     logic [1:0]           dir;
+    logic                 stable;  // the last write found the same tag and directions
   } s1_dir_entry_t;
 
   typedef struct {
@@ -2211,6 +2212,7 @@ package bkw_tb_pkg;
     bit pending = 0;
     int pending_idx;
     s1_dir_entry_t pending_entry;
+    longint stable_writes = 0;
 
     function new();
       reset();
@@ -2234,16 +2236,23 @@ package bkw_tb_pkg;
       return entry[idx];
     endfunction
 
+    // The stable bit compares the landing write with the entry as it is when the write lands
     function void end_cycle(bkw_sweep_t sweep, bit write, bkw_ftq_entry_t written, int cycle);
       bit swept = sweep.active[GRP_BTB];
-      if (pending && !swept) set(pending_idx, pending_entry, cycle);
+      if (pending && !swept) begin
+        s1_dir_entry_t present = entry[pending_idx];
+        pending_entry.stable = present.valid && present.tag == pending_entry.tag &&
+            present.dir == pending_entry.dir;
+        if (pending_entry.stable) stable_writes++;
+        set(pending_idx, pending_entry, cycle);
+      end
       if (swept) foreach (entry[k]) if (entry[k].valid) set(k, '0, cycle);
       pending = write;
       pending_idx = int'(s1_dir_index(written.block.start_pc, written.ckpt.path,
                                       written.ckpt.imli));
+      pending_entry = '0;
       pending_entry.valid = 1'b1;
       pending_entry.tag = s1_dir_tag(written.block.start_pc);
-      pending_entry.dir = '0;
       if (written.block.taken) pending_entry.dir[written.block.taken_slot] = 1'b1;
       while (undo.size() > 0 && undo[0].cycle < cycle - Keep) void'(undo.pop_front());
     endfunction
@@ -2271,21 +2280,35 @@ package bkw_tb_pkg;
     REASON_TAGE_VS_BIMODAL,
     REASON_TAGE_VS_S1_TABLE,
     REASON_TAGE_VS_UBTB_KEEP,
+    REASON_TAGE_VS_VETO,
     REASON_CORRECTOR,
     REASON_INDIRECT,
     REASON_OTHER
   } reason_e;
-  localparam int NumReasons = 6;
+  localparam int NumReasons = 7;
+
+  // What the veto read gave a micro-BTB hit of type BR_COND whose entry holds its taken slot
+  // not taken. An unstable entry vetoes nothing, and neither does a stable one while the TAGE
+  // group is closed or in the cycle after a back-end redirect.
+  typedef enum int {
+    VETO_NONE,
+    VETO_APPLIED,
+    VETO_UNSTABLE,
+    VETO_CLOSED,
+    VETO_BLIND
+  } veto_e;
 
   typedef struct packed {
     logic        rd_valid;
     bkw_rd_req_t rd;
-    ubtb_view_t  ubtb;         // S0's micro-BTB lookup in this cycle
+    ubtb_view_t  ubtb;            // S0's micro-BTB lookup in this cycle
     int          cycle;
-    longint      model_cycle;  // the same cycle as the reference model counts it
+    longint      model_cycle;     // the same cycle as the reference model counts it
     logic        s1_redirect;
     logic        s2_redirect;
     logic        disturbed;
+    logic        tage_open;
+    logic        after_redirect;  // a back-end redirect in the cycle before
   } bkw_cycle_view_t;
 
   class bkw_bubble_check;
@@ -2294,6 +2317,7 @@ package bkw_tb_pkg;
     bkw_s1_dir_shadow s1_dir;
     bkw_ref_pkg::bkw_ref_model model;  // the monitor's model, set by the testbench
     bkw_cycle_view_t history[$];  // newest last
+    bit last_be_redirect = 0;
     string test_name;
 
     // block whose gap is open
@@ -2311,6 +2335,9 @@ package bkw_tb_pkg;
     logic [1:0] open_redirects;  // seen S1 and S2 redirects
     logic [1:0] open_warranted;  // expected S1 and S2 redirects
     bkw_stage_pred_t open_pred[3];  // S0, S1 and S2
+    bkw_spec_t open_ckpt;
+    veto_e open_veto;
+    bit open_hit_right;  // S0 hit the micro-BTB and S2 wrote its prediction
 
     // last block whose gap closed, for the directed tests
     bit closed_now = 0;
@@ -2318,6 +2345,9 @@ package bkw_tb_pkg;
     cause_e closed_cause;
     int closed_gap;
     int closed_cycle;
+    bkw_spec_t closed_ckpt;
+    veto_e closed_veto;
+    bit closed_hit_right;
 
     // results
     longint taken[NumCauses];
@@ -2338,6 +2368,13 @@ package bkw_tb_pkg;
     longint s1_table_hits = 0;
     longint s1_table_used = 0;
     longint keep_rule = 0;
+    longint vetoes = 0;
+    longint vetoes_confirmed = 0;  // S2 wrote the block not taken
+    longint vetoes_overturned = 0;  // S2 took the block at the vetoed branch
+    longint vetoes_taken_elsewhere = 0;  // S2 took the block at another branch
+    longint vetoes_unstable = 0;
+    longint vetoes_closed = 0;
+    longint vetoes_blind = 0;
     longint s5_blocks = 0;
     longint s5_bubbles = 0;
     int cases_left = 25;
@@ -2374,6 +2411,7 @@ package bkw_tb_pkg;
         REASON_TAGE_VS_BIMODAL: return "tage_vs_bimodal";
         REASON_TAGE_VS_S1_TABLE: return "tage_vs_s1_table";
         REASON_TAGE_VS_UBTB_KEEP: return "tage_vs_ubtb_keep";
+        REASON_TAGE_VS_VETO: return "tage_vs_veto";
         REASON_CORRECTOR: return "corrector";
         REASON_INDIRECT: return "indirect";
         default: return "other";
@@ -2383,6 +2421,7 @@ package bkw_tb_pkg;
     function void reset();
       if (open) close(CAUSE_OTHER, 0);
       history.delete();
+      last_be_redirect = 0;
       ubtb.reset();
       s1_dir.reset();
     endfunction
@@ -2399,6 +2438,9 @@ package bkw_tb_pkg;
       now.s2_redirect = seen.s2_redirect;
       now.disturbed = seen.stall_early || seen.stall_late || full || seen.sweeping ||
           seen.be_redirect.valid;
+      now.tage_open = !group_closed(seen.sweep, GRP_TAGE);
+      now.after_redirect = last_be_redirect;
+      last_be_redirect = seen.be_redirect.valid;
       history.push_back(now);
       if (history.size() > 3) void'(history.pop_front());
       if (now.ubtb.hit) ubtb_hits++;
@@ -2431,20 +2473,40 @@ package bkw_tb_pkg;
       closed_cause = cause;
       closed_gap = gap;
       closed_cycle = open_cycle;
+      closed_ckpt = open_ckpt;
+      closed_veto = open_veto;
+      closed_hit_right = open_hit_right;
     endfunction
 
     // Expected S0, S1 and S2 predictions of a written block. S0 read it in the cycle of read
-    // and S1 fired it in the cycle of held. S2's taken target is the written one.
+    // and S1 fired it in the cycle of held. S2's taken target is the written one. The veto
+    // read and the S1 read of the direction table share one entry, which S0 read in the cycle
+    // of read with the block's snapshot.
     function void expect_preds(bkw_ftq_entry_t entry, bkw_cycle_view_t read, bkw_cycle_view_t held,
                                output bkw_stage_pred_t pred[3], output bit keep,
-                               output s1_source_e source[2]);
+                               output s1_source_e source[2], output veto_e veto);
       bkw_block_t block = entry.block;
       ubtb_view_t view = read.ubtb;
       logic [1:0] dir;
       bkw_ind_meta_t ind;
       s1_dir_entry_t table_entry;
+      bit table_match;
       bit table_hit;
       vaddr_t ret_addr = model.targets.ras_addr(entry.ckpt.ras, read.model_cycle);
+      table_entry = s1_dir.read_at(int'(s1_dir_index(block.start_pc, entry.ckpt.path,
+                                                     entry.ckpt.imli)), read.cycle);
+      table_match = table_entry.valid && table_entry.tag == s1_dir_tag(block.start_pc);
+
+      // Veto of a conditional micro-BTB hit, which then predicts as a weak entry does
+      veto = VETO_NONE;
+      if (view.hit && view.entry.br_type == BR_COND && table_match &&
+          !table_entry.dir[view.entry.taken_slot])
+        veto = !table_entry.stable ? VETO_UNSTABLE : !read.tage_open ? VETO_CLOSED :
+            read.after_redirect ? VETO_BLIND : VETO_APPLIED;
+      if (veto == VETO_APPLIED) begin
+        view.hit = 1'b0;
+        view.weak_match = 1'b1;
+      end
       pred[0] = ubtb_pred(block.start_pc, view, ret_addr);
 
       // S1's return and indirect targets, by the model's rules and its copies of the tables
@@ -2458,10 +2520,7 @@ package bkw_tb_pkg;
       if (view.hit && block.slot[i].valid && block.slot[i].off == view.entry.end_off &&
           block.slot[i].br_type == view.entry.br_type && block.slot[i].target == pred[0].target)
         keep = 1;
-      table_entry = s1_dir.read_at(int'(s1_dir_index(block.start_pc, entry.ckpt.path,
-                                                     entry.ckpt.imli)), read.cycle);
-      table_hit = entry.meta.tage.read && table_entry.valid &&
-          table_entry.tag == s1_dir_tag(block.start_pc);
+      table_hit = entry.meta.tage.read && table_match;
       for (int i = 0; i < 2; i++) begin
         if (keep && block.slot[i].off <= view.entry.end_off) begin
           dir[i] = block.slot[i].off == view.entry.end_off;
@@ -2486,7 +2545,7 @@ package bkw_tb_pkg;
 
     // First slot at which S1 and S2 part, and where S2's direction came from
     function reason_e override_reason(bkw_ftq_entry_t entry, bkw_stage_pred_t pred[3],
-                                      s1_source_e source[2]);
+                                      s1_source_e source[2], veto_e veto, off_t vetoed_off);
       bkw_block_t block = entry.block;
       for (int i = 0; i < 2; i++) begin
         bkw_slot_t slot = block.slot[i];
@@ -2501,6 +2560,8 @@ package bkw_tb_pkg;
           if (!entry.meta.tage.read) return REASON_OTHER;
           if (sc.used && sc.above && !sc.sum[ScSumW-1] != tage_dir && s2_dir != tage_dir)
             return REASON_CORRECTOR;
+          if (veto == VETO_APPLIED && source[i] == S1_FROM_TABLE && slot.off == vetoed_off)
+            return REASON_TAGE_VS_VETO;
           case (source[i])
             S1_FROM_UBTB: return REASON_TAGE_VS_UBTB_KEEP;
             S1_FROM_TABLE: return REASON_TAGE_VS_S1_TABLE;
@@ -2526,16 +2587,20 @@ package bkw_tb_pkg;
       bkw_block_t block = entry.block;
       bkw_stage_pred_t pred[3];
       s1_source_e source[2];
+      veto_e veto;
       bit keep;
 
       open = 1;
       open_cycle = cycle;
       open_block = block;
+      open_ckpt = entry.ckpt;
       open_gap = 0;
       open_disturbed = read.disturbed || next.disturbed || now.disturbed;
       open_unknown = 0;
       open_why = "";
       open_s5 = 0;
+      open_veto = VETO_NONE;
+      open_hit_right = 0;
       open_redirects = {now.s2_redirect, next.s1_redirect};
       if (model == null) begin
         open_unknown = 1;
@@ -2554,7 +2619,9 @@ package bkw_tb_pkg;
         return;
       end
 
-      expect_preds(entry, read, next, pred, keep, source);
+      expect_preds(entry, read, next, pred, keep, source, veto);
+      open_veto = veto;
+      open_hit_right = read.ubtb.hit && veto != VETO_APPLIED && pred[0] == pred[2];
       if (next.rd.pc != pred[0].target) begin
         ubtb_next_pc_mismatches++;
         open_unknown = 1;
@@ -2577,10 +2644,22 @@ package bkw_tb_pkg;
       open_cause = open_expected == 2 ? CAUSE_OVERRIDE : open_expected == 1 ? CAUSE_BTB : CAUSE_UBTB;
       open_reason = REASON_OTHER;
       if (keep) keep_rule++;
+      case (veto)
+        VETO_APPLIED: begin
+          vetoes++;
+          if (!block.taken) vetoes_confirmed++;
+          else if (block.end_off == read.ubtb.entry.end_off) vetoes_overturned++;
+          else vetoes_taken_elsewhere++;
+        end
+        VETO_UNSTABLE: vetoes_unstable++;
+        VETO_CLOSED: vetoes_closed++;
+        VETO_BLIND: vetoes_blind++;
+        default: ;
+      endcase
       foreach (source[i]) if (source[i] == S1_FROM_TABLE && block.slot[i].valid &&
           block.slot[i].br_type == BR_COND) s1_table_used++;
       if (open_expected == 2) begin
-        open_reason = override_reason(entry, pred, source);
+        open_reason = override_reason(entry, pred, source, veto, read.ubtb.entry.end_off);
         overrides[open_reason]++;
         if (block.taken) overrides_to_taken++;
         else overrides_to_not_taken++;
@@ -2686,6 +2765,14 @@ package bkw_tb_pkg;
       $display("METRIC ubtb_evictions %0d", ubtb.evictions);
       $display("METRIC ubtb_trainings_dropped %0d", ubtb.dropped);
       $display("METRIC ubtb_keep_rule %0d", keep_rule);
+      $display("METRIC ubtb_vetoes %0d", vetoes);
+      $display("METRIC ubtb_vetoes_confirmed %0d", vetoes_confirmed);
+      $display("METRIC ubtb_vetoes_overturned %0d", vetoes_overturned);
+      $display("METRIC ubtb_vetoes_taken_elsewhere %0d", vetoes_taken_elsewhere);
+      $display("METRIC ubtb_vetoes_withheld_unstable %0d", vetoes_unstable);
+      $display("METRIC ubtb_vetoes_withheld_group_closed %0d", vetoes_closed);
+      $display("METRIC ubtb_vetoes_withheld_after_redirect %0d", vetoes_blind);
+      $display("METRIC s1_table_stable_writes %0d", s1_dir.stable_writes);
       $display("METRIC s1_table_hits %0d", s1_table_hits);
       $display("METRIC s1_table_slots_used %0d", s1_table_used);
       $display("METRIC s5_blocks %0d", s5_blocks);
@@ -5793,6 +5880,151 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // LOOP EXITS AND THE VETO
+  // A loop of constant trip count and a triangular loop run in turn, from an outer loop that
+  // closes with a jump. Every taken branch sits at halfword 0, 5, 10 or 15, whose path bits
+  // are zero, so the path history stays zero and the S1 direction table tells the iterations
+  // of a loop apart by the IMLI count alone. The triangular loop runs 2 to 7 iterations in
+  // turn, so its exits at 2 to 6 iterations are one-offs in their context and the next run
+  // takes the same branch in it.
+  class bkw_test_loop_veto extends bkw_test;
+    localparam int WarmUp = 2000;
+    localparam int TripLow = 2;
+    localparam int TripHigh = 7;
+    vaddr_t fixed_head;
+    vaddr_t growing_head;
+    int fixed_trip;
+
+    // constant loop
+    int clean_runs = 0;  // runs in a row without a back-end redirect into the loop
+    bit run_redirected = 0;
+    longint fixed_exits = 0;
+    longint fixed_checked = 0;
+    longint fixed_vetoed = 0;
+    longint fixed_bubbles = 0;
+
+    // triangular loop
+    longint one_off = 0;
+    longint one_off_followed = 0;
+    longint one_off_bubbles = 0;
+    longint growing_vetoes = 0;
+    longint nonzero_path = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    // Each loop fills one window from its head at halfword 0, and the jump opens a third
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      bit [31:0] pattern = '0;
+      int length = 0;
+      int fixed_off = generator.rng.chance(50) ? 5 : 10;
+      int growing_off = generator.rng.chance(50) ? 5 : 10;
+      vaddr_t top = {base[VaW-1:5], 5'b0};
+      generator.image.base = base;
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      fixed_trip = generator.rng.range(3, 5);
+
+      fixed_head = top;
+      generator.fill_to(fixed_off - 1);
+      void'(generator.emit(BR_COND, 1'b1, fixed_head,
+                           generator.nest_loop(fixed_trip, fixed_trip)));
+      generator.fill_to(15);
+
+      for (int trip = TripLow; trip <= TripHigh; trip++) begin
+        pattern |= ((32'd1 << (trip - 1)) - 1) << length;
+        length += trip;
+      end
+      growing_head = generator.cursor;
+      generator.fill_to(growing_off - 1);
+      void'(generator.emit(BR_COND, 1'b1, growing_head,
+                           generator.pattern_behaviour(pattern, length)));
+      generator.fill_to(15);
+
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    // The exit of the constant loop is checked once the two runs before it and its own run
+    // went without a back-end redirect into the loop. Their exits then wrote the exit's entry
+    // not taken twice, so the entry is stable, S0's hit is vetoed and S1 takes the table's
+    // direction, and neither stage differs from S2. A redirect for a wrong exit can write the
+    // entry taken, and one just before the exit's read leaves the veto read blind.
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_bubble_check causes = env_now.scoreboard.causes;
+      bkw_block_t block = causes.closed_block;
+      bit followed = causes.closed_cause != CAUSE_STALLED;
+
+      if (causes.closed_now && (block.start_pc == fixed_head || block.start_pc == growing_head) &&
+          causes.closed_ckpt.path != '0)
+        nonzero_path++;
+
+      // Constant loop
+      if (causes.closed_now && block.start_pc == fixed_head && !block.taken &&
+          int'(causes.closed_ckpt.imli) == fixed_trip - 1) begin
+        bit clean = !run_redirected;
+        fixed_exits++;
+        if (followed && clean && clean_runs >= 2 && causes.closed_cycle >= WarmUp) begin
+          fixed_checked++;
+          fixed_bubbles += longint'(causes.closed_gap);
+          if (causes.closed_veto == VETO_APPLIED) fixed_vetoed++;
+          check(causes.closed_veto == VETO_APPLIED && causes.closed_gap == 0, $sformatf(
+                "exit of the constant loop written in cycle %0d: veto %s, %0d bubbles",
+                causes.closed_cycle, causes.closed_veto.name(), causes.closed_gap));
+        end
+        clean_runs = clean ? clean_runs + 1 : 0;
+        run_redirected = 0;
+      end
+      if (seen.be_redirect.valid && window_base(seen.be_redirect.target) == fixed_head)
+        run_redirected = 1;
+
+      // Triangular loop. A hit that S2 takes and whose entry holds the last run's one-off exit
+      // must cost nothing, because an unstable entry vetoes nothing and the keep rule then
+      // holds S1 to the hit. A design that vetoes it anyway falls through in S0 and pays two
+      // bubbles, which the bubble check also reports as a wrong next PC.
+      if (causes.closed_now && block.start_pc == growing_head) begin
+        if (causes.closed_veto == VETO_APPLIED) growing_vetoes++;
+        if (causes.closed_veto == VETO_UNSTABLE && causes.closed_hit_right) begin
+          one_off++;
+          if (followed) begin
+            one_off_followed++;
+            one_off_bubbles += longint'(causes.closed_gap);
+            check(causes.closed_gap == 0, $sformatf(
+                  "taken block of the triangular loop written in cycle %0d at IMLI count %0d cost %0d bubbles after a one-off exit",
+                  causes.closed_cycle, causes.closed_ckpt.imli, causes.closed_gap));
+          end
+        end
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC loop_veto_fixed_trip %0d", fixed_trip);
+      $display("METRIC loop_veto_fixed_exits %0d", fixed_exits);
+      $display("METRIC loop_veto_fixed_exits_checked %0d", fixed_checked);
+      $display("METRIC loop_veto_fixed_exits_vetoed %0d", fixed_vetoed);
+      $display("METRIC loop_veto_fixed_exit_bubbles %0d", fixed_bubbles);
+      $display("METRIC loop_veto_one_off_hits %0d", one_off);
+      $display("METRIC loop_veto_one_off_hits_followed %0d", one_off_followed);
+      $display("METRIC loop_veto_one_off_bubbles %0d", one_off_bubbles);
+      $display("METRIC loop_veto_triangular_vetoes %0d", growing_vetoes);
+      check(nonzero_path == 0, $sformatf(
+            "%0d loop blocks saw a path history other than zero", nonzero_path));
+      check(fixed_checked >= 200, $sformatf(
+            "only %0d exits of the constant loop followed two clean runs", fixed_checked));
+      check(one_off_followed >= 200, $sformatf(
+            "only %0d taken blocks of the triangular loop met a one-off exit's entry",
+            one_off_followed));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -5841,6 +6073,7 @@ package bkw_tb_pkg;
       "full_window": test = bkw_test_full_window::new(name);
       "short_loops": test = bkw_test_short_loops::new(name);
       "stable_switch": test = bkw_test_stable_switch::new(name);
+      "loop_veto": test = bkw_test_loop_veto::new(name);
       default: test = null;
     endcase
     return test;
