@@ -278,7 +278,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------

@@ -196,8 +196,10 @@ module bkw_pm
           second_d = 1'b0;
           row_d = '0;
           unique case (kind_q)
+            // A request withdrawn during the reset sweep leaves nothing to acknowledge, and
+            // the idle state then wakes the parked groups.
             SWEEP_RESET: begin
-              pwr_ack_d = off_now != '0;
+              pwr_ack_d = (off_now != '0) && pwr_req_q;
             end
             SWEEP_MAINT: begin
               record_d = active_now;
@@ -219,7 +221,7 @@ module bkw_pm
         end else if (may_start && !pwr_ack_q && pwr_req_q) begin
           state_d = PM_PARK;
           off_d   = off_now | PowerGroups;
-        end else if (may_start && pwr_ack_q && !pwr_req_q) begin
+        end else if (may_start && (pwr_ack_q || off_now != '0) && !pwr_req_q) begin
           state_d = PM_SWEEP;
           kind_d = SWEEP_WAKE;
           active_d = off_now;
@@ -260,7 +262,8 @@ module bkw_pm
     // as long.
     maint_ready_d = (state_d == PM_IDLE) && !(maint_valid_i && maint_ready_q) && !req_valid_q &&
                     !maint_done_d && (pwr_ack_d == pwr_ack_q) &&
-                    ((pwr_ack_d == pwr_req_q) || (state_q != PM_IDLE && maint_valid_i));
+                    (((pwr_ack_d == pwr_req_q) && (pwr_ack_d || off_d == '0)) ||
+                     (state_q != PM_IDLE && maint_valid_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

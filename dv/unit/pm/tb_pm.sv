@@ -242,7 +242,7 @@ module tb_pm;
           m_asid_only = 0;
           m_cycle = 0;
           if (m_kind == K_RESET) begin
-            m_ack = off != '0;
+            m_ack = off != '0 && req_sampled;
           end else begin
             m_drop_taking = active;
             if (m_kind == K_MAINT) m_done = 1;
@@ -262,7 +262,7 @@ module tb_pm;
         end else if (power_step && !m_ack && req_sampled) begin
           m_phase = M_PARK;
           m_off   = off | PowerGroups;
-        end else if (power_step && m_ack && !req_sampled) begin
+        end else if (power_step && (m_ack || off != '0) && !req_sampled) begin
           m_phase = M_SWEEP;
           m_kind = K_WAKE;
           m_active = off;
@@ -295,7 +295,8 @@ module tb_pm;
 
     // Ready only while idle with no power step due
     m_ready = m_phase == M_IDLE && !transfer && !m_accepted && !m_done && (m_ack == ack_before) &&
-        ((m_ack == req_sampled) || (phase_before != M_IDLE && maint_valid));
+        (((m_ack == req_sampled) && (m_ack || m_off == '0)) ||
+         (phase_before != M_IDLE && maint_valid));
     m_accepted = transfer;
     if (transfer) m_req = maint;
     m_req_sampled = pwr_req;
@@ -679,6 +680,30 @@ module tb_pm;
     check(took > SweepCycles, "wake sweeps the parked groups");
   endtask
 
+  // A controller that lowers its request during the post-reset sweep gets no acknowledge, and
+  // the parked groups are swept right after the post-reset sweep
+  task automatic case_pwr_withdrawn_at_reset();
+    int rose;
+    int swept;
+    phase_name = "request withdrawn in the post-reset sweep";
+    quiet();
+    pwr_req = 1'b1;
+    apply_reset(2);
+    cycles(100);
+    @(negedge clk);
+    pwr_req = 1'b0;
+    rose = 0;
+    swept = 0;
+    for (int n = 0; n < 3 * SweepCycles; n++) begin
+      cycle();
+      if (pwr_ack) rose++;
+      if ((sweep.active & PowerGroups) == PowerGroups) swept++;
+    end
+    check(rose == 0, "no acknowledge without a request");
+    check(swept == SweepCycles, $sformatf("parked groups swept for %0d cycles", swept));
+    check(sweep.off == '0 && sweep.active == '0, "every group open after both sweeps");
+  endtask
+
   // Reset in the middle of each step starts over with the post-reset sweep
   task automatic case_reset_mid();
     int waited;
@@ -783,6 +808,7 @@ module tb_pm;
     case_reduced();
     case_pairings();
     case_pwr_at_reset();
+    case_pwr_withdrawn_at_reset();
     case_both_wait();
     case_reset_mid();
     case_random(150000);
