@@ -386,8 +386,8 @@ module tb_s1_dir;
     random_traffic();
 
     check(stable_hits > 1000, $sformatf("%0d veto reads of stable entries", stable_hits));
-    $display("%0d passed, %0d failed, %0d veto reads of stable entries", passed, failed,
-             stable_hits);
+    $display("%0d veto reads of stable entries", stable_hits);
+    $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_s1_dir failed");
     end
