@@ -996,6 +996,8 @@ package bkw_ref_pkg;
     // TAGE
     bit tage_on = 1'b0;  // the design has the tagged tables and shows tage_wr
     tage_state_t tage_state;
+    tage_use_alt_t use_alt_swept;  // counter that S2 sees in the first cycle of a TAGE sweep
+    longint use_alt_swept_cycle = -1;
 
     // Corrector and IMLI outcome history
     bit sc_on = 1'b0;  // the design has the corrector and shows sc_wr
@@ -1221,6 +1223,7 @@ package bkw_ref_pkg;
       sc_thr_ctr = 0;
       rule_valid = 1'b0;
       tage_state = TageStateInit;
+      use_alt_swept_cycle = -1;
       foreach (tage_expected[t]) tage_expected[t].delete();
       hist.reset();
       foreach (ftq[i])
@@ -1590,6 +1593,7 @@ package bkw_ref_pkg;
                                           bkw_bim_row_t bim, longint since);
       bkw_tage_meta_t meta = '0;
       tage_row_t rows[TageTables];
+      tage_use_alt_t use_alt = cycle == use_alt_swept_cycle ? use_alt_swept : tage_state.use_alt;
       meta.read = 1'b1;
       for (int t = 0; t < TageTables; t++) begin
         meta.index[t] = tage_index(pc, ckpt.folds, ckpt.path, t + 1);
@@ -1601,7 +1605,7 @@ package bkw_ref_pkg;
         bkw_tage_entry_t [TageTables-1:0] lanes;
         for (int t = 0; t < TageTables; t++) lanes[t] = rows[t][s];
         meta.slot[s] =
-            tage_slot_predict(lanes, meta.tag, bim_dir(bim, resp.slot[s].off), tage_state.use_alt);
+            tage_slot_predict(lanes, meta.tag, bim_dir(bim, resp.slot[s].off), use_alt);
       end
       return meta;
     endfunction
@@ -2096,6 +2100,10 @@ package bkw_ref_pkg;
           if (g == GRP_BIM) bim_expected.delete();
           if (g == GRP_TAGE) begin
             foreach (tage_expected[t]) tage_expected[t].delete();
+            if (!sweep_now[g]) begin
+              use_alt_swept = tage_state.use_alt;
+              use_alt_swept_cycle = cycle;
+            end
             tage_state = TageStateInit;
           end
         end
