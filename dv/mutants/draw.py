@@ -30,6 +30,9 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|"
                   r"assert|assume|cover|property|\$|input|output|logic\s*\[?.*;\s*$)")
 
+# Section heading, a comment in capitals on a line of its own
+SECTION = re.compile(r"^\s*//\s*([A-Z][A-Z0-9 ,-]*[A-Z0-9])\s*$")
+
 # Flipping the reset test breaks the flop template rather than the logic
 RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
 
@@ -90,14 +93,20 @@ def mutate(code):
     return None
 
 
-def candidates(path):
+def candidates(path, skip_sections=()):
     rows = []
     in_assertions = False
+    section = ""
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             if "ASSERTIONS" in line or "ifndef SYNTHESIS" in line:
                 in_assertions = True
             if in_assertions:
+                continue
+            heading = SECTION.match(line)
+            if heading:
+                section = heading.group(1)
+            if section in skip_sections:
                 continue
             code = line.rstrip("\n").split("//")[0]
             if not code.strip() or SKIP.match(code) or RESET_TEST.search(code):
@@ -143,6 +152,8 @@ def main():
     parser.add_argument("--control", type=int, help="control rows, half of --count by default")
     parser.add_argument("--data", type=int, help="data rows, the rest of --count by default")
     parser.add_argument("--top-list", default="dv/tests/top.list")
+    parser.add_argument("--skip-section", action="append", default=[],
+                        help="leave out the lines under this section heading")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -165,7 +176,7 @@ def main():
 
     pool = {"control": [], "data": []}
     for path in args.files:
-        for row in candidates(path):
+        for row in candidates(path, args.skip_section):
             if (row[0], str(row[1])) not in existing:
                 pool[row[5]].append(row)
 
