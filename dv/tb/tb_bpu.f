@@ -4,4 +4,5 @@ bkw_ref_pkg.sv
 bkw_tb_monitor.sv
 bkw_tb_pkg.sv
 bkw_tb_macro_watch.sv
+bkw_tb_cover.sv
 tb_bpu.sv

@@ -96,6 +96,11 @@ module tb_bpu;
       .mismatches_o   (mismatches)
   );
 
+  bkw_tb_cover cover_points (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   // INVARIANTS AT THE TOP
   // The early read is not flagged during a sweep, so a sweep excuses the restart
   a_restart_next_cycle :

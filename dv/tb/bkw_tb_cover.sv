@@ -1,0 +1,250 @@
+// Cover points of the return stack, the indirect predictor, maintenance and reduced mode.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+module bkw_tb_cover
+  import bkw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam int unsigned SpecEntries = BKW_CFG.ras_spec_entries;
+  localparam int unsigned FtqDepth = BKW_CFG.ftq_entries;
+  localparam int unsigned RegionLsb = IndTgtW + 1;
+
+  typedef logic [RasSpecIdxW-1:0] spec_idx_t;
+
+  typedef enum int {
+    RAS_PUSH_FIRST_ENTRY,
+    RAS_PUSH_LAST_ENTRY,
+    RAS_POP_FIRST_ENTRY,
+    RAS_POP_LAST_ENTRY,
+    RAS_PUSH_EMPTY,
+    RAS_POP_OLDEST,
+    RAS_DEPTH_CHECK,
+    RAS_REPAIR_LAPPED,
+    RAS_WRONG_PATH_OVERFLOW,
+    IND_BASE_HIT,
+    IND_PROVIDER_1,
+    IND_PROVIDER_2,
+    IND_PROVIDER_3,
+    IND_PROVIDER_4,
+    IND_REGION_SHARED,
+    IND_REGION_REPLACED,
+    IND_FAR_TARGET,
+    MAINT_OP_FLUSH_ALL,
+    MAINT_OP_FLUSH_ASID,
+    MAINT_OP_FENCE_I,
+    MAINT_WAIT_SWEEP,
+    MAINT_WAIT_POWER,
+    MAINT_IN_REDUCED,
+    PWR_REQUEST,
+    PWR_ACK_RISE,
+    PWR_RELEASE,
+    PWR_ACK_FALL,
+    PWR_WAKE_SWEEP,
+    PWR_REQUEST_IN_FLIGHT,
+    RESET_MID_RAS,
+    RESET_MID_IND,
+    RESET_MID_MAINT,
+    RESET_MID_PWR,
+    RESET_MID_WAKE,
+    TABLE_READ_COLLISION,
+    NUM_POINTS
+  } point_e;
+
+  longint count[NUM_POINTS];
+
+  function automatic bit is_live(spec_idx_t index, spec_idx_t wr, spec_idx_t oldest);
+    return spec_idx_t'(index - oldest) < spec_idx_t'(wr - oldest);
+  endfunction
+
+  function automatic bit has_indirect(bkw_block_t block);
+    foreach (block.slot[s]) if (block.slot[s].valid && is_indirect(block.slot[s].br_type)) return 1;
+    return 0;
+  endfunction
+
+  // RETURN STACK
+  // An entry is lapped when it was written again at another depth after the push that the
+  // repaired checkpoint saw, so the previous depth of every entry is kept here.
+  spec_idx_t prev_depth[SpecEntries];
+  bit        prev_known[SpecEntries];
+
+  function automatic void count_pop(bkw_ras_ckpt_t base, bit usable, spec_idx_t oldest);
+    spec_idx_t stored = tb_bpu.dut.u_ras.stack_depth_q[base.top];
+    if (usable && base.top == '0) count[RAS_POP_FIRST_ENTRY]++;
+    if (usable && base.top == spec_idx_t'(SpecEntries - 1)) count[RAS_POP_LAST_ENTRY]++;
+    if (usable && base.top == oldest) count[RAS_POP_OLDEST]++;
+    if (is_live(base.top, base.wr, oldest) && stored != base.depth) count[RAS_DEPTH_CHECK]++;
+  endfunction
+
+  function automatic void count_push(spec_idx_t entry, spec_idx_t wr, spec_idx_t oldest);
+    if (entry == '0) count[RAS_PUSH_FIRST_ENTRY]++;
+    if (entry == spec_idx_t'(SpecEntries - 1)) count[RAS_PUSH_LAST_ENTRY]++;
+    if (wr == oldest) count[RAS_PUSH_EMPTY]++;
+    prev_depth[entry] = tb_bpu.dut.u_ras.stack_depth_q[entry];
+    prev_known[entry] = 1;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      automatic bkw_hist_upd_t repair = tb_bpu.dut.u_ras.repair_i;
+      automatic bkw_hist_upd_t upd = tb_bpu.dut.u_ras.upd_i;
+      automatic bkw_upd_src_t source = tb_bpu.dut.u_ras.upd_src_i;
+      automatic bkw_ras_ckpt_t state = tb_bpu.dut.u_ras.state_q;
+      automatic bkw_ras_ckpt_t base = tb_bpu.dut.u_ras.repair_base;
+      automatic bkw_ras_ckpt_t upd_base = tb_bpu.dut.u_ras.upd_base;
+      automatic spec_idx_t oldest = tb_bpu.dut.u_ras.oldest_q;
+      automatic bit upd_usable;
+
+      // Back-end repair, and the pushes of the wrong path it discards
+      if (repair.valid) begin
+        automatic spec_idx_t stored = tb_bpu.dut.u_ras.stack_depth_q[base.top];
+        if (is_live(base.top, base.wr, oldest) && stored != base.depth && prev_known[base.top] &&
+            prev_depth[base.top] == base.depth)
+          count[RAS_REPAIR_LAPPED]++;
+        if (spec_idx_t'(state.wr - base.wr) > spec_idx_t'(BKW_CFG.ras_entries))
+          count[RAS_WRONG_PATH_OVERFLOW]++;
+        if (repair.op.ret) count_pop(base, tb_bpu.dut.u_ras.repair_usable, oldest);
+      end
+
+      // The S0 pop after a repair push reads an entry written at this edge, so it is left out
+      upd_usable = source.s0 ? tb_bpu.dut.u_ras.s0_usable :
+          source.s1 ? tb_bpu.dut.u_ras.snap_usable : tb_bpu.dut.u_ras.s2_usable;
+      if (upd.valid && upd.op.ret && !tb_bpu.dut.u_ras.repair_push) count_pop(upd_base, upd_usable, oldest);
+
+      if (tb_bpu.dut.u_ras.repair_push) count_push(base.wr, base.wr, oldest);
+      if (tb_bpu.dut.u_ras.upd_push) count_push(upd_base.wr, upd_base.wr, oldest);
+    end
+  end
+
+  // INDIRECT PREDICTOR
+  logic [BKW_CFG.ind_region_entries-1:0] regions_written;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      automatic bkw_ftq_wr_t ftq_wr = tb_bpu.dut.ftq_wr;
+      automatic bkw_ind_wr_t ind_wr = tb_bpu.dut.ind_wr;
+      automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
+
+      // Prediction, from the block's indirect metadata
+      if (ftq_wr.valid && has_indirect(ftq_wr.entry.block)) begin
+        automatic bkw_ind_meta_t meta = ftq_wr.entry.meta.ind;
+        if (meta.base_read && meta.base_hit) count[IND_BASE_HIT]++;
+        if (meta.tagged_read && meta.provider != '0)
+          count[IND_PROVIDER_1+int'(meta.provider)-1]++;
+      end
+
+      // Training
+      if (tb_bpu.dut.u_ind.train_en) begin
+        if (tb_bpu.dut.u_ind.region_hit) count[IND_REGION_SHARED]++;
+        if (tb_bpu.dut.u_ind.train_region != tb_bpu.dut.u_ind.block.start_pc[VaW-1:RegionLsb])
+          count[IND_FAR_TARGET]++;
+      end
+      if (ind_wr.region_en) begin
+        if (regions_written[ind_wr.region_idx]) count[IND_REGION_REPLACED]++;
+        regions_written[ind_wr.region_idx] = 1'b1;
+      end
+      if (sweep.active[GRP_IND] && sweep.row == '0) regions_written = '0;
+    end
+  end
+
+  // MAINTENANCE AND REDUCED MODE
+  bit maint_pending;
+  bit waited_sweep;
+  bit waited_power;
+  bit req_prev;
+  bit ack_prev;
+  bit wake_prev;
+  bit ind_trained;  // indirect entries written since the group's last sweep
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      maint_pending = 0;
+      waited_sweep = 0;
+      waited_power = 0;
+      req_prev = 0;
+      ack_prev = 0;
+      wake_prev = 0;
+    end else begin
+      automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
+      automatic bit req = tb_bpu.pwr_req;
+      automatic bit ack = tb_bpu.pwr_ack;
+      automatic bit wake = ack && sweep.active[GRP_TAGE];
+      automatic bit in_flight = tb_bpu.dut.alloc_ptr != tb_bpu.dut.commit_ptr;
+
+      // Operations and what they waited on
+      if (tb_bpu.maint_valid && !tb_bpu.maint_ready) begin
+        if (|sweep.active) waited_sweep = 1;
+        if (req != ack) waited_power = 1;
+      end
+      if (tb_bpu.maint_valid && tb_bpu.maint_ready) begin
+        unique case (tb_bpu.maint.op)
+          MAINT_FLUSH_ALL: count[MAINT_OP_FLUSH_ALL]++;
+          MAINT_FLUSH_ASID: count[MAINT_OP_FLUSH_ASID]++;
+          default: count[MAINT_OP_FENCE_I]++;
+        endcase
+        if (waited_sweep) count[MAINT_WAIT_SWEEP]++;
+        if (waited_power) count[MAINT_WAIT_POWER]++;
+        if (ack) count[MAINT_IN_REDUCED]++;
+        waited_sweep = 0;
+        waited_power = 0;
+        maint_pending = 1;
+      end
+      if (tb_bpu.maint_done) maint_pending = 0;
+
+      // Four phases of the power handshake
+      if (req && !req_prev && !ack) begin
+        count[PWR_REQUEST]++;
+        if (in_flight) count[PWR_REQUEST_IN_FLIGHT]++;
+      end
+      if (ack && !ack_prev) count[PWR_ACK_RISE]++;
+      if (!req && req_prev && ack) count[PWR_RELEASE]++;
+      if (!ack && ack_prev) count[PWR_ACK_FALL]++;
+      if (wake && !wake_prev) count[PWR_WAKE_SWEEP]++;
+      req_prev = req;
+      ack_prev = ack;
+      wake_prev = wake;
+
+      if (tb_bpu.dut.ind_wr.base_en || tb_bpu.dut.ind_wr.tagged_en != '0) ind_trained = 1;
+      if (sweep.active[GRP_IND]) ind_trained = 0;
+    end
+  end
+
+  // RESETS
+  // The design's state is read before the reset takes effect, because its flops reset through
+  // nonblocking assignments.
+  always @(negedge rst_ni) begin
+    automatic bkw_ras_ckpt_t state = tb_bpu.dut.u_ras.state_q;
+    if (state.wr != tb_bpu.dut.u_ras.oldest_q) count[RESET_MID_RAS]++;
+    if (ind_trained) count[RESET_MID_IND]++;
+    if (maint_pending) count[RESET_MID_MAINT]++;
+    if (req_prev || ack_prev) count[RESET_MID_PWR]++;
+    if (wake_prev) count[RESET_MID_WAKE]++;
+  end
+
+  // UPDATE AGAINST READ
+  // A landed write changes the saved table values of a live FTQ entry that read the same row
+  // before it.
+  logic [FtqDepth-1:0] patched;
+
+  for (genvar e = 0; e < FtqDepth; e++) begin : gen_entry
+    assign patched[e] = tb_bpu.dut.u_ftq.live[e] && !tb_bpu.dut.u_ftq.gen_entry[e].fresh_q &&
+        ((tb_bpu.dut.u_ftq.gen_entry[e].patched.meta != tb_bpu.dut.u_ftq.gen_entry[e].entry_q.meta) ||
+         (tb_bpu.dut.u_ftq.gen_entry[e].patched.block.slot !=
+          tb_bpu.dut.u_ftq.gen_entry[e].entry_q.block.slot));
+  end
+
+  always @(posedge clk_i) if (rst_ni) count[TABLE_READ_COLLISION] += $countones(patched);
+
+  // REPORT
+  final begin
+    for (int p = 0; p < NUM_POINTS; p++) begin
+      automatic point_e point = point_e'(p);
+      $display("cover: %s %0d", point.name().tolower(), count[p]);
+    end
+  end
+
+endmodule
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */
