@@ -3982,6 +3982,9 @@ package bkw_tb_pkg;
   // First review case R3: a call trains, more than 64 leaf calls inside its callee lap its
   // speculative entry, and the returns below them come from the committed array.
   class bkw_test_r3 extends bkw_test_stack;
+    int trips_low = 66;  // leaf calls of one inner call
+    int trips_high = 90;
+
     function new(string name);
       super.new(name);
     endfunction
@@ -4009,7 +4012,8 @@ package bkw_tb_pkg;
       generator.maybe_straddle();
       void'(generator.emit(BR_CALL, generator.pick_rvc(), leaf));
       generator.plains(generator.rng.range(0, 2));
-      void'(generator.emit(BR_COND, generator.pick_rvc(), body, generator.nest_loop(66, 90)));
+      void'(generator.emit(BR_COND, generator.pick_rvc(), body,
+                           generator.nest_loop(trips_low, trips_high)));
       generator.plains(generator.rng.range(1, 2));
       void'(generator.emit(BR_RET, generator.pick_rvc()));
 
@@ -4048,6 +4052,21 @@ package bkw_tb_pkg;
             watch.lapped_reach
             ));
       check_reach();
+    endfunction
+  endclass
+
+  // The same program with commits held back and fewer leaf calls, so that the leaf call that
+  // lapped the inner call's entry is still in flight when the inner function returns or its loop
+  // exit redirects. The depth check then decides those returns.
+  class bkw_test_r3_slow extends bkw_test_r3;
+    function new(string name);
+      super.new(name);
+      trips_high = 70;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.commit_delay_min = 30;
     endfunction
   endclass
 
@@ -4939,6 +4958,7 @@ package bkw_tb_pkg;
       "imli_loop_exit": test = bkw_test_imli_exit::new(name);
       "sc_override": test = bkw_test_sc_override::new(name);
       "r3_ras_lap": test = bkw_test_r3::new(name);
+      "r3_ras_lap_slow": test = bkw_test_r3_slow::new(name);
       "r6_ind_base": test = bkw_test_r6::new(name);
       "s2_ras_commit": test = bkw_test_s2::new(name);
       "ras_wrong_path": test = bkw_test_ras_wrong::new(name);
