@@ -5,8 +5,9 @@ MUTANT_UNITS ?= bkw_ftq bkw_hist bkw_hist_fold bkw_btb bkw_btb_train bkw_ubtb bk
   bkw_sc bkw_imli bkw_ind bkw_ras
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 300
-# Wall-clock seconds per equivalence proof of a surviving row
+# Wall-clock seconds per equivalence proof of a surviving row, and its partitions run at once
 MUTANT_PROOF_TIMEOUT ?= 600
+MUTANT_PROOF_JOBS ?= 1
 # Empty for the work tree, or a commit such as HEAD to leave edits in progress out
 MUTANT_REVISION ?=
 PYTHON ?= python3
@@ -16,4 +17,5 @@ PYTHON ?= python3
 mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
+	  --proof-jobs $(MUTANT_PROOF_JOBS) \
 	  $(if $(MUTANT_REVISION),--revision $(MUTANT_REVISION)) --units $(MUTANT_UNITS)

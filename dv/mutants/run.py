@@ -176,7 +176,7 @@ def export_revision(revision, target):
     return target
 
 
-def prove(source, build, row, timeout):
+def prove(source, build, row, timeout, jobs):
     """Rerun the row's equivalence proof against the copy of this run."""
     script = Path.cwd() / proof_script(row)
     if not script.is_file():
@@ -192,7 +192,7 @@ def prove(source, build, row, timeout):
     log_path = build / "eqy" / f"{row['id']}.log"
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run([EQY, "-j", "1", "-f", "-d", str(workdir), str(config)],
+            result = subprocess.run([EQY, "-j", str(jobs), "-f", "-d", str(workdir), str(config)],
                                     cwd=source, stdout=log, stderr=subprocess.STDOUT,
                                     stdin=subprocess.DEVNULL, timeout=timeout, check=False)
         except subprocess.TimeoutExpired:
@@ -202,7 +202,7 @@ def prove(source, build, row, timeout):
     return False, f"equivalence not proved (exit status {result.returncode}), see {log_path}"
 
 
-def run_row(source, build, row, timeout, proof_timeout):
+def run_row(source, build, row, timeout, proof_timeout, proof_jobs):
     tree = build / row["id"]
     copy_tree(source, tree)
     note = apply_mutant(tree, row)
@@ -211,7 +211,7 @@ def run_row(source, build, row, timeout, proof_timeout):
     result, detail, elapsed = run_test(tree, row["test"], timeout)
     if result == "survived" and proof_script(row):
         start = time.monotonic()
-        proved, detail = prove(source, build, row, proof_timeout)
+        proved, detail = prove(source, build, row, proof_timeout, proof_jobs)
         elapsed += time.monotonic() - start
         if proved:
             result = "equivalent"
@@ -238,6 +238,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=60, help="wall-clock seconds per test")
     parser.add_argument("--proof-timeout", type=int, default=300,
                         help="wall-clock seconds per equivalence proof")
+    parser.add_argument("--proof-jobs", type=int, default=1,
+                        help="partitions of one equivalence proof run at once")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the run of each test on the unchanged tree")
     parser.add_argument("--baseline-only", action="store_true",
@@ -273,7 +275,7 @@ def main():
         order = sorted(rows, key=lambda row: proof_script(row) is None)
         submitted = {} if options.baseline_only else {
             row["id"]: pool.submit(run_row, source, build, row, options.timeout,
-                                   options.proof_timeout) for row in order}
+                                   options.proof_timeout, options.proof_jobs) for row in order}
         jobs = [(row, submitted[row["id"]]) for row in rows if row["id"] in submitted]
         for test, job in baselines:
             result, detail, elapsed = job.result()
