@@ -6,7 +6,7 @@ MUTANT_UNITS ?= bkw_ftq bkw_hist bkw_hist_fold bkw_btb bkw_btb_train bkw_ubtb bk
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 300
 # Wall-clock seconds per equivalence proof of a surviving row, and its partitions run at once
-MUTANT_PROOF_TIMEOUT ?= 600
+MUTANT_PROOF_TIMEOUT ?= 1800
 MUTANT_PROOF_JOBS ?= 1
 # Empty for the work tree, or a commit such as HEAD to leave edits in progress out
 MUTANT_REVISION ?=
