@@ -9,7 +9,7 @@ COV_SRC := $(COV_DIR)/src
 COV_STAMP := $(COV_DIR)/commit
 COV_REV ?= HEAD
 COV_LIST ?= dv/tests/top.list
-COV_UNITS ?= bimodal btb ftq hist ind pm ras sc sram tage ubtb update wrappers
+COV_UNITS ?= bimodal btb ftq hist pm sc sram tage ubtb update wrappers
 COV_HERE := $(dir $(lastword $(MAKEFILE_LIST)))
 COV_EMPTY := \# SystemC::Coverage-3
 
