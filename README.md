@@ -83,11 +83,11 @@ make test      # unit and top-level tests, then the summary line
 make traces    # branch traces of dv/tests/cases (gcc-riscv64-unknown-elf, qemu-user)
 make mutants   # deliberate one-line faults in copies of the RTL, each against its test
 make formal    # SymbiYosys checks of the FTQ and the update engine
-make coverage  # Verilator line and branch coverage (not run in CI)
+make coverage  # Verilator line and branch coverage, and the cover points
 make synth     # full-design synthesis and timing (not run in CI)
 ```
 
-`.ci/run` installs the packages it needs and runs lint, elab, test, mutants and formal. `make coverage` and `make synth` are run by hand. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+`.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make synth` is run by hand. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 
 Spike is not packaged for this platform, so the traces come from qemu-user, the nearest instruction-set simulator that is. Its execution log is turned into a branch trace by `dv/scripts/make_trace.py`.
 
@@ -107,7 +107,7 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
-| line and branch coverage at least 90% | 99.1% of lines and 99.3% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point of `dv/coverage/cover_points.txt` reached, which has no points for the return stack, the indirect predictor, maintenance or reduced mode yet (commit b342583, before the final-branch refactor). The target itself failed: 6 of the 49 top-level runs did not pass in the coverage build, whose random streams differ from the simulator's (known issues) | `make coverage` |
+| line and branch coverage at least 90% | 99.7% of lines and 99.5% of branches from the 50 top-level runs, which CI measures, and 99.9% and 100% with the unit tests merged. All 50 runs pass in the coverage build, and all 67 cover points of `dv/coverage/cover_points.txt` are reached, among them those of the return stack, the indirect predictor, maintenance, reduced mode, resets in their middle and the five corner cases (commit 96ce8c0) | `make coverage` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2. No layout was run on this netlist | `make synth` |
 | synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
 
@@ -148,7 +148,8 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- The coverage build of the testbench (`make coverage`, measured on commit b342583) draws other random numbers than the simulator, and 6 of its 49 top-level runs failed there. Three were reference-model errors around maintenance and reduced-mode events (an indirect write of an entry whose rule stage met the first sweep cycle, a block held in S1 across the start of a BTB sweep, and the bubble model taking a stale indirect base target while the group was parked), all fixed in the testbench since. The other three were scenario checks that found too few of their events, and the stimulus of top_r6_ind_base, top_reset_mid_pwr and top_reset_mid_wake now reaches them for every seed tried. The coverage target has not been run again since these fixes.
+- The cover points of resets are reached by one or two resets each in the coverage build. `reset_mid_maint`, `reset_mid_pwr` and `reset_mid_wake` come from the reset tests made for them, but `reset_mid_ras` comes from the one reset of top_r9 that found live return-stack entries. No test aims its reset at such entries, so another random stream can leave that point unreached and fail `make coverage`.
+- `bkw_tb_cover` reads nets inside `bkw_ras`, `bkw_ind`, `bkw_ftq` and `bkw_pm` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
 - top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
