@@ -26,6 +26,13 @@ module tb_bpu;
   logic                 pwr_ack;
   int unsigned          mismatches;
 
+  // RTL OUTPUTS
+  logic                 rtl_fetch_valid;
+  bkw_fetch_t           rtl_fetch;
+  logic                 rtl_maint_ready;
+  logic                 rtl_maint_done;
+  logic                 rtl_pwr_ack;
+
   bkw_bpu #(
       .Cfg        (BKW_CFG),
       .fetch_t    (bkw_fetch_t),
@@ -37,21 +44,62 @@ module tb_bpu;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .test_en_i      (test_en),
-      .fetch_valid_o  (fetch_valid),
+      .fetch_valid_o  (rtl_fetch_valid),
       .fetch_ready_i  (fetch_ready),
-      .fetch_o        (fetch),
+      .fetch_o        (rtl_fetch),
       .resolve_valid_i(resolve_valid),
       .resolve_i      (resolve),
       .commit_valid_i (commit_valid),
       .commit_i       (commit),
       .maint_valid_i  (maint_valid),
-      .maint_ready_o  (maint_ready),
+      .maint_ready_o  (rtl_maint_ready),
       .maint_i        (maint),
-      .maint_done_o   (maint_done),
+      .maint_done_o   (rtl_maint_done),
       .ctx_i          (ctx),
       .pwr_req_i      (pwr_req),
-      .pwr_ack_o      (pwr_ack)
+      .pwr_ack_o      (rtl_pwr_ack)
   );
+
+  // The gate-level build runs the netlist beside the RTL. The netlist drives
+  // the testbench and must match the RTL's outputs, while the RTL's internal
+  // nets feed the monitor.
+`ifdef BKW_GATE_NETLIST
+  int unsigned gate_compared;
+
+  bkw_tb_gate #(
+      .SampleDelay(Period / 4)
+  ) gate (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .test_en_i        (test_en),
+      .fetch_ready_i    (fetch_ready),
+      .resolve_valid_i  (resolve_valid),
+      .resolve_i        (resolve),
+      .commit_valid_i   (commit_valid),
+      .commit_i         (commit),
+      .maint_valid_i    (maint_valid),
+      .maint_i          (maint),
+      .ctx_i            (ctx),
+      .pwr_req_i        (pwr_req),
+      .rtl_fetch_valid_i(rtl_fetch_valid),
+      .rtl_fetch_i      (rtl_fetch),
+      .rtl_maint_ready_i(rtl_maint_ready),
+      .rtl_maint_done_i (rtl_maint_done),
+      .rtl_pwr_ack_i    (rtl_pwr_ack),
+      .fetch_valid_o    (fetch_valid),
+      .fetch_o          (fetch),
+      .maint_ready_o    (maint_ready),
+      .maint_done_o     (maint_done),
+      .pwr_ack_o        (pwr_ack),
+      .compared_o       (gate_compared)
+  );
+`else
+  assign fetch_valid = rtl_fetch_valid;
+  assign fetch = rtl_fetch;
+  assign maint_ready = rtl_maint_ready;
+  assign maint_done = rtl_maint_done;
+  assign pwr_ack = rtl_pwr_ack;
+`endif
 
   bkw_tb_monitor monitor (
       .clk_i          (clk),
@@ -322,6 +370,10 @@ module tb_bpu;
     check(env.backend.blocks_committed > 100, "fewer than 100 blocks committed");
     check(env.scoreboard.trains > 100, "fewer than 100 entries trained");
     check(mismatches == 0, $sformatf("the monitor reports %0d mismatches", mismatches));
+`ifdef BKW_GATE_NETLIST
+    check(gate_compared > 1000, $sformatf("the netlist was compared in only %0d cycles",
+                                          gate_compared));
+`endif
     test.final_checks(env.backend, env.scoreboard);
     env.final_checks_pm();
     env.report();
