@@ -6,12 +6,14 @@ export DESIGN_NAME = bkw_bpu
 export DESIGN_NICKNAME = bkw_bpu
 
 # The flow starts from our own synthesized netlist and its constraints.
-export SYNTH_NETLIST_FILES = $(BKW_HOME)/build/synth/bkw_bpu.v
+# BKW_SYNTH_DIR is the synthesis folder of the build that calls the flow.
+BKW_SYNTH_DIR ?= $(BKW_HOME)/build/synth
+export SYNTH_NETLIST_FILES = $(BKW_SYNTH_DIR)/bkw_bpu.v
 export SDC_FILE = $(BKW_HOME)/syn/bkw_bpu.sdc
 
 # MACROS
 # RAM shapes that synthesis found in the design, listed beside the netlist
-BKW_MACROS = $(shell cat $(BKW_HOME)/build/synth/macros.txt)
+BKW_MACROS = $(shell cat $(BKW_SYNTH_DIR)/macros.txt)
 
 export ADDITIONAL_LEFS = $(foreach macro,$(BKW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BKW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -29,6 +31,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export DIE_AREA = 0 0 440 440
-export CORE_AREA = 5 5 435 435
+# Synthesis gives about 102,000 um2 of cells and the macros take 18,500 um2,
+# so this core starts near half full and leaves room for buffers and the tree.
+export DIE_AREA = 0 0 480 480
+export CORE_AREA = 5 5 475 475
 export PLACE_DENSITY = 0.60
+
+# HOOKS
+# Recovery and removal checks wait for the reset tree, which placement builds.
+export PRE_FLOORPLAN_TCL = $(BKW_HOME)/syn/pre_floorplan.tcl
+export PRE_CTS_TCL = $(BKW_HOME)/syn/pre_cts.tcl
+export POST_FINAL_REPORT_TCL = $(BKW_HOME)/syn/final_corners.tcl
