@@ -1,0 +1,101 @@
+# LAYOUT
+# The stock OpenROAD-flow-scripts flow runs on laypnr, from the netlist and
+# macro list of make synth. Layout settings stay in syn/config.mk and its hooks.
+PNR_DIR ?= $(or $(BUILD),build)/pnr
+PNR_CORES ?= 4
+PNR_EXE ?= /usr/local/bin/laypnr
+PNR_CONFIG ?= syn/config.mk
+
+# Port delays refer to the virtual clock clk_io, whose registers sit on a tree
+# like ours. The virtual clock follows our tree's arrival once there is one, so
+# the port budgets keep their meaning after clock tree synthesis.
+PNR_FLOW_SETTINGS = PNR_ALIGN_VIRTUAL_CLOCKS=1
+
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
+  BKW_SYNTH_DIR=$(abspath $(SYNTH_DIR)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  $(PNR_FLOW_SETTINGS)
+
+.PHONY: pnr pnr-layout pnr-check
+
+# The whole run is timed, synthesis included, for the check's summary.
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/pnr.seconds
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth && $(MAKE) --no-print-directory pnr-layout || exit 1; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/pnr.seconds
+	@$(MAKE) --no-print-directory pnr-check
+
+# Every stage is redone from the netlist of make synth. The wall time of the
+# flow is kept beside its folders for the check.
+pnr-layout: synth-check-platform
+	@test -f $(SYNTH_DIR)/bkw_bpu.v -a -f $(SYNTH_DIR)/macros.txt \
+	  || { echo "pnr: FAILED, no netlist in $(SYNTH_DIR), run make synth first"; exit 1; }
+	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results $(PNR_DIR)/flow.* $(PNR_DIR)/pnr.seconds
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); status=0; \
+	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/flow.seconds; \
+	tail -n 20 $(PNR_DIR)/flow.log; \
+	echo "pnr: log in $(PNR_DIR)/flow.log, $$(cat $(PNR_DIR)/flow.seconds) s"; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED, the flow stopped with status $$status"; exit 1; fi
+
+# The check reads the corner report of syn/final_corners.tcl and the
+# router's DRC report, and compares the macro count with the netlist's.
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/bkw_bpu/base
+
+pnr-check:
+	@test -f $(SYNTH_DIR)/bkw_bpu.v || { echo "pnr-check: FAILED, no netlist in $(SYNTH_DIR)"; exit 1; }
+	@$(or $(PYTHON),python3) tools/pnr_check.py --corners $(PNR_REPORTS)/6_corners.rpt \
+	  --drc $(PNR_REPORTS)/5_route_drc.rpt --corner-names WC BC \
+	  --macros $$(grep -cE '^[[:space:]]*fake[a-z0-9_]+[[:space:]]' $(SYNTH_DIR)/bkw_bpu.v) \
+	  --layout-seconds $(PNR_DIR)/flow.seconds \
+	  $(if $(wildcard $(PNR_DIR)/pnr.seconds),--total-seconds $(PNR_DIR)/pnr.seconds)
+
+# EQUIVALENCE
+# The routed netlist is proved against the RTL as make synth-equiv proves the
+# synthesized one, with macros compared at their pins. Fillers and taps are
+# already left out of 6_final.v. The checker refuses inputs in its own folder
+# and paths through links, so the netlist is copied one folder below.
+PNR_RESULTS = $(PNR_DIR)/results/asap7/bkw_bpu/base
+PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_EQUIV_DIR = $(PNR_DIR)/equiv
+PNR_EQUIV_WALL ?= 7200
+PNR_EQUIV_THREADS ?= 2
+
+.PHONY: pnr-equiv
+
+pnr-equiv: synth-check-platform
+	@test -f $(PNR_NETLIST) || { echo "pnr-equiv: FAILED, $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
+	@test -f $(SYNTH_DIR)/macros.txt || { echo "pnr-equiv: FAILED, no macro list in $(SYNTH_DIR)"; exit 1; }
+	@rm -rf $(PNR_EQUIV_DIR)
+	@mkdir -p $(PNR_EQUIV_DIR)/in
+	@cp $(PNR_NETLIST) $(PNR_EQUIV_DIR)/in/$(SYNTH_TOP).v
+	@cd $(PNR_EQUIV_DIR) && \
+	libs="$(SYNTH_CELL_LIBS) $$(for macro in $$(cat $(abspath $(SYNTH_DIR))/macros.txt); do echo $(SYNTH_LIB_DIR)/$$macro.lib; done)"; \
+	$(SYN) ref --top $(SYNTH_TOP) $$(for lib in $$libs; do echo --lib $$lib; done) -o in/ref.v \
+	  --findings ref.findings -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1 \
+	  || { cat ref.log; echo "pnr-equiv: FAILED, no reference"; exit 1; }; \
+	golden_x=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/$(SYNTH_TOP).v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: $(SYNTH_TOP)"; \
+	  echo "verilog_design2_top: $(SYNTH_TOP)"; \
+	  echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "control_rule: off"; \
+	  echo "threads: $(PNR_EQUIV_THREADS)"; \
+	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+	  echo "log_file: equiv.log"; } > job.yaml; \
+	start=$$(date +%s); status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > equiv.seconds; \
+	grep -v 'the search is at work' equiv.out | tail -n 5; \
+	echo "pnr-equiv: $$(cat equiv.seconds) s"; \
+	if [ $$status -ne 0 ]; then echo "pnr-equiv: FAILED, exit status $$status"; exit 1; fi; \
+	echo "pnr-equiv: passed"
