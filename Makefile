@@ -67,3 +67,5 @@ include dv/coverage/coverage.mk
 
 # Synthesis targets, kept last so that 'all' stays the default goal
 -include tools/synth.mk
+-include tools/pnr.mk
+-include tools/gate.mk
