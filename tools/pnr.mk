@@ -6,10 +6,10 @@ PNR_CORES ?= 4
 PNR_EXE ?= /usr/local/bin/laypnr
 PNR_CONFIG ?= syn/config.mk
 
-# Port delays refer to the virtual clock clk_io, whose registers sit on a tree
-# like ours. The virtual clock follows our tree's arrival once there is one, so
-# the port budgets keep their meaning after clock tree synthesis.
-PNR_FLOW_SETTINGS = PNR_ALIGN_VIRTUAL_CLOCKS=1
+# The virtual clock of the ports is set to follow our tree from the floorplan
+# on. The flow variable PNR_ALIGN_VIRTUAL_CLOCKS=1 left clk_io ideal after the
+# tree in the stock flow, so a hook of our own sets it.
+PNR_FLOW_SETTINGS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl)
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \

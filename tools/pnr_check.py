@@ -199,6 +199,9 @@ def main():
         timing += f", synthesis and layout {total_seconds / 60:.1f} min"
     print(timing)
     if problems:
+        if any("slack" in problem for problem in problems):
+            failing = Path(options.corners).with_name("6_failing_paths.rpt")
+            print(f"pnr-check: start, end and slack of the failing paths in {failing}")
         fail("; ".join(problems))
     print("pnr-check: passed")
 
