@@ -13,6 +13,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# FAILING PATHS
+# Start, end and slack of every endpoint that misses setup or hold, for the
+# timing notes. A section says that no path was found when timing is met.
+set failing_report $::env(REPORTS_DIR)/6_failing_paths.rpt
+close [open $failing_report w]
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set channel [open $failing_report a]
+    puts $channel "== $check $corner"
+    close $channel
+    report_checks -path_delay $delay -corner $corner -slack_max 0 -group_path_count 200 \
+      -endpoint_path_count 1 -format summary >> $failing_report
+  }
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is left open.
 set block [ord::get_db_block]
