@@ -19,11 +19,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 .PHONY: pnr pnr-layout pnr-check
 
 # The whole run is timed, synthesis included, for the check's summary.
+# Synthesis keeps its stages as hints for make pnr-equiv.
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/pnr.seconds
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory synth && $(MAKE) --no-print-directory pnr-layout || exit 1; \
+	$(MAKE) --no-print-directory synth SYNTH_STAGES=1 && $(MAKE) --no-print-directory pnr-layout || exit 1; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/pnr.seconds
 	@$(MAKE) --no-print-directory pnr-check
 
@@ -63,6 +64,7 @@ PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR = $(PNR_DIR)/equiv
 PNR_EQUIV_WALL ?= 7200
 PNR_EQUIV_THREADS ?= 2
+PNR_EQUIV_HINTS ?= $(wildcard $(SYNTH_DIR)/stages)
 
 .PHONY: pnr-equiv
 
@@ -72,6 +74,7 @@ pnr-equiv: synth-check-platform
 	@rm -rf $(PNR_EQUIV_DIR)
 	@mkdir -p $(PNR_EQUIV_DIR)/in
 	@cp $(PNR_NETLIST) $(PNR_EQUIV_DIR)/in/$(SYNTH_TOP).v
+	@$(if $(PNR_EQUIV_HINTS),cp -r $(PNR_EQUIV_HINTS) $(PNR_EQUIV_DIR)/in/stages)
 	@cd $(PNR_EQUIV_DIR) && \
 	libs="$(SYNTH_CELL_LIBS) $$(for macro in $$(cat $(abspath $(SYNTH_DIR))/macros.txt); do echo $(SYNTH_LIB_DIR)/$$macro.lib; done)"; \
 	$(SYN) ref --top $(SYNTH_TOP) $$(for lib in $$libs; do echo --lib $$lib; done) -o in/ref.v \
@@ -91,6 +94,7 @@ pnr-equiv: synth-check-platform
 	  echo "clock: ['clk_i']"; \
 	  echo "control_rule: off"; \
 	  echo "threads: $(PNR_EQUIV_THREADS)"; \
+	  $(if $(PNR_EQUIV_HINTS),echo "hints: ['in/stages']";) \
 	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
 	  echo "log_file: equiv.log"; } > job.yaml; \
 	start=$$(date +%s); status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \

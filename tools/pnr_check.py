@@ -17,7 +17,7 @@ USAGE_HEADER = re.compile(r"^Cell type report:\s+Count\s+Area$")
 USAGE = re.compile(r"^\s+(\S.*?)\s+(\d+)\s+" + NUMBER + "$")
 
 # Cells that carry no logic and are not counted as cells
-PHYSICAL = ("Fill cell", "Tap cell", "Endcap cell", "Antenna cell", "Tie cell")
+PHYSICAL = ("Fill cell", "Tap cell", "Endcap cell")
 
 
 def fail(reason):
@@ -184,8 +184,8 @@ def main():
     layout_seconds = read_seconds(options.layout_seconds)
     total_seconds = read_seconds(options.total_seconds) if options.total_seconds else None
 
-    print(f"pnr-check: die area {area['die']:.0f} um2, cell area {area['cells']:.0f} um2 "
-          f"({area['utilization']:.1f} % of the core)")
+    print(f"pnr-check: die area {area['die']:.0f} um2, cells and macros {area['cells']:.0f} um2 "
+          f"({area['utilization']:.1f} % of the core), fillers left out")
     print(f"pnr-check: {cells} cells, {macros} macros, {usage['Total']} instances in all")
     for corner in options.corner_names:
         setup, setup_group = worst[f"setup {corner}"]

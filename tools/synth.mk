@@ -69,9 +69,13 @@ synth-check-platform:
 
 # The run record turns a run cut short into a failure. A constraint that
 # matches nothing is only a warning (SDC-002), so the log is checked for it.
+# With SYNTH_STAGES=1 the stages are kept in $(SYNTH_DIR)/stages, where make
+# pnr-equiv finds them as hints. They give the same netlist and cost more time.
+SYNTH_STAGES ?= 0
+
 synth: synth-check-platform
-	@rm -f $(SYNTH_DIR)/run.json
-	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_DIR),--run-record $(SYNTH_DIR)/run.json)
+	@rm -rf $(SYNTH_DIR)/run.json $(SYNTH_DIR)/stages
+	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_DIR),--run-record $(SYNTH_DIR)/run.json,$(if $(filter 1,$(SYNTH_STAGES)),stages $(SYNTH_DIR)/stages))
 	@if grep 'SDC-002' $(SYNTH_DIR)/synth.log; then echo "synth: FAILED, constraints that did not apply"; exit 1; fi
 
 # A unit takes the top constraints. Lines on ports that the unit lacks only
