@@ -34,7 +34,7 @@ gate-files:
 	    $$file > $(GATE_DIR)/cells/$$(basename $$file); \
 	done
 	@if grep -q 'module ICGx1_ASAP7_75t_R' $(GATE_DIR)/cells/*.v; then echo "gate: FAILED, the clock gate model was not taken out"; exit 1; fi
-	@sed 's/^module bkw_bpu(/module bkw_bpu_gate(/' $(GATE_NETLIST) > $(GATE_DIR)/bkw_bpu_gate.v
+	@sed 's/^module bkw_bpu[[:space:]]*(/module bkw_bpu_gate(/' $(GATE_NETLIST) > $(GATE_DIR)/bkw_bpu_gate.v
 	@test $$(grep -c '^module bkw_bpu_gate(' $(GATE_DIR)/bkw_bpu_gate.v) -eq 1 \
 	  || { echo "gate: FAILED, no module bkw_bpu in $(GATE_NETLIST)"; exit 1; }
 	@{ for file in $(GATE_CELL_MODELS); do echo "-v cells/$$(basename $$file)"; done; \
