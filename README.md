@@ -85,9 +85,15 @@ make mutants   # deliberate one-line faults in copies of the RTL, each against i
 make formal    # SymbiYosys checks of the FTQ and the update engine
 make coverage  # Verilator line and branch coverage (not run in CI)
 make synth     # full-design synthesis and timing (not run in CI)
+make pnr       # synthesis, then layout at the WC and BC corners and the check of its reports (not run in CI)
+make pnr-equiv # equivalence of the routed netlist and the RTL (not run in CI)
+make gate-test # top_random_1 on the synthesized netlist, compared with the RTL in every cycle (not run in CI)
+make gate-reset # power-up of the synthesized netlist from unknown state (not run in CI)
 ```
 
-`.ci/run` installs the packages it needs and runs lint, elab, test, mutants and formal. `make coverage` and `make synth` are run by hand. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+`.ci/run` installs the packages it needs and runs lint, elab, test, mutants and formal. `make coverage`, `make synth` and the layout and gate-level targets are run by hand. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of `syn/config.mk` and the constraints of `syn/bkw_bpu.sdc`, and timed at the WC and BC corners. The whole design is laid out on one die of 480 by 480 um, because the router finished it in under 20 minutes and the whole flow in under an hour, so no unit is laid out alone. Recovery and removal checks are cut until placement has buffered the reset net (`syn/pre_floorplan.tcl`, `syn/pre_cts.tcl`). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. `syn/final_corners.tcl` writes the slack of each corner, the open nets, the area and the cell usage, and `make pnr` fails unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative.
 
 Spike is not packaged for this platform, so the traces come from qemu-user, the nearest instruction-set simulator that is. Its execution log is turned into a branch trace by `dv/scripts/make_trace.py`.
 
@@ -108,7 +114,17 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | mutants killed or proved equivalent | 40 killed, 4 proved equivalent, 2 waived of 46 | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
 | line and branch coverage at least 90% | 99.1% of lines and 99.3% of branches from the top-level tests, 99.3% and 99.8% with the unit tests merged, every cover point of `dv/coverage/cover_points.txt` reached, which has no points for the return stack, the indirect predictor, maintenance or reduced mode yet (commit b342583, before the final-branch refactor). The target itself failed: 6 of the 49 top-level runs did not pass in the coverage build, whose random streams differ from the simulator's (known issues) | `make coverage` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2. No layout was run on this netlist | `make synth` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2 | `make synth` |
+| layout: no negative setup slack at either corner | WC +89.7 ps, BC +464.0 ps, routed and extracted | `make pnr` |
+| layout: no negative hold slack at either corner | WC +40.4 ps, BC +7.5 ps | `make pnr` |
+| layout: every net routed, no router DRC violation | 638,502 signal nets, none open, 0 violations | `make pnr` |
+| layout area | die 480 x 480 um (230,400 um2), 107,900 um2 of cells and macros, 48.9% of the core | `make pnr` |
+| layout cell count | 636,831 cells without fillers and taps (578,561 after synthesis) | `make pnr` |
+| layout macro count | 72: 8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8 | `make pnr` |
+| layout run time | 59 min on 4 cores: 9 min of synthesis with its stages kept, 50 min of layout | `make pnr` |
+| routed netlist equal to the RTL | not proved: the check had not ended when these figures were written | `make pnr-equiv` |
+| synthesized netlist passes a top-level test | `top_random_1` passes with the netlist driving the testbench, its outputs equal to the RTL's in every cycle. The routed netlist passes it too (`GATE_NETLIST`) | `make gate-test` |
+| control outputs known when the netlist leaves reset from unknown state | fetch valid, maintenance ready and done and power acknowledge known in every cycle of reset and of the 1,500 cycles after it, on the synthesized and the routed netlist | `make gate-reset` |
 | synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
@@ -143,7 +159,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The reference model clears the corrector and indirect tables in the first cycle of a sweep, while the design clears them row by row. No stage reads them during a sweep of their group, so the two cannot differ.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The BTB rule keeps an in-place update of a way that no predicted slot or queued record describes, even when it changes nothing. The TAGE rule sees counters of tables other than the provider and alternate only through queued records. A bimodal alternate direction misses the writes that land from the cycle before the entry is first offered for training. No trace test has produced a write that changes nothing. The corrector and the indirect predictor read their tables at training and have no such exception.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
-- Timing meets 2.5 ns by synthesis's layout estimate with only 19 ps to spare (`make synth` on the final RTL). The worst paths run from the registered winning resolve port through the back-end repair and S0's own update into the history registers (19 to 42 ps), and from the resolve port into the registered back-end repair (34 ps). The run before the last change, which moved only training logic that is not on these paths, gave 89 ps with the resolve port first and the BTB macro output through the S1 prediction into the history ring next (105 ps), so the margin moves by tens of picoseconds between runs of nearly the same RTL. The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. No layout has been run.
+- Timing meets 2.5 ns by synthesis's layout estimate with only 19 ps to spare (`make synth` on the final RTL). The worst paths run from the registered winning resolve port through the back-end repair and S0's own update into the history registers (19 to 42 ps), and from the resolve port into the registered back-end repair (34 ps). The run before the last change, which moved only training logic that is not on these paths, gave 89 ps with the resolve port first and the BTB macro output through the S1 prediction into the history ring next (105 ps), so the margin moves by tens of picoseconds between runs of nearly the same RTL. The return stack computes its update for every candidate base ahead of the late source select, and its paths are no longer among the worst. Before repair the estimate shows negative slack on paths from the S2 payload into the history ring and the return-stack arrays. A unit synthesized alone (`make synth-unit`) fails on its port budgets, because the top's input and output delays then apply to ports that are inside the design. The layout of the whole design meets both corners (`make pnr`). Its worst setup path runs from `resolve_i` into the FTQ's registered back-end repair (+89.7 ps at WC), and its worst hold paths from an FTQ entry to `fetch_o` (+7.5 ps at BC) and between two FTQ snoop registers (+12.8 ps at BC).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. This keeps the first block after one redirect, or after redirects in two consecutive cycles, from stalling. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The write then lands and S0 restarts a cycle late, which the top-level tests report as a failure. The update engine's unit test produces this case on purpose. The top-level tests have not.
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
@@ -152,3 +168,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
+- The layout figures come from this branch's RTL, before the changes to the S1 stage, the micro-BTB and the indirect predictor, and must be measured again with `make pnr` on the final RTL. Hold meets at BC with 7.5 ps to spare, and setup at WC with 90 ps. An earlier trial run on the same netlist gave 16 ps and 101 ps, so the margins move by about 10 ps between runs.
+- The power grid generator leaves out 220 vias between M4 and M5 where its stripes meet the macros' edges. The macros' supply connections were not checked further, and no IR-drop analysis, KLayout DRC or LVS was run on the layout. Antenna checks after routing found nothing.
+- The virtual clock of the ports takes one latency for both corners, while the tree differs by corner, so port paths are timed somewhat pessimistically at one of them.
+- The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets. A fault inside the netlist is therefore seen only once it reaches an output. The macro watch counts the enables of both designs' macros, so the reduced-mode figures of a gate-level run are doubled. The simulation has no delays (`-nospecify`), so the clock tree of the routed netlist runs without skew.
