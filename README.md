@@ -89,10 +89,15 @@ make mutants   # deliberate one-line faults in copies of the RTL, each against i
 make formal    # SymbiYosys proofs of the FTQ, the update engine, the return stack and the sweep controller
 make coverage  # Verilator line and branch coverage, and the cover points
 make synth     # full-design synthesis and timing (not run in CI)
-make pnr       # layout of the whole design at both corners, with its report check (not run in CI)
+make pnr       # synthesis, then layout at the WC and BC corners and the check of its reports (not run in CI)
+make pnr-equiv # equivalence of the routed netlist and the RTL (not run in CI)
+make gate-test # top_random_1 on the synthesized netlist, compared with the RTL in every cycle (not run in CI)
+make gate-reset # power-up of the synthesized netlist from unknown state (not run in CI)
 ```
 
-`.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make test-full`, `make synth` and `make pnr` are run by hand, and `make test-full` takes about ten minutes on five jobs. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+`.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make test-full`, `make synth` and the layout and gate-level targets are run by hand, and `make test-full` takes about ten minutes on five jobs. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of `syn/config.mk` and the constraints of `syn/bkw_bpu.sdc`, and timed at the WC and BC corners. The whole design is laid out on one die of 480 by 480 um, because the router finished it in under 20 minutes and the whole flow in under an hour, so no unit is laid out alone. Recovery and removal checks are cut until placement has buffered the reset net (`syn/pre_floorplan.tcl`, `syn/pre_cts.tcl`). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. `syn/final_corners.tcl` writes the slack of each corner, the open nets, the area and the cell usage, and `make pnr` fails unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative.
 
 Spike is not packaged for this platform, so the traces come from qemu-user, the nearest instruction-set simulator that is. Its execution log is turned into a branch trace by `dv/scripts/make_trace.py`.
 
@@ -115,7 +120,9 @@ Figures come from the logs of one `make test` run on the final RTL (top-level te
 | line and branch coverage at least 90%, and the test plan's cover points | 99.7% of lines and 99.5% of branches from the 50 top-level runs of the coverage branch's own commit, with all 67 cover points reached. `make coverage` runs in CI from now on. It was started on the final commit in a clean clone, but no figure of that run is given here | `make coverage` |
 | mutants killed or proved equivalent | rows of the five later units were drawn and run on their branch (dv/mutants/README.rst). The whole table was run in a clean clone of the final commit, but no figure of that run is given here | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.9 ps to spare, 636,781 cells, 111,004 um2, on the RTL of the veto (the later RTL changes add no path). The worst path runs from the FTQ's repair port through the back-end repair into the 1,024-to-1 S1 read of the S1 direction table | `make synth` |
-| layout at both corners, routed netlist equal to the RTL, gate-level tests | set up and run on an earlier RTL only (known issues) | `make pnr` |
+| layout at both corners, on the RTL before the bubble and accuracy changes (not the final RTL) | every net routed (638,502 nets), 0 router DRC violations. WC setup +89.7 ps and hold +40.4 ps, BC setup +464.0 ps and hold +7.5 ps. Die 480 x 480 um, 107,900 um2 of cells and macros (48.9% of the core), 636,831 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 59 min on 4 cores | `make pnr` |
+| routed netlist equal to the RTL | not proved: the check of that layout had not ended | `make pnr-equiv` |
+| synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle, and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and the routed netlist of that RTL | `make gate-test`, `make gate-reset` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
 |---|---|---|---|---|---|---|---|---|---|
@@ -162,7 +169,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The veto is checked through S0's next PC and the S1 and S2 redirects of each block, not through the veto read itself, which the testbench does not watch. Copies of the bubble check that veto on an unstable entry, in the cycle after a back-end redirect, or while the TAGE group is closed each failed against the design. top_loop_veto depends on TAGE predicting its triangular loop's exits, because the S1 direction table learns only the directions that S2 writes.
 - The S1 direction table's write timing is hardly observable. A copy of the bubble check in which a read in the cycle after a block's FTQ write already sees that block's entry passed top_random_1, top_tight_loop and top_short_loops.
 - Timing meets 2.5 ns by synthesis's layout estimate with only 12.9 ps to spare, on the path from the FTQ's repair port through the back-end repair into the S1 read of the S1 direction table, which the S1 read keeps so that the first block after a mispredict uses the table (design review C4). The veto's own read takes its index from registered state, and the S0 loop is not among the worst paths (at least 135 ps). The figure comes from the RTL of the veto, before the BTB training rule lost two unused inputs and the sweep controller gained the withdrawn-request rule, and `make synth` was not run again after those.
-- Layout (`make pnr`) was set up for the whole design with the ASAP7 macros at both corners, and run, with the routed-netlist equivalence and gate-level tests, on an RTL before the micro-BTB, S1 direction table and indirect changes (about 580,000 cells). It has not been run on the final RTL (636,781 cells), so no layout figure is given.
+- Layout (`make pnr`), the routed-netlist check and the gate-level tests were run on the RTL before the bubble and accuracy changes (578,561 cells after synthesis). They have not been run on the final RTL (636,781 cells after synthesis), so its layout figures are still open.
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,544 bursts and is listed as known.
 - Tagged writes meet the 0.3 target over the trace suite (0.268), but not on nested_loops (0.32), outer_history (0.32) and random_branches (0.35) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
 - Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the directed tests run one seed each.
@@ -186,3 +193,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
 - Two scripts summarize trace runs: `dv/scripts/suite_metrics.py` for `make test` and `dv/scripts/trace_summary.py` for `make test-full`, which adds the spread over allocation seeds. One script could serve both.
+- The layout figures come from the RTL before the changes to the S1 stage, the micro-BTB and the indirect predictor, and must be measured again with `make pnr` on the final RTL. Hold meets at BC with 7.5 ps to spare, and setup at WC with 90 ps. An earlier trial run on the same netlist gave 16 ps and 101 ps, so the margins move by about 10 ps between runs.
+- The power grid generator leaves out 220 vias between M4 and M5 where its stripes meet the macros' edges. The macros' supply connections were not checked further, and no IR-drop analysis, KLayout DRC or LVS was run on the layout. Antenna checks after routing found nothing.
+- The virtual clock of the ports takes one latency for both corners, while the tree differs by corner, so port paths are timed somewhat pessimistically at one of them.
+- The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets. A fault inside the netlist is therefore seen only once it reaches an output. The macro watch counts the enables of both designs' macros, so the reduced-mode figures of a gate-level run are doubled. The simulation has no delays (`-nospecify`), so the clock tree of the routed netlist runs without skew.
