@@ -4,10 +4,8 @@ module bkw_btb_train_legal
 (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    input  logic                                      clear_i,
     input  bkw_ftq_entry_t                            entry_i,
     input  bkw_btb_wr_t    [BKW_CFG.updq_entries-1:0] fwd_i,
-    input  logic                                      accept_i,
     output bkw_btb_wr_t                               wr_o
 );
 
@@ -29,10 +27,8 @@ module bkw_btb_train_legal
   bkw_btb_train u_train (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .clear_i (clear_i),
       .entry_i (entry),
       .fwd_i   (fwd_i),
-      .accept_i(accept_i),
       .wr_o    (wr)
   );
 
