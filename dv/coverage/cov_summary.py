@@ -142,6 +142,8 @@ def main():
     parser.add_argument("--cover-points")
     parser.add_argument("--log", action="append", default=[], help="top-level run log")
     parser.add_argument("--unit-log", action="append", default=[], help="unit run log")
+    parser.add_argument("--known", action="append", default=[],
+                        help="run listed as a known issue, which may fail its checks")
     parser.add_argument("--reference", action="store_true", help="print figures only")
     parser.add_argument("--uncovered", help="write every uncovered point here")
     args = parser.parse_args()
@@ -260,7 +262,11 @@ def main():
             with open(log, encoding="latin-1") as handle:
                 counts = count_line.findall(handle.read())
         result = f"{counts[-1][0]} passed, {counts[-1][1]} failed" if counts else "no count line"
-        print(f"{name:28} {status:>4}  {result}")
+        # A known issue may fail its checks, but it must still run to its count line
+        known = name in args.known and counts and status != "missing"
+        print(f"{name:28} {status:>4}  {result}{'  (known issue)' if known else ''}")
+        if known:
+            continue
         if status != "0" or not counts or counts[-1][1] != "0":
             errors.append(f"run {name} did not pass")
 

@@ -19,6 +19,7 @@ COV_BUILD := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-
 # Test names come from the measured commit's list once it is exported
 COV_LIST_FILE := $(firstword $(wildcard $(COV_SRC)/$(COV_LIST)) $(COV_LIST))
 COV_TESTS := $(shell awk '$$1 !~ /^\#/ && $$3 == "tb_bpu" {print $$1}' $(COV_LIST_FILE) 2>/dev/null)
+COV_KNOWN := $(shell awk '$$1 !~ /^\#/ && $$3 == "tb_bpu" && $$NF == "known" {print $$1}' $(COV_LIST_FILE) 2>/dev/null)
 COV_TOP_RUNS := $(addprefix $(COV_DIR)/runs/,$(addsuffix .dat,$(COV_TESTS)))
 COV_UNIT_RUNS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/coverage.dat)
 
@@ -97,7 +98,7 @@ $(COV_DIR)/unit/%/coverage.dat: $(COV_DIR)/unit/%/obj/Vtb
 # The top-level figure is printed for reference. The figure over every run
 # decides the target.
 COV_REPORT = $(PYTHON) $(COV_HERE)cov_summary.py --rtl $(COV_SRC)/rtl \
-  --exclusions $(COV_HERE)exclusions.txt
+  --exclusions $(COV_HERE)exclusions.txt $(addprefix --known ,$(COV_KNOWN))
 
 $(COV_DIR)/summary.txt: $(COV_TOP_RUNS) $(COV_UNIT_RUNS) $(COV_HERE)exclusions.txt \
   $(COV_HERE)cover_points.txt $(COV_HERE)cov_summary.py
