@@ -4070,6 +4070,20 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // A reset in the middle of the same program, which meets live return-stack entries. The
+  // scenario checks of the lapping test are left out, because the reset clears the tables
+  // their counts rely on.
+  class bkw_test_reset_mid_calls extends bkw_test_r3_slow;
+    function new(string name);
+      super.new(name);
+      reset_at = 6000;
+      cycles = 14000;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+    endfunction
+  endclass
+
   // Second review case S2: a branch inside a function mispredicts after the function's call has
   // trained, so the restored top is no longer live and the return reads the committed array.
   class bkw_test_s2 extends bkw_test_stack;
@@ -4959,6 +4973,7 @@ package bkw_tb_pkg;
       "sc_override": test = bkw_test_sc_override::new(name);
       "r3_ras_lap": test = bkw_test_r3::new(name);
       "r3_ras_lap_slow": test = bkw_test_r3_slow::new(name);
+      "reset_mid_calls": test = bkw_test_reset_mid_calls::new(name);
       "r6_ind_base": test = bkw_test_r6::new(name);
       "s2_ras_commit": test = bkw_test_s2::new(name);
       "ras_wrong_path": test = bkw_test_ras_wrong::new(name);
