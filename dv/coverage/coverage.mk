@@ -23,7 +23,10 @@ COV_TOP_RUNS := $(addprefix $(COV_DIR)/runs/,$(addsuffix .dat,$(COV_TESTS)))
 COV_UNIT_RUNS := $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/coverage.dat)
 
 .PHONY: coverage coverage-clean coverage-force
+# An empty .SECONDARY would make every target secondary, and a missing run would then be skipped
+ifneq ($(strip $(COV_UNITS)),)
 .SECONDARY: $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/obj/Vtb)
+endif
 
 coverage: $(COV_DIR)/summary.txt
 
