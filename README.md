@@ -107,7 +107,7 @@ Figures come from the logs of `make test` (top-level tests of `dv/tests/top.list
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,039 cycles (flush by ASID) | `make test` |
 | mutants killed or proved equivalent | 55 killed, 9 proved equivalent, 2 waived of 66. Of the 20 rows drawn for the corrector, the IMLI history, the indirect predictor, the return stack and the sweep controller, 15 are killed and 5, each an extra pass of a loop, are proved equivalent | `make mutants` |
 | formal checks at small sizes | 6 of 6 jobs pass: update engine proved by k-induction at 4 records in 5 slots, FTQ bounded to 20 cycles at 6 entries (`dv/formal/README.rst`). The return stack, the indirect predictor and the sweep controller have no formal harness | `make formal` |
-| line and branch coverage at least 90% | 99.7% of lines and 99.5% of branches from the 50 top-level runs, which CI measures, and 99.9% and 100% with the unit tests merged. All 50 runs pass in the coverage build, and all 67 cover points of `dv/coverage/cover_points.txt` are reached, among them those of the return stack, the indirect predictor, maintenance, reduced mode, resets in their middle and the five corner cases (commit 96ce8c0) | `make coverage` |
+| line and branch coverage at least 90% | 99.7% of lines and 99.5% of branches from the 51 top-level runs, which CI measures, and all 67 cover points of `dv/coverage/cover_points.txt` reached, among them those of the return stack, the indirect predictor, maintenance, reduced mode, resets in their middle and the five corner cases. All 51 runs pass in the coverage build (commit d0c2e48). With the unit tests merged, 99.9% and 100% (commit 96ce8c0, the same RTL, 50 top-level runs) | `make coverage` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 19 ps to spare, 578,600 cells, 102,400 um2. No layout was run on this netlist | `make synth` |
 | synthesized netlist equal to the RTL | proved, macros compared at their pins | `make synth-equiv` |
 
@@ -148,7 +148,6 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The FTQ's formal check is bounded to 20 cycles. k-induction stopped converging when the training port gained its staging register.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - The bubble check cannot tell a micro-BTB miss from a hit whose stored target is the start of the next window, so such blocks are counted as "other" and not checked (0 to about 800 blocks per test).
-- The cover points of resets are reached by one or two resets each in the coverage build. `reset_mid_maint`, `reset_mid_pwr` and `reset_mid_wake` come from the reset tests made for them, but `reset_mid_ras` comes from the one reset of top_r9 that found live return-stack entries. No test aims its reset at such entries, so another random stream can leave that point unreached and fail `make coverage`.
 - `bkw_tb_cover` reads nets inside `bkw_ras`, `bkw_ind`, `bkw_ftq` and `bkw_pm` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
 - top_random_calls passes on its list seed, but five of eight other seeds fail its own return-stack scenario checks (too few returns within the stack's reach or over a lapped entry, or a recursion not deeper than 64), because the random program's shape decides those counts. The model reported no mismatch on any of them.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M30 changes a reset value that is never read, which the equivalence proof cannot use. The proof of M55 runs over every word of the corrector's tables and takes 14 minutes, so it was run by hand. The proofs of M75 and M76 are as large and do run in every `make mutants`, with two workers each in CI, so M55 keeps its waiver only to save that time. M72 is proved equivalent only for the entries the FTQ can record, through a harness that drops an entry whose final branch has no type.
