@@ -29,7 +29,7 @@ First review
      - A call commits and frees its speculative return-stack entry, 64 pushes lap it, and every return above it mispredicts
      - high
      - Checkpoints hold the stack depth. A top is used only while it is live and the depth stored with its entry equals the state's depth. Otherwise the committed array at the depth supplies the return address and no link is followed. The depth check was added when the case was worked through the built stack, because the lapping leaf call reuses the freed entry while that entry is live again
-     - ``unit-ras``, ``top_r3_ras_lap``
+     - ``unit-ras``, ``top_r3_ras_lap``, and ``top_r3_ras_lap_slow`` with the lapping leaf call still in flight, so that the depth check decides
    * - R4
      - IMLI updated only by taken branches: a micro-BTB hit on a block whose slot 0 is a not-taken backward branch costs a bubble every iteration
      - high
@@ -59,7 +59,7 @@ First review
      - After a lone reset the back end commits an entry the empty FTQ never held, and training copies stale metadata
      - high
      - A lone reset voids every FTQ index and resolves or commits for entries that are not live are ignored. The acknowledge is low in reset
-     - ``unit-ftq``, ``unit-pm``, ``top_r9``, ``top_reset_mid``, and for a reset in the middle of a maintenance operation, a power handshake and a wake sweep ``top_reset_mid_maint``, ``top_reset_mid_pwr`` and ``top_reset_mid_wake``
+     - ``unit-ftq``, ``unit-pm``, ``top_r9``, ``top_reset_mid``, and for a reset in the middle of a maintenance operation, a power handshake and a wake sweep ``top_reset_mid_maint``, ``top_reset_mid_pwr`` and ``top_reset_mid_wake``, and with live return-stack entries ``top_reset_mid_calls``
    * - R10
      - Storage of 55.8 KB against about 45 KB
      - high
