@@ -188,7 +188,7 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The corrector and the indirect predictor read their tables at training and have no such exception.
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
-- The cover point `reset_mid_ras` comes from the one reset of top_r9 that found live return-stack entries. No test aims its reset at such entries, so another random stream can leave that point unreached and fail `make coverage`. `bkw_tb_cover` reads nets inside `bkw_ras`, `bkw_ind`, `bkw_ftq` and `bkw_pm` by their hierarchical names.
+- `bkw_tb_cover` reads nets inside `bkw_ras`, `bkw_ind`, `bkw_ftq` and `bkw_pm` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
 - The S1 direction table (`bkw_s1_dir`) has no mutant rows yet.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
