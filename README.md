@@ -117,8 +117,8 @@ Figures come from the logs of one `make test` run on the final RTL (top-level te
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.268 over the trace suite (per trace 0.04 to 0.35), 0.275 over the full runs | `make test`, `make test-full` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | formal checks at small sizes | 10 of 10 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size. The indirect predictor has no harness | `make formal` |
-| line and branch coverage at least 90%, and the test plan's cover points | 99.7% of lines and 99.5% of branches from the 50 top-level runs of the coverage branch's own commit, with all 67 cover points reached. `make coverage` runs in CI from now on. It was started on the final commit in a clean clone, but no figure of that run is given here | `make coverage` |
-| mutants killed or proved equivalent | rows of the five later units were drawn and run on their branch (dv/mutants/README.rst). The whole table was run in a clean clone of the final commit, but no figure of that run is given here | `make mutants` |
+| line and branch coverage at least 90%, and the test plan's cover points | 99.7% of lines (1,593 of 1,598) and 99.5% of branches (643 of 646) from the 57 top-level runs in a clean clone of commit 618d021, which CI measures, with every cover point reached but `reset_mid_ras`. top_reset_mid_calls was added after that run to reach it and was measured only in the coverage build of its own branch. top_full_window and top_triple_redirect, the known issues, count towards the figure | `make coverage` |
+| mutants killed or proved equivalent | in a clean clone of commit 618d021: 53 killed, 8 proved equivalent and 2 waived (M30, M55) of 64 rows. M72 was not proved there, because its equivalence harness still named two inputs that the BTB training rule had lost. With the harness fixed, M72 was proved equivalent when run alone (`dv/mutants/run.py --rows M72`). The whole table was not run again after the fix | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.9 ps to spare, 636,781 cells, 111,004 um2, on the RTL of the veto (the later RTL changes add no path). The worst path runs from the FTQ's repair port through the back-end repair into the 1,024-to-1 S1 read of the S1 direction table | `make synth` |
 | layout at both corners, on the RTL before the bubble and accuracy changes (not the final RTL) | every net routed (638,502 nets), 0 router DRC violations. WC setup +89.7 ps and hold +40.4 ps, BC setup +464.0 ps and hold +7.5 ps. Die 480 x 480 um, 107,900 um2 of cells and macros (48.9% of the core), 636,831 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 59 min on 4 cores | `make pnr` |
 | routed netlist equal to the RTL | not proved: the check of that layout had not ended | `make pnr-equiv` |
