@@ -121,7 +121,7 @@ Figures come from the logs of one `make test` run on the final RTL (top-level te
 | mutants killed or proved equivalent | in a clean clone of commit 618d021: 53 killed, 8 proved equivalent and 2 waived (M30, M55) of 64 rows. M72 was not proved there, because its equivalence harness still named two inputs that the BTB training rule had lost. With the harness fixed, M72 was proved equivalent when run alone (`dv/mutants/run.py --rows M72`). The whole table was not run again after the fix | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.9 ps to spare, 636,781 cells, 111,004 um2, on the RTL of the veto (the later RTL changes add no path). The worst path runs from the FTQ's repair port through the back-end repair into the 1,024-to-1 S1 read of the S1 direction table | `make synth` |
 | layout at both corners, on the RTL before the bubble and accuracy changes (not the final RTL) | every net routed (638,502 nets), 0 router DRC violations. WC setup +89.7 ps and hold +40.4 ps, BC setup +464.0 ps and hold +7.5 ps. Die 480 x 480 um, 107,900 um2 of cells and macros (48.9% of the core), 636,831 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 59 min on 4 cores | `make pnr` |
-| routed netlist equal to the RTL | not proved: the check of that layout had not ended | `make pnr-equiv` |
+| routed netlist equal to the RTL | failed: not proved. Both runs on that layout ended with no answer (exit 2), one after its 2-hour budget and one with the reset named after a budget cut to 45 minutes | `make pnr-equiv` |
 | synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle, and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and the routed netlist of that RTL | `make gate-test`, `make gate-reset` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
