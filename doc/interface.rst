@@ -301,7 +301,9 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - net
      - meaning
    * - ``early_rd``
-     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, bimodal, corrector, indirect base and tagged tables, S1 direction table) for ``pc`` in this cycle. The corrector and the indirect tables are read only while their groups are open
+     - ``bkw_rd_req_t``: S0 fires a block and reads the early tables (BTB, corrector, indirect base and tagged tables, S1 direction table) for ``pc`` in this cycle. The corrector and the indirect tables are read only while their groups are open. The bimodal table, also an early table, has its own read on ``bim_rd``
+   * - ``bim_rd``
+     - ``bkw_rd_req_t``: S0 fires a block and reads the bimodal table for ``pc`` in this cycle. It is set in every cycle of ``early_rd``, and also while the BTB group alone is swept
    * - ``late_rd``
      - ``bkw_rd_req_t``: S1 fires a block and reads the tagged TAGE tables in this cycle
    * - ``ind_rd``
@@ -312,6 +314,10 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - S2 writes a block whose prediction differs from S1's. Every younger block in flight is squashed
    * - ``be_redirect``
      - a back-end mispredict applied in this cycle. Every block in flight is squashed and the S2 write of this cycle, if any, does not happen
+   * - ``stall_early``
+     - a forced table write takes a bank of an early table in which S0 holds a block, so S0 does not fire in this cycle
+   * - ``stall_late``
+     - a forced table write takes a bank of a tagged TAGE table that S1's block reads, so S1 does not fire in this cycle
    * - ``ftq_wr``
      - ``bkw_ftq_wr_t``: S2 writes entry ``idx`` with the block and its metadata
    * - ``btb_wr``, ``bim_wr``, ``tage_wr``
@@ -325,4 +331,43 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
 
-A block's early and late reads see every table write of earlier cycles and none of later ones. S0 reads the early tables, and S1 the tagged TAGE tables, in every cycle in which the stage fires, also when a back-end redirect or an S2 override squashes the block in that cycle, and these reads count as reads. A read and a write of the same SRAM table in one cycle always use different banks. The flop tables (corrector, outcome history, indirect, S1 direction table) are read and written in the same cycle, and the read sees the entry as it was before the write. Writes of the post-reset sweep are not shown on these nets.
+A block's early, bimodal and late reads see every table write of earlier cycles and none of later ones. A read takes place in every cycle in which ``early_rd``, ``bim_rd`` or ``late_rd`` is set, also when a back-end redirect or an S2 override squashes the block in that cycle, and it counts as a read. A read and a write of the same SRAM table in one cycle always use different banks. The flop tables (corrector, outcome history, indirect, S1 direction table) are read and written in the same cycle, and the read sees the entry as it was before the write. Writes of the post-reset sweep are not shown on these nets.
+
+Bubbles
+-------
+
+A bubble is a cycle in which S2 writes no block to the FTQ (``ftq_wr`` low) while the FTQ has room. The FTQ is full in a cycle when it still holds 48 blocks written on ``ftq_wr`` before that cycle, counting those that no earlier cycle has discarded by a back-end redirect or handed to training (``train_valid`` and ``train_ready`` both high). S2 stalls on this condition (prediction note, FTQ), and a full cycle is not a bubble. The bubbles of a block are those between its FTQ write and the next FTQ write, whether the block is taken or not.
+
+Without a stall, S0 reads a block (``early_rd``) two cycles before its FTQ write and S1 fires it in the cycle before. The source of the block is the last stage that changed its prediction, which the redirect nets show. Each source has its own bound:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - source
+     - block
+     - bubbles
+   * - micro-BTB hit
+     - predicted taken by a micro-BTB hit in S0, with no ``s1_redirect`` in the cycle before its FTQ write and no ``s2_redirect`` in the cycle of the write
+     - 0
+   * - main-BTB hit
+     - ``s1_redirect`` in the cycle before its FTQ write (S1 override), and no ``s2_redirect`` in the cycle of the write
+     - at most 1
+   * - override
+     - ``s2_redirect`` in the cycle of its FTQ write (S2 override), with or without an S1 override before it
+     - at most 2
+
+A micro-BTB hit is an entry that predicts the block taken in S0 after the veto (prediction note, Micro-BTB). An entry whose counter (0 or 1) or whose veto calls the block not taken is a micro-BTB miss, and its block is held to the main-BTB and override bounds. A hit whose prediction S1 or S2 changes is held to the bound of the stage that changed it, like a miss. The requirement states the bounds for taken blocks, and a block that is not taken is held to the bound of its source in the same way, so a fall-through that S1 and S2 keep costs no bubble.
+
+Without a stall the counts are exact, because a stage that disagrees restarts S0 in the next cycle (prediction note, Pipeline). ``s1_redirect`` and ``s2_redirect`` are raised exactly when the stage's prediction differs from the one before it, and S0's prediction for a block shows as the ``pc`` of ``early_rd`` in the cycle after the block's read. A verifier can therefore check the redirects of every block against the micro-BTB, veto and S1 direction table rules of the prediction note, as well as its bubbles.
+
+A block is held to its bound only when no cycle from its early read up to and including the next FTQ write has a stall, that is, a cycle in which
+
+* the FTQ is full;
+* a forced write stalls S0 or S1 (``stall_early`` or ``stall_late``);
+* a table group is swept (a bit of ``sweep.active`` set);
+* a back-end redirect is applied (``be_redirect``).
+
+A parked group is not a stall, so the bounds hold in reduced mode.
+
+Over the trace suite the bubbles average at most 0.6 per taken branch. The average counts every bubble after any block, taken or not, and divides the sum by the number of taken blocks written to the FTQ, wrong-path blocks included. Blocks that are not held to a bound count too, so bubbles in forced-write stalls and sweeps are in the average. Only the restart after a back-end redirect is left out. The bubbles after the last block written before the redirect are dropped, and counting resumes with the first FTQ write after it, as it starts with the first FTQ write after reset. Bubbles and taken blocks are summed over the five trace programs of the accuracy target (prediction note, Accuracy baseline) as ``make test`` runs them, and the suite figure is the quotient of the two sums.

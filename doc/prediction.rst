@@ -6,26 +6,22 @@ This note defines what the unit predicts for every block and what it writes into
 Pipeline
 --------
 
-Prediction runs in three stages. A stage that disagrees with the one before it squashes the younger stages and restarts S0 in the next cycle.
+Prediction runs in three stages. A stage that disagrees with the one before it squashes the younger stages and restarts S0 in the next cycle. The bubbles that this costs, and their bounds, are defined in the interface note (Bubbles).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 60 30
+   :widths: 10 90
 
    * - stage
      - work
-     - cost of a disagreement
    * - S0
      - PC register, micro-BTB lookup, next PC, speculative state update from the micro-BTB's view, early-table read addresses
-     - none on a micro-BTB hit
    * - S1
      - BTB tag compare and slot selection, bimodal directions and the S1 direction table, indirect base and tagged targets, return-stack top, corrector partial sums, late-table read addresses
-     - 1 bubble
    * - S2
      - tagged TAGE compare, provider and alternate, corrector final sum and override, FTQ write
-     - 2 bubbles
 
-Early tables (BTB, bimodal, corrector, the indirect base and tagged tables, and the S1 direction table) are read for every block when S0 fires. The tagged TAGE tables are the only late tables. They are read when S1 fires, and only when a conditional branch of S1's BTB result lies at or after the start offset. A group that is swept or parked (``group_closed``) is read by no stage.
+Early tables (BTB, bimodal, corrector, the indirect base and tagged tables, and the S1 direction table) are read for every block when S0 fires, except during a sweep of the BTB or bimodal group (S1 and S2 predictions). The tagged TAGE tables are the only late tables. They are read when S1 fires, and only when a conditional branch of S1's BTB result lies at or after the start offset. A group that is swept or parked (``group_closed``) is read by no stage.
 
 A stage fires when the next stage can take its block. S2 fires when the FTQ has room. S0 does not fire in a cycle in which a forced write takes one of its early banks, and S1 does not fire in a cycle in which a forced write takes a late bank that its block needs. A stalled stage keeps the data it read.
 
@@ -123,7 +119,7 @@ The micro-BTB holds 32 blocks, fully associative. An entry keeps the start PC (b
 S0 looks up its PC with the current privilege and ASID hash.
 
 * A matching entry with counter 2 or 3 is a hit. It predicts a taken block as stored, except that a return takes the return address of the return stack.
-* A hit whose stored branch type is ``BR_COND`` is vetoed when the S1 direction table's veto read for the same block in the same cycle (S1 direction table) hits on a stable entry while the TAGE group is open, and the entry holds the direction bit of the hit's taken slot clear. A vetoed hit is not a hit. It predicts as a matching entry with counter 0 or 1 does (next bullet), S1's keep rule does not apply to its block, and for the bubble bounds the block counts as a micro-BTB miss. The table follows S2's recent final directions under the block's path and IMLI count, so S0 no longer sends a block taken that S2 has recently called not taken in the same context.
+* A hit whose stored branch type is ``BR_COND`` is vetoed when the S1 direction table's veto read for the same block in the same cycle (S1 direction table) hits on a stable entry while the TAGE group is open, and the entry holds the direction bit of the hit's taken slot clear. A vetoed hit is not a hit, either for S1's keep rule or for the bubble bounds (interface note, Bubbles), and it predicts as a matching entry with counter 0 or 1 does (next bullet). The table follows S2's recent final directions under the block's path and IMLI count, so S0 no longer sends a block taken that S2 has recently called not taken in the same context.
 * A matching entry with counter 0 or 1 predicts a block that ends at offset 15 and falls through. Its operation holds ``imli_clear`` when the entry's ``imli_inc`` or ``imli_clear`` bit is set, because the stored backward branch is then predicted not taken, and nothing else.
 * A miss predicts a block that ends at offset 15 and falls through, with no operation.
 
@@ -163,7 +159,7 @@ S1 and S2 predictions
 
 S1 takes its slots from the BTB and a direction for each conditional slot, by the first rule that applies:
 
-1. When the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and with an S1 target (the target after the return-stack and indirect replacements below) equal to the micro-BTB's, the conditional slots up to that offset take the micro-BTB's directions (taken at its end offset, not taken before it). A correct micro-BTB hit is therefore never overturned in S1, and costs no bubble unless S2 changes it.
+1. When the micro-BTB hit and the BTB holds a slot at the micro-BTB's end offset with the same type and with an S1 target (the target after the return-stack and indirect replacements below) equal to the micro-BTB's, the conditional slots up to that offset take the micro-BTB's directions (taken at its end offset, not taken before it). A correct micro-BTB hit is therefore never overturned in S1.
 2. When the block reads the tagged TAGE tables (``late_rd``) and the S1 direction table hits, the slot takes the table's direction bit for its slot number. A block that reads no tagged table gets its S2 direction from the bimodal table, so the rule does not apply to it.
 3. Otherwise the slot takes the bimodal direction.
 
@@ -171,7 +167,7 @@ Targets come from the BTB, for returns from the return stack, and for an indirec
 
 S2 uses the same slots and targets. A conditional slot takes the final direction of the direction predictor, the TAGE direction corrected by the statistical corrector for a slot that uses it (direction note), the TAGE direction for another slot of a block that read the tagged tables, and the bimodal direction otherwise. S2 never changes a target that S1 gave a slot.
 
-The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read, and S1 sees no BTB way as valid and every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
+The block that S2 writes to the FTQ is the prediction. While the BTB or bimodal group is swept, S0 issues no early read (``early_rd``), and S1 sees no BTB way as valid. The bimodal table has a read of its own (``bim_rd``), which S0 issues whenever it fires and the bimodal group is open, so a block predicted during a sweep of the BTB group alone (fence.i, flush by ASID) saves the bimodal row as it stands, and its training leaves the other lanes of the row as they were trained. While the bimodal group is swept, S1 sees every bimodal lane at its initial value. While the TAGE group is swept, no block reads the tagged tables.
 
 Speculative state
 -----------------
@@ -248,7 +244,7 @@ Training
 
 The train pointer follows the commit pointer. In each cycle at most one committed entry is trained. Its training rules form at most one write per table, each write covering one row with lane enables, and only writes that change the row are kept, except for the in-place updates listed at the end of this section, which training cannot compare with the row. An entry that keeps no write is dropped. Otherwise its writes form one record in the 16-entry training queue.
 
-Training starts from the values that the entry saved at prediction, which the FTQ keeps current. Every table write that lands after the read that gave a saved value replaces that value. A read in cycle r sees the writes of earlier cycles, so the writes of cycle r and later count (the early read for the BTB and bimodal table, the late read for the tagged tables). This holds from the read until the entry trains, for blocks in S1 and S2 as well as in the FTQ. The writes are those on ``btb_wr``, ``bim_wr`` and ``tage_wr``, and a write replaces saved values as follows:
+Training starts from the values that the entry saved at prediction, which the FTQ keeps current. Every table write that lands after the read that gave a saved value replaces that value. A read in cycle r sees the writes of earlier cycles, so the writes of cycle r and later count (the early read for the BTB, the bimodal read for the bimodal table, the late read for the tagged tables). This holds from the read until the entry trains, for blocks in S1 and S2 as well as in the FTQ. The writes are those on ``btb_wr``, ``bim_wr`` and ``tage_wr``, and a write replaces saved values as follows:
 
 * A BTB write to the set of the entry's block, way w, gives way w the written valid flag and offset, and a hit flag that compares the written tag, privilege and ASID hash with the block's. A predicted slot of way w takes the written compressed flag and target field (target bits 12:1 in ways 0 and 1, bits 20:1 in ways 2 and 3) when the written entry hits the block at the slot's offset with the slot's type. Otherwise the slot keeps its fields.
 * A bimodal write to the row of the entry's block replaces every lane that it enables.

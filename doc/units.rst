@@ -65,6 +65,10 @@ Connections
      - ``bkw_rd_req_t``
      - pipe, tables
      - S0 fires and reads the early tables
+   * - ``bim_rd``
+     - ``bkw_rd_req_t``
+     - pipe, bimodal
+     - S0 fires and reads the bimodal table, in every cycle of ``early_rd`` and during a sweep of the BTB group alone
    * - ``late_rd``
      - ``bkw_rd_req_t``
      - pipe, tables
@@ -96,7 +100,7 @@ Connections
    * - ``bim_row``
      - ``bkw_bim_row_t``
      - bimodal, pipe
-     - row of the last early read, held until the next one
+     - row of the last bimodal read, held until the next one
    * - ``hist_upd``
      - ``bkw_hist_upd_t``
      - pipe, hist
@@ -225,7 +229,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``veto_rd_o``, ``veto_resp_i``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``path_reg_i``, ``imli_reg_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``bim_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``veto_rd_o``, ``veto_resp_i``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``path_reg_i``, ``imli_reg_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 

@@ -85,6 +85,7 @@ module bkw_bpu
   bkw_rd_req_t                           s0_blk;
   bkw_rd_req_t                           s1_blk;
   bkw_rd_req_t                           early_rd;
+  bkw_rd_req_t                           bim_rd;
   bkw_rd_req_t                           late_rd;
   bkw_rd_req_t                           ubtb_lookup;
   bkw_ubtb_resp_t                        ubtb_resp;
@@ -180,6 +181,7 @@ module bkw_bpu
       .s0_blk_o       (s0_blk),
       .s1_blk_o       (s1_blk),
       .early_rd_o     (early_rd),
+      .bim_rd_o       (bim_rd),
       .late_rd_o      (late_rd),
       .ubtb_lookup_o  (ubtb_lookup),
       .ubtb_resp_i    (ubtb_resp),
@@ -302,7 +304,7 @@ module bkw_bpu
   ) u_bimodal (
       .clk_i  (bim_clk),
       .rst_ni (rst_n),
-      .rd_i   (early_rd),
+      .rd_i   (bim_rd),
       .row_o  (bim_read_row),
       .wr_i   (bim_wr),
       .sweep_i(sweep),
@@ -480,6 +482,14 @@ module bkw_bpu
   a_no_read_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     sweep.active[GRP_BTB] || sweep.active[GRP_BIM] |-> !early_rd.valid);
+
+  a_no_bim_read_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    sweep.active[GRP_BIM] |-> !bim_rd.valid);
+
+  a_bim_read_with_early :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    early_rd.valid |-> bim_rd.valid);
 
   a_no_tage_read_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_n)

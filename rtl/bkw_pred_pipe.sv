@@ -14,6 +14,7 @@ module bkw_pred_pipe
     output bkw_rd_req_t                       s0_blk_o,
     output bkw_rd_req_t                       s1_blk_o,
     output bkw_rd_req_t                       early_rd_o,
+    output bkw_rd_req_t                       bim_rd_o,
     output bkw_rd_req_t                       late_rd_o,
     output bkw_rd_req_t                       ubtb_lookup_o,
     input  bkw_ubtb_resp_t                    ubtb_resp_i,
@@ -75,6 +76,7 @@ module bkw_pred_pipe
     priv_t                  priv;
     asid_hash_t             asid_hash;
     logic                   read;           // the early tables were read for this block
+    logic                   bim_read;       // the bimodal table was read, also in a BTB sweep
     logic                   sc_read;        // the corrector was read too
     logic [OhPositions-1:0] oh;             // outcome history of the window's instruction pairs
     logic                   ind_read;       // the indirect tables were read too
@@ -221,6 +223,15 @@ module bkw_pred_pipe
           asid_hash: s0_asid_hash
       };
 
+  // The bimodal row is read while its own group is open, so a block predicted during a sweep of
+  // the BTB group alone saves the row as it stands and its training keeps the other lanes.
+  assign bim_rd_o = '{
+          valid: s0_fire && !group_closed(sweep_i, GRP_BIM),
+          pc: s0_pc,
+          priv: ctx_priv_q,
+          asid_hash: s0_asid_hash
+      };
+
   // The S1 direction table is read with the early tables, at the path and IMLI count of the
   // state that becomes the block's snapshot
   assign s1_dir_rd_o = '{
@@ -347,13 +358,12 @@ module bkw_pred_pipe
       s1_slot     = btb_resp_i.slot;
       s1_cut      = btb_resp_i.cut;
       s1_btb_meta = btb_resp_i.meta;
-      s1_bim_row  = bim_row_i;
     end else begin
       s1_slot     = '0;
       s1_cut      = 1'b0;
       s1_btb_meta = '0;
-      s1_bim_row  = BimRowInit;
     end
+    s1_bim_row = s1_q.bim_read ? bim_row_i : BimRowInit;
   end
 
   // S1 TARGETS
@@ -755,6 +765,7 @@ module bkw_pred_pipe
           priv: ctx_priv_q,
           asid_hash: s0_asid_hash,
           read: !tables_swept,
+          bim_read: bim_rd_o.valid,
           sc_read: s0_sc_read,
           oh: group_closed(sweep_i, GRP_SC) ? '0 : imli_oh_i,
           ind_read: s0_ind_read,
