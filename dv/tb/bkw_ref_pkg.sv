@@ -54,6 +54,7 @@ package bkw_ref_pkg;
     bkw_bim_row_t bim;
     bit           btb_swept;
     bit           bim_swept;
+    bit           bim_only;    // bim_rd alone, while the BTB group alone was swept
     longint       cycle;
     bit           late;        // late_rd seen for the block
     longint       late_cycle;  // -1 reads the tagged tables as they are now
@@ -157,7 +158,7 @@ package bkw_ref_pkg;
     longint          alloc_cycle;
     longint unsigned commit_seq;
     longint          patch_from[3];
-    bit              bim_unread;  // predicted while the BTB or bimodal group was swept
+    bit              bim_unread;  // predicted while the bimodal group was swept
     logic [1:0]      queued_dir;  // slot directions with every queued write applied
     logic [15:0]     queued_offs;  // offsets that the BTB holds for the block, likewise
   } ftq_slot_t;
@@ -936,6 +937,7 @@ package bkw_ref_pkg;
       snap.bim = bim_swept ? bim_row_init() : bim[bim_row(rd.pc)];
       snap.btb_swept = btb_swept;
       snap.bim_swept = bim_swept;
+      snap.bim_only = 1'b0;
       snap.cycle = 0;
       snap.late = 1'b0;
       snap.late_cycle = -1;
@@ -1061,6 +1063,8 @@ package bkw_ref_pkg;
     int unsigned maint_untrained;  // committed and untrained entries at acceptance
     int unsigned maint_untrained_match;  // of them, of the flushed ASID hash
     int unsigned kept_hits;  // reads that hit a way kept by a flush by ASID
+    int unsigned bim_only_reads;
+    int unsigned bim_only_writes;  // blocks written with a bimodal read alone
 
     // Results
     longint cycle;
@@ -1210,6 +1214,8 @@ package bkw_ref_pkg;
       maint_untrained = 0;
       maint_untrained_match = 0;
       kept_hits = 0;
+      bim_only_reads = 0;
+      bim_only_writes = 0;
       cycle = 0;
       reset();
     endfunction
@@ -1312,6 +1318,8 @@ package bkw_ref_pkg;
                r7_fills_checked, r7_entries);
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
+      $display("ref: %0d bimodal reads while the BTB group alone was swept, %0d of their blocks written",
+               bim_only_reads, bim_only_writes);
       $display(
           "ref: %0d table writes changed nothing, %0d of them on contents training could not see%s",
           unchanged_writes, unseen_writes,
@@ -1611,18 +1619,53 @@ package bkw_ref_pkg;
     endfunction
 
     // CYCLE EVENTS
-    function void early_read(bkw_rd_req_t rd);
-      read_snap_t snap;
+    // The first read after a back-end redirect is at the redirect target
+    function void restart_pc_check(string net, vaddr_t pc);
       if (rd_check_pending) begin
         rd_check_pending = 1'b0;
-        check("early_rd.pc after redirect", -1, rd.pc, rd_check_pc, rd.pc);
+        check({net, ".pc after redirect"}, -1, pc, rd_check_pc, pc);
       end
+    endfunction
+
+    function void early_read(bkw_rd_req_t rd);
+      read_snap_t snap;
+      restart_pc_check("early_rd", rd.pc);
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
       snap.sc_read = sc_on && !closed_now[GRP_SC];
       if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
       snap.op_cycle = cycle;
       inflight.push_back(snap);
+    endfunction
+
+    // While the BTB group alone is swept, S0 reads the bimodal row of every block it fires
+    // and nothing else. The block then flows like one with an early read.
+    function void bim_read(bkw_rd_req_t rd);
+      read_snap_t snap;
+      restart_pc_check("bim_rd", rd.pc);
+      snap = tables.snapshot(rd, 1'b1, 1'b0);
+      snap.bim_only = 1'b1;
+      snap.cycle = cycle;
+      snap.op_cycle = cycle;
+      inflight.push_back(snap);
+      bim_only_reads++;
+    endfunction
+
+    // bim_rd follows early_rd, and shows alone only while the BTB group alone is swept
+    function void bim_read_check(bkw_rd_req_t early, bkw_rd_req_t bim);
+      if (early.valid === 1'b1) begin
+        check("bim_rd.valid with early_rd", -1, early.pc, 1, bim.valid);
+        if (bim.valid === 1'b1) begin
+          check("bim_rd.pc", -1, early.pc, early.pc, bim.pc);
+          check("bim_rd.priv", -1, early.pc, early.priv, bim.priv);
+          check("bim_rd.asid_hash", -1, early.pc, early.asid_hash, bim.asid_hash);
+        end
+      end
+      if (bim.valid !== 1'b1) return;
+      if (closed_now[GRP_BIM])
+        mismatch("bim_rd while the bimodal group is swept", -1, bim.pc, 0, 1);
+      else if (early.valid !== 1'b1 && !sweep_now[GRP_BTB])
+        mismatch("bim_rd without early_rd while the BTB group is open", -1, bim.pc, 0, 1);
     endfunction
 
     // S0 after a back-end redirect must fire in the next cycle
@@ -1710,11 +1753,11 @@ package bkw_ref_pkg;
       logic [1:0] cond;
       int idx = slot_of(alloc_n);
 
-      // A block fired while its early banks were being swept reads nothing and shows
-      // no early_rd. Such a block is accepted only when a sweep of the BTB or bimodal
+      // A block fired while the bimodal group was swept reads nothing and shows neither
+      // early_rd nor bim_rd. Such a block is accepted only when a sweep of the bimodal
       // group ran since shortly before the previous S2 write, or since the read of the
       // last block written with one, because a full FTQ can hold the block in S1 and S2
-      // past the end of the sweep.
+      // past the end of the sweep. A sweep of the BTB group alone leaves bim_rd.
       if (inflight.size() > 0 && inflight[0].cycle <= cycle - 2) begin
         longint s1_cycle;
         snap = inflight.pop_front();
@@ -1728,12 +1771,11 @@ package bkw_ref_pkg;
         snap.s1_cycle = s1_cycle;
       end else begin
         bkw_rd_req_t rd;
-        bit btb_swept = swept_at[GRP_BTB] >= last_write_cycle - 4 ||
-            swept_at[GRP_BTB] > written_read_cycle;
         bit bim_swept = swept_at[GRP_BIM] >= last_write_cycle - 4 ||
             swept_at[GRP_BIM] > written_read_cycle;
-        if (!btb_swept && !bim_swept) begin
-          mismatch("ftq_wr without an early read", wr.idx, wr.entry.block.start_pc, 1, 0);
+        if (!bim_swept) begin
+          mismatch("ftq_wr without an early or bimodal read", wr.idx, wr.entry.block.start_pc, 1,
+                   0);
           return;
         end
         rd = '{
@@ -1742,7 +1784,7 @@ package bkw_ref_pkg;
             priv: wr.entry.block.priv,
             asid_hash: wr.entry.block.asid_hash
         };
-        snap = tables.snapshot(rd, btb_swept || bim_swept, btb_swept || bim_swept);
+        snap = tables.snapshot(rd, 1'b1, 1'b1);
         snap.cycle = cycle - 2;
       end
       last_write_cycle = cycle;
@@ -1773,6 +1815,7 @@ package bkw_ref_pkg;
       tgt_check_write(snap, entry, wr, idx);
 
       if (entry.block.cut) cut_blocks++;
+      if (snap.bim_only) bim_only_writes++;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
@@ -1781,7 +1824,8 @@ package bkw_ref_pkg;
         for (int s = 0; s < 2; s++) ftq[idx].queued_dir[s] = repredict(entry, s).dir;
         ftq[idx].queued_offs = btb_offsets(entry);
       end
-      ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.cycle);
+      // A block without a BTB read takes the BTB writes from two cycles before its S2 write
+      ftq[idx].patch_from[GRP_BTB] = patch_start(GRP_BTB, snap.bim_only ? cycle - 2 : snap.cycle);
       ftq[idx].patch_from[GRP_BIM] = patch_start(GRP_BIM, snap.cycle);
       ftq[idx].patch_from[GRP_TAGE] = patch_start(GRP_TAGE, snap.late ? snap.late_cycle : cycle);
       alloc_n++;

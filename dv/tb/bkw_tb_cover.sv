@@ -38,6 +38,8 @@ module bkw_tb_cover
     MAINT_WAIT_SWEEP,
     MAINT_WAIT_POWER,
     MAINT_IN_REDUCED,
+    BIM_READ_BTB_SWEEP,
+    BIM_TRAIN_BTB_SWEEP,
     PWR_REQUEST,
     PWR_ACK_RISE,
     PWR_RELEASE,
@@ -208,6 +210,78 @@ module bkw_tb_cover
 
       if (tb_bpu.dut.ind_wr.base_en || tb_bpu.dut.ind_wr.tagged_en != '0) ind_trained = 1;
       if (sweep.active[GRP_IND]) ind_trained = 0;
+    end
+  end
+
+  // BIMODAL READ IN A BTB SWEEP
+  // Every block that S0 fires while the bimodal group is open shows bim_rd, so the reads are
+  // followed to the FTQ with the squash rules of the observation nets. A write that finds no
+  // read at least two cycles old, or a read of another pc, is left unmarked.
+  typedef struct {
+    vaddr_t pc;
+    longint cycle;
+    bit     btb_sweep;  // read while the BTB group alone was swept
+  } bim_read_t;
+
+  bim_read_t bim_reads[$];
+  bit        bim_read_in_sweep[FtqDepth];
+  longint    cycle;
+  int        train_idx;
+
+  function automatic bit trains_bimodal(bkw_ftq_entry_t entry);
+    if (entry.outcome.extra.valid && entry.outcome.extra.br_type == BR_COND &&
+        trained_off(entry.outcome.extra.off, entry.block.end_off, entry.outcome.trap))
+      return 1;
+    foreach (entry.block.slot[s])
+      if (entry.block.slot[s].valid && entry.block.slot[s].br_type == BR_COND &&
+          entry.outcome.slot[s].valid &&
+          trained_off(entry.block.slot[s].off, entry.block.end_off, entry.outcome.trap))
+        return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bim_reads.delete();
+      foreach (bim_read_in_sweep[e]) bim_read_in_sweep[e] = 0;
+      cycle = 0;
+      train_idx = 0;
+    end else begin
+      automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
+      automatic bkw_rd_req_t bim_rd = tb_bpu.dut.bim_rd;
+      automatic bkw_ftq_wr_t ftq_wr = tb_bpu.dut.ftq_wr;
+      automatic bit btb_only = sweep.active[GRP_BTB] && !sweep.active[GRP_BIM];
+      cycle++;
+
+      if (bim_rd.valid) begin
+        if (btb_only) count[BIM_READ_BTB_SWEEP]++;
+        bim_reads.push_back('{pc: bim_rd.pc, cycle: cycle, btb_sweep: btb_only});
+      end
+
+      // Squashes and the S2 write
+      if (tb_bpu.dut.be_redirect.valid) begin
+        bim_reads.delete();
+      end else begin
+        if (ftq_wr.valid) begin
+          automatic bit marked = 0;
+          if (bim_reads.size() > 0 && bim_reads[0].cycle <= cycle - 2) begin
+            marked = bim_reads[0].btb_sweep && bim_reads[0].pc == ftq_wr.entry.block.start_pc;
+            void'(bim_reads.pop_front());
+          end
+          bim_read_in_sweep[ftq_wr.idx] = marked;
+        end
+        if (tb_bpu.dut.s2_redirect) bim_reads.delete();
+        else if (tb_bpu.dut.s1_redirect && bim_rd.valid && bim_reads.size() > 0)
+          void'(bim_reads.pop_back());
+      end
+
+      // Training takes the entries in FTQ order
+      if (tb_bpu.dut.train_valid && tb_bpu.dut.train_ready) begin
+        if (bim_read_in_sweep[train_idx] && !sweep.drop[GRP_BIM] &&
+            trains_bimodal(tb_bpu.dut.train_entry))
+          count[BIM_TRAIN_BTB_SWEEP]++;
+        train_idx = (train_idx + 1) % FtqDepth;
+      end
     end
   end
 

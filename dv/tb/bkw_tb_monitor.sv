@@ -29,6 +29,7 @@ module bkw_tb_monitor
     input  logic                 pwr_ack_i,
     // Observation nets inside bkw_bpu
     input  bkw_rd_req_t          early_rd_i,
+    input  bkw_rd_req_t          bim_rd_i,
     input  bkw_rd_req_t          late_rd_i,
     input  logic                 s1_redirect_i,
     input  logic                 s2_redirect_i,
@@ -125,11 +126,14 @@ module bkw_tb_monitor
       model.s1_step(late_rd_i.valid === 1'b1, ftq_wr_i.valid === 1'b1 && !be_redirect_i.valid);
       if (s1_redirect_i && !be_redirect_i.valid) model.tgt_s1_redirect();
 
-      // LATE AND EARLY READS
+      // LATE, EARLY AND BIMODAL READS
       if (late_rd_i.valid) model.late_read(late_rd_i);
+      model.bim_read_check(early_rd_i, bim_rd_i);
       if (early_rd_i.valid) begin
         model.early_read(early_rd_i);
         model.tgt_early_read(ras_s0_addr_i, !$isunknown(ras_s0_addr_i));
+      end else if (bim_rd_i.valid) begin
+        model.bim_read(bim_rd_i);
       end else begin
         model.early_read_missing();
       end
@@ -155,7 +159,7 @@ module bkw_tb_monitor
         model.s2_redirect_now = s2_redirect_i;
         if (ftq_wr_i.valid) model.ftq_write(ftq_wr_i);
         if (s2_redirect_i) model.squash_all();
-        else if (s1_redirect_i) model.s1_squash(early_rd_i.valid);
+        else if (s1_redirect_i) model.s1_squash(early_rd_i.valid || bim_rd_i.valid);
       end
 
       if (early_rd_i.valid || ftq_wr_i.valid) boot_seen = 1'b1;

@@ -5081,6 +5081,146 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // Four always-taken conditional branches fill halfwords 0 to 7 of one window, two to a
+  // bimodal lane, and each is reached by a jump to its own offset. During a fence.i or a flush
+  // of another ASID the BTB is empty, so every block of the window mispredicts and trains its
+  // branch from the row it saved. The branches at halfwords 0 and 4 run in every pass of the
+  // main loop, those at 2 and 6 once in 32 passes. A block that saved a stale row would
+  // therefore write stale entries over the rare branches, and these would stay wrong well after
+  // the sweep. A coin branch adds training traffic of other rows. Once the row predicts all
+  // four branches taken, every later read must too, because all their outcomes are taken.
+  class bkw_test_bim_keep extends bkw_test;
+    localparam int Operations = 3;
+    maint_op_e op;
+    bkw_env    env;
+    vaddr_t    window;
+    int        cycle = 0;
+    int        next_at = 1500;
+    int        issued = 0;
+    bit        armed = 0;  // the row has predicted all four branches taken
+    bit        swept = 0;  // an operation's BTB sweep has started
+    int        blocks[3] = '{0, 0, 0};  // read before, during and after the sweeps
+    int        wrong[3] = '{0, 0, 0};
+
+    function new(string name, maint_op_e test_op);
+      super.new(name);
+      op = test_op;
+      cycles = 12000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = {base[VaW-1:11], 11'b0};
+      vaddr_t branch[4];
+      vaddr_t coin;
+      vaddr_t rare;
+      vaddr_t rare_path;
+      bkw_behaviour half = new();
+      generator.image.base = base;
+      window = top + vaddr_t'(39'h400);
+      generator.cursor = window;
+      foreach (branch[k])
+        branch[k] = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(32'h1, 1));
+      generator.fill_to(15);
+
+      // Coin branch, whose both ways reach the next window
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      half.kind = OUTCOME_BIAS;
+      half.percent = 50;
+      generator.plains(2);
+      coin = generator.emit(BR_COND, 1'b0, '0, generator.add_behaviour(half));
+      generator.fill_to(15);
+      generator.patch(coin, generator.cursor);
+
+      // Halfwords 0 and 4 in every pass, 2 and 6 in one pass of 32
+      generator.plains(1);
+      rare = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(32'h1, 32));
+      void'(generator.emit(BR_JUMP, 1'b0, branch[0]));
+      generator.fill_to(15);
+      generator.patch(branch[0], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[2]));
+      generator.fill_to(15);
+      generator.patch(branch[2], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, top));
+      generator.fill_to(15);
+      rare_path = generator.cursor;
+      generator.patch(rare, rare_path);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[1]));
+      generator.fill_to(15);
+      generator.patch(branch[1], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[3]));
+      generator.fill_to(15);
+      generator.patch(branch[3], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, top));
+      return 1;
+    endfunction
+
+    // Entries 0 and 2 of lanes 0 and 1
+    function bit all_taken(bkw_bim_row_t row);
+      return row[0][0] && row[0][2] && row[1][0] && row[1][2];
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_ftq_entry_t written = seen.ftq_wr.entry;
+      env = env_now;
+      cycle++;
+      if (!seen.rst_n || seen.since_release < 2) return;
+      if (seen.sweep.active[GRP_BTB] && issued > 0) swept = 1;
+
+      // Rows read by blocks of the window
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid &&
+          window_base(written.block.start_pc) == window && !seen.sweep.active[GRP_BIM]) begin
+        bit taken = all_taken(written.meta.bim);
+        int phase = !swept ? 0 : seen.sweep.active[GRP_BTB] ? 1 : 2;
+        if (armed) begin
+          blocks[phase]++;
+          if (!taken) begin
+            wrong[phase]++;
+            if (wrong[phase] <= 5)
+              $display("%0d: block %h of the window read bimodal row %h", cycle,
+                       written.block.start_pc, written.meta.bim);
+          end
+        end
+        if (taken) armed = 1;
+      end
+
+      // Fence.i, or a flush of another ASID hash than the running code's
+      if (armed && issued < Operations && !env.maint.busy() && cycle >= next_at) begin
+        env.maint.issue(op, env.backend.user_ctx.asid ^ asid_t'(1));
+        issued++;
+        next_at = cycle + 3000;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      string phases[3] = '{"before the first sweep", "during a sweep", "after a sweep"};
+      $display("METRIC bim_keep_blocks %0d %0d %0d", blocks[0], blocks[1], blocks[2]);
+      $display("METRIC bim_keep_wrong %0d %0d %0d", wrong[0], wrong[1], wrong[2]);
+      check(armed, "the bimodal row never predicted all four branches taken");
+      check(env != null && env.maint.done[op] == Operations, $sformatf(
+            "%0d of %0d operations finished", env == null ? 0 : env.maint.done[op], Operations));
+      check(blocks[1] >= 12, $sformatf("only %0d blocks of the window were predicted in a sweep",
+                                       blocks[1]));
+      check(blocks[2] >= 100, $sformatf("only %0d blocks of the window were predicted after a sweep",
+                                        blocks[2]));
+      foreach (phases[p])
+      check(wrong[p] == 0, $sformatf(
+            "%0d of %0d blocks of the window %s read a branch trained taken as not taken",
+            wrong[p], blocks[p], phases[p]));
+    endfunction
+  endclass
+
   class bkw_test_pwr_inflight extends bkw_test_pm;
     int in_flight = 0;
 
@@ -6095,6 +6235,8 @@ package bkw_tb_pkg;
       "maint_flush_all": test = bkw_test_maint_op::new(name, MAINT_FLUSH_ALL);
       "maint_flush_asid": test = bkw_test_maint_op::new(name, MAINT_FLUSH_ASID);
       "maint_fence_i": test = bkw_test_maint_op::new(name, MAINT_FENCE_I);
+      "bim_keep_fence_i": test = bkw_test_bim_keep::new(name, MAINT_FENCE_I);
+      "bim_keep_flush_asid": test = bkw_test_bim_keep::new(name, MAINT_FLUSH_ASID);
       "pwr_inflight": test = bkw_test_pwr_inflight::new(name);
       "pwr_during_sweep": test = bkw_test_pwr_during_sweep::new(name);
       "pwr_during_maint": test = bkw_test_pwr_during_maint::new(name);

@@ -120,6 +120,7 @@ module tb_bpu;
       .pwr_req_i      (pwr_req),
       .pwr_ack_i      (pwr_ack),
       .early_rd_i     (dut.early_rd),
+      .bim_rd_i       (dut.bim_rd),
       .late_rd_i      (dut.late_rd),
       .s1_redirect_i  (dut.s1_redirect),
       .s2_redirect_i  (dut.s2_redirect),
