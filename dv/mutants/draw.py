@@ -52,6 +52,7 @@ UNIT_TESTS = {
     "bkw_btb": "unit-btb",
     "bkw_btb_train": "unit-btb",
     "bkw_ubtb": "unit-ubtb",
+    "bkw_s1_dir": "unit-s1_dir",
     "bkw_bimodal": "unit-bimodal",
     "bkw_bim_train": "unit-bimodal",
     "bkw_update": "unit-update",
