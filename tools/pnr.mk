@@ -19,12 +19,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 .PHONY: pnr pnr-layout pnr-check
 
 # The whole run is timed, synthesis included, for the check's summary.
-# Synthesis keeps its stages as hints for make pnr-equiv.
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/pnr.seconds
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory synth SYNTH_STAGES=1 && $(MAKE) --no-print-directory pnr-layout || exit 1; \
+	$(MAKE) --no-print-directory synth && $(MAKE) --no-print-directory pnr-layout || exit 1; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/pnr.seconds
 	@$(MAKE) --no-print-directory pnr-check
 
@@ -55,51 +54,17 @@ pnr-check:
 	  $(if $(wildcard $(PNR_DIR)/pnr.seconds),--total-seconds $(PNR_DIR)/pnr.seconds)
 
 # EQUIVALENCE
-# The routed netlist is proved against the RTL as make synth-equiv proves the
-# synthesized one, with macros compared at their pins. Fillers and taps are
-# already left out of 6_final.v. The checker refuses inputs in its own folder
-# and paths through links, so the netlist is copied one folder below.
+# The routed netlist is proved unit by unit as make synth-equiv proves the
+# synthesized one, with macros compared at their pins. The layout keeps the
+# modules and ports of the units. Fillers and taps are already left out of
+# 6_final.v.
 PNR_RESULTS = $(PNR_DIR)/results/asap7/bkw_bpu/base
 PNR_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_DIR = $(PNR_DIR)/equiv
-PNR_EQUIV_WALL ?= 7200
-PNR_EQUIV_THREADS ?= 2
-PNR_EQUIV_HINTS ?= $(wildcard $(SYNTH_DIR)/stages)
+PNR_EQUIV_WALL ?= 3600
+PNR_EQUIV_HINTS ?=
+PNR_EQUIV_RESULTS = $(foreach module,$(EQUIV_PROOFS),$(PNR_EQUIV_DIR)/$(module)/result.txt)
 
 .PHONY: pnr-equiv
 
-pnr-equiv: synth-check-platform
-	@test -f $(PNR_NETLIST) || { echo "pnr-equiv: FAILED, $(PNR_NETLIST) is missing, run make pnr first"; exit 1; }
-	@test -f $(SYNTH_DIR)/macros.txt || { echo "pnr-equiv: FAILED, no macro list in $(SYNTH_DIR)"; exit 1; }
-	@rm -rf $(PNR_EQUIV_DIR)
-	@mkdir -p $(PNR_EQUIV_DIR)/in
-	@cp $(PNR_NETLIST) $(PNR_EQUIV_DIR)/in/$(SYNTH_TOP).v
-	@$(if $(PNR_EQUIV_HINTS),cp -r $(PNR_EQUIV_HINTS) $(PNR_EQUIV_DIR)/in/stages)
-	@cd $(PNR_EQUIV_DIR) && \
-	libs="$(SYNTH_CELL_LIBS) $$(for macro in $$(cat $(abspath $(SYNTH_DIR))/macros.txt); do echo $(SYNTH_LIB_DIR)/$$macro.lib; done)"; \
-	$(SYN) ref --top $(SYNTH_TOP) $$(for lib in $$libs; do echo --lib $$lib; done) -o in/ref.v \
-	  --findings ref.findings -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1 \
-	  || { cat ref.log; echo "pnr-equiv: FAILED, no reference"; exit 1; }; \
-	golden_x=free; \
-	if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/$(SYNTH_TOP).v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: $(SYNTH_TOP)"; \
-	  echo "verilog_design2_top: $(SYNTH_TOP)"; \
-	  echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "control_rule: off"; \
-	  echo "threads: $(PNR_EQUIV_THREADS)"; \
-	  $(if $(PNR_EQUIV_HINTS),echo "hints: ['in/stages']";) \
-	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
-	  echo "log_file: equiv.log"; } > job.yaml; \
-	start=$$(date +%s); status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
-	echo $$(( $$(date +%s) - start )) > equiv.seconds; \
-	grep -v 'the search is at work' equiv.out | tail -n 5; \
-	echo "pnr-equiv: $$(cat equiv.seconds) s"; \
-	if [ $$status -ne 0 ]; then echo "pnr-equiv: FAILED, exit status $$status"; exit 1; fi; \
-	echo "pnr-equiv: passed"
+$(eval $(call equiv_targets,pnr-equiv,PNR))

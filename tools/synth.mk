@@ -26,6 +26,14 @@ SYNTH_SDC ?= syn/bkw_bpu.sdc
 SYNTH_DIR ?= $(or $(BUILD),build)/synth
 SYNTH_THREADS ?= 4
 
+# The units of the top stay modules with the ports of their text, so that the
+# routed netlist can be proved unit by unit. The wrappers inside them are
+# flattened into their units. make synth-unit builds a unit alone and keeps
+# nothing, because the names are not found below another top.
+SYNTH_UNITS ?= bkw_pred_pipe bkw_ubtb bkw_s1_dir bkw_hist bkw_ras bkw_btb bkw_bimodal \
+  bkw_tage bkw_sc bkw_imli bkw_ind bkw_ftq bkw_update bkw_pm
+SYNTH_KEEP ?= $(SYNTH_UNITS)
+
 SYNTH_MODELS = $(basename $(shell cat $(SYNTH_MODELS_F)))
 
 # synth_macros: top, folder. The design is elaborated with every cell model as
@@ -53,7 +61,7 @@ echo "synth: macros" $$macros; \
 status=0; $(SYN) $(3) tools/synth.tcl top $(1) out $(2) filelist $(SYNTH_FILELIST) sdc $(SYNTH_SDC) \
   libs "$(SYNTH_CELL_LIBS) $$macro_libs" lefs "$(SYNTH_CELL_LEFS) $$macro_lefs" \
   rc $(SYNTH_PLATFORM_DIR)/setRC.tcl dont_use "$(SYNTH_DONT_USE)" \
-  threads $(SYNTH_THREADS) $(4) > $(2)/synth.log 2>&1 || status=$$?; \
+  threads $(SYNTH_THREADS) $(if $(and $(SYNTH_KEEP),$(filter $(SYNTH_TOP),$(1))),keep "$(SYNTH_KEEP)") $(4) > $(2)/synth.log 2>&1 || status=$$?; \
 grep -v '^Warning' $(2)/synth.log; \
 echo "synth: log in $(2)/synth.log, $$(grep -c '^Warning' $(2)/synth.log) warnings"; \
 if [ $$status -ne 0 ]; then echo "synth: FAILED, exit status $$status"; exit 1; fi
@@ -69,8 +77,9 @@ synth-check-platform:
 
 # The run record turns a run cut short into a failure. A constraint that
 # matches nothing is only a warning (SDC-002), so the log is checked for it.
-# With SYNTH_STAGES=1 the stages are kept in $(SYNTH_DIR)/stages, where make
-# pnr-equiv finds them as hints. They give the same netlist and cost more time.
+# With SYNTH_STAGES=1 the stages are kept in $(SYNTH_DIR)/stages, to be given
+# as hints (SYNTH_EQUIV_HINTS, PNR_EQUIV_HINTS). They give the same netlist and
+# cost more time.
 SYNTH_STAGES ?= 0
 
 synth: synth-check-platform
@@ -85,39 +94,14 @@ synth-unit: synth-check-platform
 	@$(call synth_run,$(UNIT),$(SYNTH_DIR)/$(UNIT),)
 
 # EQUIVALENCE
+# The netlist of make synth is proved unit by unit (equiv.mk), each proof in
+# its own folder, so make -j runs them side by side. No hints are given by
+# default: the stages of SYNTH_STAGES=1 describe the flat design, and the
+# checker leaves their ladder out of a unit proof as too large.
+SYNTH_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
 SYNTH_EQUIV_DIR = $(SYNTH_DIR)/equiv
 SYNTH_EQUIV_WALL ?= 3600
+SYNTH_EQUIV_HINTS ?=
+SYNTH_EQUIV_RESULTS = $(foreach module,$(EQUIV_PROOFS),$(SYNTH_EQUIV_DIR)/$(module)/result.txt)
 
-# The checker refuses inputs in its own folder, so synthesis writes the
-# netlist and its stages one folder below and the check runs above them. The
-# reset synchronizer flop has no partner of its own in the reference, which
-# the rule on clock and reset pulses refuses, so that rule is off. Timing is
-# left to the synth target.
-synth-equiv: synth-check-platform
-	@rm -rf $(SYNTH_EQUIV_DIR)
-	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_EQUIV_DIR)/in,,stages $(SYNTH_EQUIV_DIR)/in/stages slack_check off)
-	@cd $(SYNTH_EQUIV_DIR) && \
-	libs="$(SYNTH_CELL_LIBS) $$(for macro in $$(cat in/macros.txt); do echo $(SYNTH_LIB_DIR)/$$macro.lib; done)"; \
-	$(SYN) ref --top $(SYNTH_TOP) $$(for lib in $$libs; do echo --lib $$lib; done) -o in/ref.v \
-	  --findings ref.findings -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1 \
-	  || { cat ref.log; echo "synth-equiv: FAILED, no reference"; exit 1; }; \
-	golden_x=free; \
-	if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/$(SYNTH_TOP).v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: $(SYNTH_TOP)"; \
-	  echo "verilog_design2_top: $(SYNTH_TOP)"; \
-	  echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk_i']"; \
-	  echo "control_rule: off"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(SYNTH_EQUIV_WALL)"; \
-	  echo "log_file: equiv.log"; } > job.yaml; \
-	status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
-	grep -v 'the search is at work' equiv.out | tail -n 5; \
-	if [ $$status -ne 0 ]; then echo "synth-equiv: FAILED, exit status $$status"; exit 1; fi; \
-	echo "synth-equiv: passed"
+$(eval $(call equiv_targets,synth-equiv,SYNTH))

@@ -58,6 +58,11 @@ if {[setting rc] ne ""} {
 # DESIGN
 set_thread_count [setting threads 1]
 set_design_rules -same_polarity
+# Units named in 'keep' stay modules with the ports of their text, built in
+# place with the times of the whole design, so that each can be proved alone.
+if {[setting keep] ne ""} {
+  set_keep_hierarchy -in_place [setting keep]
+}
 read_rtl -top $top [list_sources [setting filelist]]
 link_design $top
 
