@@ -1,0 +1,131 @@
+# EQUIVALENCE
+# A netlist that keeps the units of SYNTH_UNITS as modules is proved one
+# module at a time. Each unit is proved against its own RTL, and the top is
+# proved with the units as black boxes in the reference and in the netlist.
+EQUIV_CLOCKS ?= clk_i
+EQUIV_THREADS ?= 1
+EQUIV_PROOFS = $(SYNTH_UNITS) $(SYNTH_TOP)
+
+# The reference cannot box a unit that takes a type parameter (SV-037), so
+# the top proof keeps these units whole on both sides.
+EQUIV_TOP_WHOLE ?= bkw_pred_pipe bkw_pm
+EQUIV_TOP_BOXES = $(filter-out $(EQUIV_TOP_WHOLE),$(SYNTH_UNITS))
+
+# The reset synchronizer's flops have no partner in the reference, which the
+# rule on clock and reset pulses refuses, so that rule is off where the
+# synchronizer lies. Glitches on clock and reset are then not checked there.
+EQUIV_CONTROL_RULE_OFF ?= $(SYNTH_TOP)
+
+# Cell and macro libraries, the macros as listed by synthesis
+EQUIV_LIBS = $(SYNTH_CELL_LIBS) $$(sed 's|.*|$(SYNTH_LIB_DIR)/&.lib|' $(abspath $(SYNTH_DIR))/macros.txt)
+
+# Netlist part: modules, boxes. Writes the modules named and counts their
+# library cells and macros. A module that is missing, or an instance of
+# another module of the netlist that is neither written nor boxed, fails the
+# part. The netlist is read twice, first for the names of its modules.
+define equiv_part_awk
+BEGIN { split(modules, list, " "); for (i in list) wanted[list[i]] = 1; \
+  split(boxes, list, " "); for (i in list) boxed[list[i]] = 1 } \
+FNR == NR { if ($$1 == "module") { name = $$2; sub(/\(.*/, "", name); defined[name] = 1 } next } \
+$$1 == "module" { name = $$2; sub(/\(.*/, "", name); inside = (name in wanted); if (inside) found[name] = 1 } \
+inside { print } \
+inside && $$0 ~ /^[ \t]+[^ \t]+[ \t]+[^ \t]+[ \t]*\(/ && $$1 !~ /^(module|input|output|inout|wire|assign)$$/ { \
+  if (($$1 in defined) && !($$1 in wanted) && !($$1 in boxed)) { \
+    print "equiv: " $$1 " is instantiated but neither proved here nor boxed" > "/dev/stderr"; bad = 1 } \
+  if (!($$1 in defined) && !($$1 in boxed)) cells++ } \
+$$1 == "endmodule" { inside = 0 } \
+END { for (name in wanted) if (!(name in found)) { print "equiv: module " name " is not in the netlist" > "/dev/stderr"; bad = 1 } \
+  print cells + 0 > "cells.txt"; exit bad }
+endef
+
+# equiv_prove: netlist, module, folder, hints folder (may be empty), wall
+# budget in seconds. The checker refuses inputs in its own folder and paths
+# through links, so the inputs are copied one folder below. The recipe passes
+# once result.txt is written, so that every proof of a make -j run ends, and
+# the summary judges them.
+define equiv_prove
+rm -rf $(3); mkdir -p $(3)/in; \
+cd $(3) || exit 1; \
+start=$$(date +%s); status=; \
+modules="$(2) $(if $(filter $(SYNTH_TOP),$(2)),$(EQUIV_TOP_WHOLE))"; \
+boxes="$(if $(filter $(SYNTH_TOP),$(2)),$(EQUIV_TOP_BOXES))"; \
+libs="$(EQUIV_LIBS)"; \
+if [ ! -f $(abspath $(1)) ]; then echo "equiv: $(1) is missing"; status=no-netlist; fi; \
+if [ -z "$$status" ] && [ ! -f $(abspath $(SYNTH_DIR))/macros.txt ]; then echo "equiv: no macro list in $(SYNTH_DIR)"; status=no-macros; fi; \
+if [ -z "$$status" ] && ! awk -v modules="$$modules" -v boxes="$$boxes" '$(equiv_part_awk)' \
+    $(abspath $(1)) $(abspath $(1)) > in/net.v 2> part.log; then cat part.log; status=no-module; fi; \
+top=$(2); \
+if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then \
+  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py $(abspath $(1)) $(2) $(SYNTH_TOP) \
+      --wrapper in/live.v --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
+  elif [ -s dropped.txt ]; then top=$(2)_live; echo "equiv: $(2) proved without $$(wc -l < dropped.txt) output bits that have no source and no reader (dropped.txt)"; fi; \
+fi; \
+if [ -z "$$status" ] && ! $(SYN) ref --top $(2) $$(for lib in $$libs; do echo --lib $$lib; done) \
+    $$(for box in $$boxes; do echo --blackbox $$box; done) -o in/ref.v --findings ref.findings \
+    -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1; then cat ref.log; status=no-reference; fi; \
+if [ -z "$$status" ]; then \
+  golden_x=free; \
+  if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \
+  $(if $(4),cp -r $(abspath $(4)) in/stages;) \
+  { echo "input_paths:"; \
+    if [ "$$top" = "$(2)" ]; then \
+      echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+      echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+    else \
+      echo "  - ['in/ref.v', 'in/live.v', 'in/ref.v.boxes']"; \
+      echo "  - ['in/net.v', 'in/live.v', 'in/ref.v.boxes']"; \
+    fi; \
+    echo "verilog_design1_top: $$top"; \
+    echo "verilog_design2_top: $$top"; \
+    echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+    echo "mode: replace"; \
+    echo "golden_x: $$golden_x"; \
+    echo "coarse_cells: true"; \
+    echo "clock: [$$(for clock in $(EQUIV_CLOCKS); do printf "'%s', " $$clock; done | sed 's/, $$//')]"; \
+    $(if $(filter $(2),$(EQUIV_CONTROL_RULE_OFF)),echo "control_rule: off";) \
+    echo "threads: $(EQUIV_THREADS)"; \
+    $(if $(4),echo "hints: ['in/stages']";) \
+    echo "budget_wall_s: $(5)"; \
+    echo "log_file: equiv.log"; } > job.yaml; \
+  status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
+fi; \
+seconds=$$(( $$(date +%s) - start )); \
+memory=$$(grep -oE '"peak_rss_mb": *[0-9]+' equiv.log.report.json 2>/dev/null | grep -oE '[0-9]+$$'); \
+echo "$(2) $$(cat cells.txt 2>/dev/null || echo -) $$status $$seconds $${memory:--}" > result.txt; \
+echo "equiv: $(2) ended with status $$status after $$seconds s, in $(3)"
+endef
+
+# equiv_summary: folder, modules, summary file. Lists each proof and fails
+# unless every one exited 0. A proof without a result counts as failed.
+define equiv_summary
+test -n "$(strip $(2))" || { echo "equiv: FAILED, no module to prove"; exit 1; }; \
+{ printf '%-16s %9s %13s %9s %9s\n' module cells status seconds MB; \
+  for module in $(2); do \
+    if [ -f $(1)/$$module/result.txt ]; then \
+      printf '%-16s %9s %13s %9s %9s\n' $$(cat $(1)/$$module/result.txt); \
+    else printf '%-16s %9s %13s %9s %9s\n' $$module - no-result - -; fi; \
+  done; } > $(3); \
+cat $(3); \
+failed=$$(awk 'NR > 1 && $$3 != "0" { print $$1 }' $(3)); \
+if [ -n "$$failed" ]; then echo "equiv: FAILED," $$failed; exit 1; fi; \
+echo "equiv: passed, $(words $(2)) of $(words $(2)) proofs"
+endef
+
+.PHONY: equiv-always
+equiv-always:
+
+# equiv_targets: step name, variable prefix. The step proves every module of
+# $(prefix)_NETLIST into $(prefix)_EQUIV_DIR and judges them in one summary,
+# and step-NAME proves one module.
+define equiv_targets
+$(1): $$($(2)_EQUIV_RESULTS)
+	@$$(call equiv_summary,$$($(2)_EQUIV_DIR),$$(EQUIV_PROOFS),$$($(2)_EQUIV_DIR)/summary.txt)
+
+$(1)-%: $$($(2)_EQUIV_DIR)/%/result.txt
+	@$$(call equiv_summary,$$($(2)_EQUIV_DIR),$$*,$$($(2)_EQUIV_DIR)/$$*/summary.txt)
+
+.PRECIOUS: $$($(2)_EQUIV_DIR)/%/result.txt
+
+$$($(2)_EQUIV_DIR)/%/result.txt: equiv-always synth-check-platform
+	@$$(call equiv_prove,$$($(2)_NETLIST),$$*,$$($(2)_EQUIV_DIR)/$$*,$$($(2)_EQUIV_HINTS),$$($(2)_EQUIV_WALL))
+endef
