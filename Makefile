@@ -70,7 +70,9 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-# Synthesis targets, kept last so that 'all' stays the default goal
+# Synthesis targets, kept last so that 'all' stays the default goal. The
+# equivalence functions come first, as the synthesis and layout targets use them.
+include tools/equiv.mk
 -include tools/synth.mk
 -include tools/pnr.mk
 -include tools/gate.mk

@@ -11,6 +11,11 @@ BKW_SYNTH_DIR ?= $(BKW_HOME)/build/synth
 export SYNTH_NETLIST_FILES = $(BKW_SYNTH_DIR)/bkw_bpu.v
 export SDC_FILE = $(BKW_HOME)/syn/bkw_bpu.sdc
 
+# HIERARCHY
+# Synthesis keeps the units of the top as modules, and the layout keeps them
+# and their ports, so that the routed netlist can be proved unit by unit.
+export OPENROAD_HIERARCHICAL = 1
+
 # MACROS
 # RAM shapes that synthesis found in the design, listed beside the netlist
 BKW_MACROS = $(shell cat $(BKW_SYNTH_DIR)/macros.txt)
@@ -31,8 +36,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# Synthesis gives about 102,000 um2 of cells and the macros take 18,500 um2,
-# so this core starts near half full and leaves room for buffers and the tree.
+# Synthesis gives about 117,000 um2 with the macros (make synth), so this core
+# starts near half full and leaves room for buffers and the tree.
 export DIE_AREA = 0 0 480 480
 export CORE_AREA = 5 5 475 475
 export PLACE_DENSITY = 0.60
