@@ -88,41 +88,42 @@ make traces    # branch traces of dv/tests/cases (gcc-riscv64-unknown-elf, qemu-
 make mutants   # deliberate one-line faults in copies of the RTL, each against its test
 make formal    # SymbiYosys proofs of the FTQ, the update engine, the return stack and the sweep controller
 make coverage  # Verilator line and branch coverage, and the cover points
-make synth     # full-design synthesis and timing (not run in CI)
+make synth     # full-design synthesis with the units kept as modules, and timing (not run in CI)
+make synth-equiv # equivalence of the synthesized netlist and the RTL, unit by unit (not run in CI)
 make pnr       # synthesis, then layout at the WC and BC corners and the check of its reports (not run in CI)
-make pnr-equiv # equivalence of the routed netlist and the RTL (not run in CI)
-make gate-test # top_random_1 on the synthesized netlist, compared with the RTL in every cycle (not run in CI)
+make pnr-equiv # equivalence of the routed netlist and the RTL, unit by unit (not run in CI)
+make gate-test # top_random_1 on the synthesized (or, with GATE_NETLIST, the routed) netlist, compared with the RTL in every cycle (not run in CI)
 make gate-reset # power-up of the synthesized netlist from unknown state (not run in CI)
 ```
 
 `.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make test-full`, `make synth` and the layout and gate-level targets are run by hand, and `make test-full` takes about ten minutes on five jobs. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 
-The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of `syn/config.mk` and the constraints of `syn/bkw_bpu.sdc`, and timed at the WC and BC corners. The whole design is laid out on one die of 480 by 480 um, because the router finished it in under 20 minutes and the whole flow in under an hour, so no unit is laid out alone. Recovery and removal checks are cut until placement has buffered the reset net (`syn/pre_floorplan.tcl`, `syn/pre_cts.tcl`). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. `syn/final_corners.tcl` writes the slack of each corner, the open nets, the area and the cell usage, and `make pnr` fails unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative.
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of `syn/config.mk` and the constraints of `syn/bkw_bpu.sdc`, and timed at the WC and BC corners. The whole design is laid out on one die of 480 by 480 um, because the whole flow finishes in under an hour, so no unit is laid out alone. Synthesis keeps each unit of the top (`SYNTH_UNITS` in `tools/synth.mk`) as a module with the ports of its text, and the layout keeps these modules and their ports, so that the routed netlist can be proved equal to the RTL one unit at a time, with the top proved over the units as black boxes (`make pnr-equiv`). A proof of the whole routed design had ended twice without an answer. `syn/pre_floorplan.tcl` holds the nets at the unit ports while the floorplan removes dead logic, and keeps the hold on those without a load, so about 38,000 cells that drive unit outputs which nothing reads stay in the layout. Recovery and removal checks are cut until placement has buffered the reset net (`syn/pre_floorplan.tcl`, `syn/pre_cts.tcl`). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. `syn/final_corners.tcl` writes the slack of each corner, the open nets, the area and the cell usage, and `make pnr` fails unless every net is routed, the router reports no DRC violation and no setup or hold slack is negative.
 
 Spike is not packaged for this platform, so the traces come from qemu-user, the nearest instruction-set simulator that is. Its execution log is turned into a branch trace by `dv/scripts/make_trace.py`.
 
 ## Results
 
-Figures come from the logs of one `make test` run on the final RTL (top-level tests of `dv/tests/top.list`, `METRIC` lines, the reference model's summary and the suite figures that `dv/scripts/suite_metrics.py` prints at its end), except where another target is named. The trace suite is the five programs of `dv/tests/cases`. nested_loops, dispatch and random_branches are cut at 60,000 instructions in `make test`, and `make test-full` runs every program to its end. Suite figures pool the five traces.
+Figures come from the logs of one `make test` run on the final RTL, in a clean clone with CI's settings, (top-level tests of `dv/tests/top.list`, `METRIC` lines, the reference model's summary and the suite figures that `dv/scripts/suite_metrics.py` prints at its end), except where another target is named. The trace suite is the five programs of `dv/tests/cases`. nested_loops, dispatch and random_branches are cut at 60,000 instructions in `make test`, and `make test-full` runs every program to its end. Suite figures pool the five traces.
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in 56 of the 57 top-level tests. top_triple_redirect reports its 30 late restarts (known issues) | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in 59 of the 60 top-level tests that run the model. top_triple_redirect reports its 30 late restarts (known issues) | `make test` |
 | bubbles per taken branch, suite average at most 0.6 | met: 0.549 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.31 to 0.72). The bubbles after taken blocks alone give 0.271. S2 overrides give 0.430 of the 0.549 and S1 overrides 0.112 | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall in all 57 top-level tests (519,065 taken and 231,194 not-taken blocks) against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall in all 60 top-level tests (540,235 taken and 232,158 not-taken blocks), with the bounds and the micro-BTB hit as the interface note (Bubbles) defines them, against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.005, outer_history 0.985, dispatch 1.034, random_branches 0.969). Suite 38.24 MPKI against 38.86 | `make test-full` |
 | the same ratio on the cut runs of CI | recursion 1.042 (a full run there too), nested_loops 1.025, outer_history 0.985, dispatch 1.034, random_branches 0.968 | `make test` |
-| first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,544 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
+| first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,547 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.268 over the trace suite (per trace 0.04 to 0.35), 0.275 over the full runs | `make test`, `make test-full` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | formal checks at small sizes | 10 of 10 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size. The indirect predictor has no harness | `make formal` |
-| line and branch coverage at least 90%, and the test plan's cover points | 99.7% of lines (1,593 of 1,598) and 99.5% of branches (643 of 646) from the 57 top-level runs in a clean clone of commit 618d021, which CI measures, with every cover point reached but `reset_mid_ras`. top_reset_mid_calls was added after that run to reach it and was measured only in the coverage build of its own branch. top_full_window and top_triple_redirect, the known issues, count towards the figure | `make coverage` |
-| mutants killed or proved equivalent | in a clean clone of commit 618d021: 53 killed, 8 proved equivalent and 2 waived (M30, M55) of 64 rows. M72 was not proved there, because its equivalence harness still named two inputs that the BTB training rule had lost. With the harness fixed, M72 was proved equivalent when run alone (`dv/mutants/run.py --rows M72`). The whole table was not run again after the fix | `make mutants` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.9 ps to spare, 636,781 cells, 111,004 um2, on the RTL of the veto (the later RTL changes add no path). The worst path runs from the FTQ's repair port through the back-end repair into the 1,024-to-1 S1 read of the S1 direction table | `make synth` |
-| layout at both corners, on the RTL before the bubble and accuracy changes (not the final RTL) | every net routed (638,502 nets), 0 router DRC violations. WC setup +89.7 ps and hold +40.4 ps, BC setup +464.0 ps and hold +7.5 ps. Die 480 x 480 um, 107,900 um2 of cells and macros (48.9% of the core), 636,831 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 59 min on 4 cores | `make pnr` |
-| routed netlist equal to the RTL | failed: not proved. Both runs on that layout ended with no answer (exit 2), one after its 2-hour budget and one with the reset named after a budget cut to 45 minutes | `make pnr-equiv` |
-| synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle, and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and the routed netlist of that RTL | `make gate-test`, `make gate-reset` |
+| line and branch coverage at least 90%, and the test plan's cover points | 99.7% of lines (1,594 of 1,599) and 99.7% of branches (645 of 647) from the 60 top-level runs, with all 69 cover points reached, in a clean clone of the final RTL, which CI measures. The two known-issue runs (top_full_window, top_triple_redirect) end on a failed check and write no coverage data, so they add nothing to the figures | `make coverage` |
+| mutants killed or proved equivalent | 55 killed, 9 proved equivalent and 2 waived (M30, M55) of 66 rows, in a clean clone of the final RTL | `make mutants` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 21.3 ps to spare, 679,841 cells, 116,679 um2, with the units kept as modules. The worst path runs from the BTB's read register through the S1 prediction into the global history ring | `make synth` |
+| layout at both corners, no negative slack | met: every net routed (771,986 nets), 0 router DRC violations. WC setup +28.6 ps (a port path) and hold +47.4 ps, BC setup +446.3 ps and hold +10.0 ps. Die 480 x 480 um, 125,500 um2 of cells and macros (56.8% of the core), 772,645 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 35.7 min for the flow on 8 cores, with the units kept as modules | `make synth`, `make pnr-layout`, `make pnr-check` |
+| routed netlist equal to the RTL | failed: 10 of the 15 unit proofs pass (`bkw_pred_pipe`, `bkw_ubtb`, `bkw_s1_dir`, `bkw_hist`, `bkw_ras`, `bkw_btb`, `bkw_bimodal`, `bkw_sc`, `bkw_imli`, `bkw_pm`), four of them without 1 to 9 output bits that have no source and no reader. `bkw_tage` and `bkw_ftq` are refused because the layout gave each a new port, the top proof is refused for the same ports, and `bkw_ind` and `bkw_update` end as not equivalent (known issues). The synthesized netlist passes all 15 proofs | `make pnr-equiv`, `make synth-equiv` |
+| synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle, and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and the routed netlist of the final RTL | `make gate-test`, `make gate-reset` |
 
 | trace | instructions | MPKI | MPKI, immediate training | ratio | MPKI, immediate training without IMLI | return MPKI (immediate) | indirect MPKI (immediate) | bubbles per taken branch | tagged columns per branch |
 |---|---|---|---|---|---|---|---|---|---|
@@ -168,19 +169,23 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - Bubbles per taken branch meet the 0.6 target over the suite (0.549), but nested_loops (0.72), outer_history (0.70) and random_branches (0.61) miss it alone. Of the 25,697 S2 overrides of the suite, 12,507 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped, mostly to not taken at a loop exit or a data-dependent branch. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 1,553 of the 5,460 vetoes on the traces, which the bubble bounds count as overrides of a micro-BTB miss (prediction note, Micro-BTB).
 - The veto is checked through S0's next PC and the S1 and S2 redirects of each block, not through the veto read itself, which the testbench does not watch. Copies of the bubble check that veto on an unstable entry, in the cycle after a back-end redirect, or while the TAGE group is closed each failed against the design. top_loop_veto depends on TAGE predicting its triangular loop's exits, because the S1 direction table learns only the directions that S2 writes.
 - The S1 direction table's write timing is hardly observable. A copy of the bubble check in which a read in the cycle after a block's FTQ write already sees that block's entry passed top_random_1, top_tight_loop and top_short_loops.
-- Timing meets 2.5 ns by synthesis's layout estimate with only 12.9 ps to spare, on the path from the FTQ's repair port through the back-end repair into the S1 read of the S1 direction table, which the S1 read keeps so that the first block after a mispredict uses the table (design review C4). The veto's own read takes its index from registered state, and the S0 loop is not among the worst paths (at least 135 ps). The figure comes from the RTL of the veto, before the BTB training rule lost two unused inputs and the sweep controller gained the withdrawn-request rule, and `make synth` was not run again after those.
-- Layout (`make pnr`), the routed-netlist check and the gate-level tests were run on the RTL before the bubble and accuracy changes (578,561 cells after synthesis). They have not been run on the final RTL (636,781 cells after synthesis), so its layout figures are still open.
+- Timing meets 2.5 ns by synthesis's layout estimate with only 21.3 ps to spare (`make synth`), on the path from the BTB's read register through the S1 prediction into the history ring. Paths from the FTQ's repair port into the back-end repair follow at 127 ps and more.
+- Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps about 38,000 cells that drive unit outputs which nothing reads (`syn/pre_floorplan.tcl`). The hierarchical netlist has 679,841 cells after synthesis, against 636,781 for the flat one of the same RTL before the bimodal change, and its estimate leaves 21.3 ps of slack.
+- The routed netlist is not proved equal to the RTL (`make pnr-equiv`). The layout gave `bkw_tage` and `bkw_ftq` one new port each although laypnr's setting to keep module ports was stored before placement, so those two proofs and the top proof are refused (exit 3). `bkw_ind` ends as not equivalent on an output bit of its table writes, which nothing outside the unit reads, and `bkw_update` ends as not equivalent with 528 registers of the reference without a partner and its bimodal writes among the differing points. These two have not been analysed further. top_random_1 and the power-up test pass on the same routed netlist (`make gate-test`, `make gate-reset`), which compares the netlist's outputs with the RTL's in every cycle, so no functional fault of the routed netlist has been seen, but none is excluded. A whole-design proof of an earlier flat layout ended twice without an answer.
+- The new unit ports come from the repair of the clock-tree stage, whose log warns that three new module ports could not be avoided (`u_ftq/net102310` and two more). `make pnr-check` does not read that warning, so a layout with new unit ports passes it, and only `make pnr-equiv` refuses it.
+- The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs take an unknown value of the RTL as any value (`golden_x: dont_care`), as the reference's findings ask.
+- A top-level run that fails ends on `$fatal` and writes no coverage data. The two known-issue runs therefore add nothing to the coverage figures, and the coverage summary does not say so.
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,544 bursts and is listed as known.
 - Tagged writes meet the 0.3 target over the trace suite (0.268), but not on nested_loops (0.32), outer_history (0.32) and random_branches (0.35) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy: measured against the same design without them, before the corrector was added, conditional MPKI was 1.9% higher over the suite, 5.2% higher on nested_loops and 6.6% higher on dispatch.
 - Maintenance and reduced mode run at random times only on the three random lines with `+maint_pwr`. The other random lines leave both ports idle, so that their figures stay comparable, and the directed tests run one seed each.
 - The longest time from acceptance to `maint_done_o` was 1,057 cycles, for a flush by ASID with commits held back (top_maint_held), against the limit of 1,100. The sweep controller's proof reaches the limit only with training reaching the recorded commit position within 68 cycles of acceptance.
 - A power controller that lowers its request during the post-reset sweep gets no acknowledge, and the groups parked at reset are swept from the idle state (interface note, Reset). `unit-pm` checks this case, but no top-level test produces it, and the sweep controller's proof assumes that a request high during reset stays high until the acknowledge, so the proof does not reach the case.
 - An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush. Fills of the flushed hash from such entries are swept.
-- During a sweep of the BTB group alone (fence.i, or the 1,024 cycles of a flush by ASID) S0 issues no early read, so blocks read no bimodal row although that group is open and see initial lanes. Their bimodal training starts from those lanes and can rewrite trained counters.
+- The prediction note does not say which BTB writes a block takes into its saved ways when S0 fired it without a BTB read, during a sweep of the BTB group. The reference model applies those that land from two cycles before the block's FTQ write, and no run disagreed with the design. Such entries drop their BTB writes when they train, so training does not depend on it.
 - The testbench assigns each macro to its table group by the instance path (`tage`, `btb`, `bim` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
 - The corrector and indirect tables are flops. Their simulation model turns the contents to X at the first clock edge after parking starts, which is the first cycle of the wake sweep because the groups' clocks are stopped while parked. A read in a parked cycle before it would still see the old contents, but it would register nothing with the clock stopped.
 - The corrector's threshold is read in the cycle S1 fires, but no test tells that timing apart, because at most two threshold flags per test would change if it were read a cycle later. top_ras_read_timing checks the same timing for the return stack.
-- The testbench still reads `stall_early` and `stall_late` to keep stalled blocks out of the bubble check, and the monitor reads `ras_s0_addr`, `spec` and `rule_valid`, which the interface note does not list as observation nets.
+- The monitor reads `ras_s0_addr`, `spec` and `rule_valid`, which the interface note does not list as observation nets.
 - No directed test makes a block that read the tagged tables reach S2 in the first cycle of a TAGE sweep. The case was reached by chance in top_maint_flush_all, where it showed a reference-model error that is fixed.
 - The return-stack proof holds at most 4 blocks where the design allows 51, and takes the address that training computes as given. The sweep controller's cover points reach only the early post-reset sweep, and nothing bounds the time from a power request to its acknowledge.
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A model-only study of a loop-aware counter cut outer_history to about 10 MPKI. It needs about 49 more bits of speculative state per checkpoint and is not built.
@@ -189,11 +194,11 @@ Each line is a missed target or a weakness found by a test, a probe or by reason
 - The early-correction buffer of the plan is left out. Built and measured with the whole suite, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - `bkw_tb_cover` reads nets inside `bkw_ras`, `bkw_ind`, `bkw_ftq` and `bkw_pm` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
-- The S1 direction table (`bkw_s1_dir`) has no mutant rows yet.
+- The S1 direction table (`bkw_s1_dir`) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
 - Mutants M30 and M55 are waived (`dv/mutants/README.rst`). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of `bkw_pkg`, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
 - Two scripts summarize trace runs: `dv/scripts/suite_metrics.py` for `make test` and `dv/scripts/trace_summary.py` for `make test-full`, which adds the spread over allocation seeds. One script could serve both.
-- The layout figures come from the RTL before the changes to the S1 stage, the micro-BTB and the indirect predictor, and must be measured again with `make pnr` on the final RTL. Hold meets at BC with 7.5 ps to spare, and setup at WC with 90 ps. An earlier trial run on the same netlist gave 16 ps and 101 ps, so the margins move by about 10 ps between runs.
-- The power grid generator leaves out 220 vias between M4 and M5 where its stripes meet the macros' edges. The macros' supply connections were not checked further, and no IR-drop analysis, KLayout DRC or LVS was run on the layout. Antenna checks after routing found nothing.
+- The layout meets setup at WC with 28.6 ps to spare, on a port path, and hold at BC with 10.0 ps. The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist, so the margins are thin.
+- The macros' supply connections were not checked beyond the router's own checks, and no IR-drop analysis, KLayout DRC or LVS was run on the layout. The antenna check after routing found nothing.
 - The virtual clock of the ports takes one latency for both corners, while the tree differs by corner, so port paths are timed somewhat pessimistically at one of them.
 - The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets. A fault inside the netlist is therefore seen only once it reaches an output. The macro watch counts the enables of both designs' macros, so the reduced-mode figures of a gate-level run are doubled. The simulation has no delays (`-nospecify`), so the clock tree of the routed netlist runs without skew.
