@@ -298,7 +298,8 @@ Sweeps
 After reset, and for maintenance, a sweep writes every row of each table concerned to its initial state, one row per bank per cycle, in 512 cycles. During a sweep the swept tables give no prediction and take no training: entries trained meanwhile write nothing to them, and queued records for them are dropped. The micro-BTB is cleared by reset and by any sweep of the BTB group. A sweep acts on reads as follows:
 
 * A block in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way from that first cycle on, even when the sweep has ended by the time it moves on.
-* A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. Such entries drop their writes to the swept groups anyway.
+* A block in S1 whose bimodal read came before the first cycle of a sweep of the bimodal group sees initial lanes from that first cycle on.
+* A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. After a maintenance sweep such entries drop their writes to the swept groups (below). After the post-reset sweep they train, and their saved values, with the writes that land after the sweep, equal the tables.
 * A block whose tagged read came before the first cycle of a sweep of the TAGE group keeps what it read.
 * The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.
 

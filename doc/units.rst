@@ -100,7 +100,7 @@ Connections
    * - ``bim_row``
      - ``bkw_bim_row_t``
      - bimodal, pipe
-     - row of the last bimodal read, held until the next one
+     - row of the last bimodal read, held until the next one, and initial lanes from the first cycle of a bimodal sweep on
    * - ``hist_upd``
      - ``bkw_hist_upd_t``
      - pipe, hist

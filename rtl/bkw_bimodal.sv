@@ -105,7 +105,13 @@ module bkw_bimodal
     end
   end
 
-  assign row_o  = row_valid_q ? bank_rdata[bank_q] : RowInit;
+  // The flag voids the row from the second sweep cycle on. In the first one the block held in S1
+  // read before the sweep, and it must see initial lanes too.
+  logic row_live;
+
+  assign row_live = row_valid_q && !sweep_on;
+
+  assign row_o  = row_live ? bank_rdata[bank_q] : RowInit;
   assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
 
   // Power-down, training and flush-by-ASID fields are not used by this table yet
