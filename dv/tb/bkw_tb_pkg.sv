@@ -6198,6 +6198,294 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // MICRO-BTB HITS UNDER THE VETO
+  // One loop runs four times at three iterations and then four times at five, from an outer
+  // loop that closes with a jump. Taken branches sit at halfwords whose path bits are zero, so
+  // the S1 direction table tells the iterations apart by the IMLI count alone. The exits of a
+  // phase leave a stable not-taken entry at their count, which vetoes the hit there, and the
+  // longer phase then takes the branch against that entry. A vetoed hit is a micro-BTB miss,
+  // held to the bound of the stage that changes its block, while a hit that no stage changes
+  // costs no bubble. Sources come from the redirect nets.
+  class bkw_test_ubtb_veto_bound extends bkw_test;
+    localparam int ShortTrip = 3;
+    localparam int LongTrip = 5;
+    localparam int Runs = 4;  // runs of each phase in turn
+
+    // block written last, as S0 read it
+    bit pending = 0;
+    int pending_cycle;
+    bit pending_hit;
+    veto_e pending_veto;
+    bit pending_s1;
+    bit pending_s2;
+    bit last_s1_redirect = 0;
+
+    longint hits_kept = 0;
+    longint hits_changed = 0;
+    longint vetoed = 0;
+    longint vetoed_kept = 0;
+    longint vetoed_btb = 0;
+    longint vetoed_override = 0;
+    longint vetoed_taken = 0;
+    longint vetoed_bubbles = 0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      bit [31:0] pattern = '0;
+      int length = 0;
+      int branch_off = generator.rng.chance(50) ? 5 : 10;
+      vaddr_t top = {base[VaW-1:5], 5'b0};
+      generator.image.base = base;
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+
+      repeat (Runs) begin
+        pattern |= ((32'd1 << (ShortTrip - 1)) - 1) << length;
+        length += ShortTrip;
+      end
+      repeat (Runs) begin
+        pattern |= ((32'd1 << (LongTrip - 1)) - 1) << length;
+        length += LongTrip;
+      end
+      generator.fill_to(branch_off - 1);
+      void'(generator.emit(BR_COND, 1'b1, top, generator.pattern_behaviour(pattern, length)));
+      generator.fill_to(15);
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      return 1;
+    endfunction
+
+    // A block is judged when its gap closes without a stall
+    function void judge(bkw_bubble_check causes);
+      bkw_block_t block = causes.closed_block;
+      int gap = causes.closed_gap;
+      int bound = pending_s2 ? 2 : pending_s1 ? 1 : 0;
+      string source = pending_s2 ? "override" : pending_s1 ? "main-BTB" : "micro-BTB";
+      if (causes.closed_cause == CAUSE_STALLED || causes.closed_cause == CAUSE_OTHER) return;
+      if (!pending_hit) return;
+
+      if (pending_veto == VETO_APPLIED) begin
+        vetoed++;
+        vetoed_bubbles += longint'(gap);
+        if (block.taken) vetoed_taken++;
+        if (pending_s2) vetoed_override++;
+        else if (pending_s1) vetoed_btb++;
+        else vetoed_kept++;
+        check(!block.taken || pending_s1 || pending_s2, $sformatf(
+              "vetoed hit at %h written taken in cycle %0d without an S1 or S2 redirect",
+              block.start_pc, causes.closed_cycle));
+        check(!block.taken || causes.closed_cause != CAUSE_UBTB, $sformatf(
+              "vetoed hit at %h written taken in cycle %0d is counted as a micro-BTB hit",
+              block.start_pc, causes.closed_cycle));
+        if (!pending_s1 && !pending_s2) source = "kept fall-through";
+      end else begin
+        if (pending_s1 || pending_s2) hits_changed++;
+        else hits_kept++;
+        check(block.taken || pending_s1 || pending_s2, $sformatf(
+              "micro-BTB hit at %h written not taken in cycle %0d without an S1 or S2 redirect",
+              block.start_pc, causes.closed_cycle));
+      end
+      check(gap <= bound, $sformatf(
+            "block %h written in cycle %0d (veto %s, source %s) cost %0d bubbles, bound %0d",
+            block.start_pc, causes.closed_cycle, pending_veto.name(), source, gap, bound));
+    endfunction
+
+    // The gap of the block written before closes in the cycle of the next write
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bkw_bubble_check causes = env_now.scoreboard.causes;
+      if (causes.closed_now && pending && causes.closed_cycle == pending_cycle) judge(causes);
+      if (causes.closed_now) pending = 0;
+
+      if (causes.open && causes.open_cycle == env_now.scoreboard.cycle && !causes.open_unknown &&
+          causes.history.size() == 3) begin
+        pending = 1;
+        pending_cycle = causes.open_cycle;
+        pending_hit = causes.history[0].ubtb.hit;
+        pending_veto = causes.open_veto;
+        pending_s1 = last_s1_redirect;
+        pending_s2 = seen.s2_redirect;
+      end
+      last_s1_redirect = seen.s1_redirect;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC ubtb_veto_bound_hits_kept %0d", hits_kept);
+      $display("METRIC ubtb_veto_bound_hits_changed %0d", hits_changed);
+      $display("METRIC ubtb_veto_bound_vetoed %0d", vetoed);
+      $display("METRIC ubtb_veto_bound_vetoed_kept %0d", vetoed_kept);
+      $display("METRIC ubtb_veto_bound_vetoed_btb %0d", vetoed_btb);
+      $display("METRIC ubtb_veto_bound_vetoed_override %0d", vetoed_override);
+      $display("METRIC ubtb_veto_bound_vetoed_taken %0d", vetoed_taken);
+      $display("METRIC ubtb_veto_bound_vetoed_bubbles %0d", vetoed_bubbles);
+      check(hits_kept >= 1000, $sformatf(
+            "only %0d micro-BTB hits were followed without a redirect", hits_kept));
+      check(vetoed >= 200, $sformatf("only %0d vetoed hits were followed", vetoed));
+      check(vetoed_taken >= 50, $sformatf(
+            "only %0d vetoed hits were written taken after an S1 or S2 redirect", vetoed_taken));
+    endfunction
+  endclass
+
+  // BIMODAL ROW ACROSS A SWEEP OF ITS OWN GROUP
+  // Four always-taken conditional branches sit at halfwords 0, 2, 4 and 6 of one window, two to
+  // a lane, and each is reached by a jump to its own offset. A pass takes the branches at 0 and
+  // 2 in two blocks, so two entries of lane 0 train one after the other. One pass in four takes
+  // those at 4 and 6 instead. Commits are held back, so that blocks predicted in the last
+  // passes of the post-reset sweep, which read no bimodal row, train after it from the initial
+  // row. The second of such a pair must then keep what the first wrote. Resets and flushes of
+  // all tables alternate. Every outcome is taken, so a write to the row may set prediction bits
+  // of lanes 0 and 1 but never clear one that the row holds since its last sweep.
+  class bkw_test_bim_keep_sweep extends bkw_test;
+    localparam int Events = 8;
+    bkw_env             env;
+    vaddr_t             window;
+    int                 cycle = 0;
+    int                 next_at = 1500;
+    int                 events = 0;
+    logic [1:0][3:0]    held = '0;  // prediction bits of lanes 0 and 1 in the table
+    bit                 blind[FtqEntries];  // written during a bimodal sweep or just after it
+    int                 swept_at = -100;  // last cycle of a bimodal sweep or of reset
+    bit                 train_known = 0;
+    int                 train_idx = 0;
+    int                 kept = 0;  // window entries trained with bimodal writes since the sweep
+    int                 writes = 0;
+    int                 late = 0;
+    int                 cleared = 0;
+
+    function new(string name);
+      super.new(name);
+      cycles = 20000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_min = 30;
+      backend.commit_delay_max = 30;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = {base[VaW-1:11], 11'b0};
+      vaddr_t branch[4];
+      vaddr_t rare;
+      generator.image.base = base;
+      window = top + vaddr_t'(39'h400);
+      generator.cursor = window;
+      foreach (branch[k])
+        branch[k] = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(32'h1, 1));
+      generator.fill_to(15);
+
+      // Halfwords 0 and 2 in three passes of four
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      generator.plains(1);
+      rare = generator.emit(BR_COND, 1'b0, '0, generator.pattern_behaviour(32'h1, 4));
+      void'(generator.emit(BR_JUMP, 1'b0, branch[0]));
+      generator.fill_to(15);
+      generator.patch(branch[0], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[1]));
+      generator.fill_to(15);
+      generator.patch(branch[1], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, top));
+      generator.fill_to(15);
+
+      // Halfwords 4 and 6 in the fourth
+      generator.patch(rare, generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[2]));
+      generator.fill_to(15);
+      generator.patch(branch[2], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, branch[3]));
+      generator.fill_to(15);
+      generator.patch(branch[3], generator.cursor);
+      generator.plains(1);
+      void'(generator.emit(BR_JUMP, 1'b0, top));
+      return 1;
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      env = env_now;
+      cycle++;
+      if (!seen.rst_n || seen.sweep.active[GRP_BIM]) begin
+        held = '0;
+        kept = 0;
+        swept_at = cycle;
+      end
+      if (!seen.rst_n) train_known = 0;
+      if (!seen.rst_n || seen.since_release < 2) return;
+
+      // Entries whose block read no bimodal row
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid) begin
+        if (!train_known) train_idx = int'(seen.ftq_wr.idx);
+        train_known = 1;
+        blind[seen.ftq_wr.idx] = cycle - swept_at <= 2;
+      end
+
+      // Training of the window's blocks after the sweep
+      if (seen.train_valid && seen.train_ready) begin
+        if (window_base(seen.train_entry.block.start_pc) == window &&
+            !seen.sweep.active[GRP_BIM] && !seen.sweep.drop[GRP_BIM]) begin
+          if (blind[train_idx] && kept > 0) late++;
+          kept++;
+        end
+        train_idx = (train_idx + 1) % FtqEntries;
+      end
+
+      // Writes to the window's row
+      if (seen.bim_wr.valid && seen.bim_wr.row == bim_row(window)) begin
+        writes++;
+        for (int lane = 0; lane < 2; lane++)
+        if (seen.bim_wr.lane_en[lane]) begin
+          logic [3:0] bits = seen.bim_wr.data[lane][3:0];
+          if ((held[lane] & ~bits) != '0) begin
+            cleared++;
+            if (cleared <= 5)
+              $display("%0d: bimodal write to lane %0d of the window's row sets prediction bits %b over %b",
+                       cycle, lane, bits, held[lane]);
+          end
+          held[lane] = bits;
+        end
+      end
+
+      // Resets and flushes of all tables in turn, each while the unit is idle
+      if (events < Events && cycle >= next_at && !env.maint.busy() && !seen.sweeping) begin
+        if (events % 2 == 0) reset_request = 1;
+        else env.maint.issue(MAINT_FLUSH_ALL);
+        events++;
+        next_at = cycle + 2000;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC bim_keep_sweep_writes %0d", writes);
+      $display("METRIC bim_keep_sweep_late %0d", late);
+      $display("METRIC bim_keep_sweep_cleared %0d", cleared);
+      check(events == Events, $sformatf("only %0d of %0d resets and flushes were issued", events,
+                                        Events));
+      check(env != null && env.maint.done[MAINT_FLUSH_ALL] == Events / 2, $sformatf(
+            "%0d of %0d flushes finished", env == null ? 0 : env.maint.done[MAINT_FLUSH_ALL],
+            Events / 2));
+      check(late >= 4, $sformatf(
+            "only %0d blocks predicted in a bimodal sweep trained after another block of the row",
+            late));
+      check(cleared == 0, $sformatf(
+            "%0d bimodal writes cleared a prediction bit of a branch that is always taken",
+            cleared));
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -6237,6 +6525,7 @@ package bkw_tb_pkg;
       "maint_fence_i": test = bkw_test_maint_op::new(name, MAINT_FENCE_I);
       "bim_keep_fence_i": test = bkw_test_bim_keep::new(name, MAINT_FENCE_I);
       "bim_keep_flush_asid": test = bkw_test_bim_keep::new(name, MAINT_FLUSH_ASID);
+      "bim_keep_bim_sweep": test = bkw_test_bim_keep_sweep::new(name);
       "pwr_inflight": test = bkw_test_pwr_inflight::new(name);
       "pwr_during_sweep": test = bkw_test_pwr_during_sweep::new(name);
       "pwr_during_maint": test = bkw_test_pwr_during_maint::new(name);
@@ -6251,6 +6540,7 @@ package bkw_tb_pkg;
       "short_loops": test = bkw_test_short_loops::new(name);
       "stable_switch": test = bkw_test_stable_switch::new(name);
       "loop_veto": test = bkw_test_loop_veto::new(name);
+      "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name);
       default: test = null;
     endcase
     return test;
