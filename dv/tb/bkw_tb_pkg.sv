@@ -6486,6 +6486,276 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  // BIMODAL ROW OF A BLOCK THAT LEAVES S1 IN THE FIRST SWEEP CYCLE
+  // Eight windows form one loop, each ending in an always-taken conditional branch, so every
+  // block reads a bimodal row that training has moved off its initial value. In each attempt
+  // fetch and commits stop, training drains, and a flush of all tables is requested when a set
+  // number of FTQ entries is still free. The number changes from attempt to attempt, so that in
+  // some attempts S2 writes the last free entry in the first cycle of the sweep and takes the
+  // block that S1 holds. Commits stay held until the operation has finished, so S2 writes that
+  // block only after the sweep, and its entry must carry the initial row. The test follows the
+  // blocks in flight from the read, redirect and write nets.
+  typedef enum {
+    FIRST_TRAIN,
+    FIRST_FILL,
+    FIRST_SWEEP,
+    FIRST_HOLD
+  } first_phase_e;
+
+  typedef struct {
+    int     cycle;  // of the early read
+    vaddr_t pc;
+    bit     fired;  // passed on to S2
+  } flight_block_t;
+
+  class bkw_test_bim_sweep_first extends bkw_test;
+    localparam int Windows = 8;
+    localparam int Attempts = 21;
+    localparam int HoldCycles = 16;  // full FTQ after maint_done_o
+    localparam int Margins[7] = '{10, 9, 11, 8, 12, 7, 13};  // free entries at the request
+    bkw_env          env;
+    vaddr_t          windows  [Windows];
+    int              cycle                    = 0;
+    int              next_at                  = 1500;
+    int              attempts                 = 0;
+    first_phase_e    phase                    = FIRST_TRAIN;
+    int              phase_at                 = 0;
+    int              margin                   = 0;  // index into Margins
+
+    // blocks in flight since the last redirect
+    flight_block_t   flight   [$];
+    bit              flight_known             = 0;
+    bit              fired_now                = 0;
+    flight_block_t   fired_block;
+    bit              bim_swept_before         = 0;
+    bkw_bim_row_t    rows     [logic [BimIdxW-1:0]];  // rows written since the last sweep
+
+    // block that S1 passed to S2 in the first sweep cycle
+    bit              held                     = 0;
+    vaddr_t          held_pc;
+    bit              held_trained             = 0;
+
+    int              requests                 = 0;
+    int              first_cycle              = 0;  // S1 fired a block in the first sweep cycle
+    int              written_in_sweep         = 0;
+    int              reached                  = 0;  // that block written after the sweep
+    int              reached_trained          = 0;  // and its row trained before the sweep
+    int              initial_rows             = 0;
+    int              reached_at      [7]      = '{default: 0};  // per margin
+
+    function new(string name);
+      super.new(name);
+      cycles = 36000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 6;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = {base[VaW-1:11], 11'b0};
+      vaddr_t branch[Windows];
+      generator.image.base = base;
+      generator.image.boot_addr = top;
+      generator.cursor = top;
+      foreach (windows[k]) begin
+        windows[k] = generator.cursor;
+        generator.fill_to(generator.rng.range(0, 13));
+        branch[k] = generator.emit(BR_COND, 1'b1, '0, generator.pattern_behaviour(32'h1, 1));
+        generator.fill_to(15);
+      end
+      foreach (branch[k]) generator.patch(branch[k], windows[(k + 1) % Windows]);
+      return 1;
+    endfunction
+
+    function bit trained(vaddr_t pc);
+      logic [BimIdxW-1:0] row = bim_row(pc);
+      return rows.exists(row) && rows[row] != bkw_ref_pkg::bim_row_init();
+    endfunction
+
+    function bit all_trained();
+      foreach (windows[k]) if (!trained(windows[k])) return 0;
+      return 1;
+    endfunction
+
+    function int untrained_committed();
+      int count = 0;
+      foreach (env.scoreboard.alloc[k]) if (env.scoreboard.alloc[k].committed) count++;
+      return count;
+    endfunction
+
+    function void hold_commits(bkw_backend backend);
+      foreach (backend.blocks[k]) backend.blocks[k].ready_at = backend.cycle + 1_000_000;
+    endfunction
+
+    function void release_all();
+      foreach (env.backend.blocks[k]) env.backend.blocks[k].ready_at = -1;
+      env.fetch.ready_pct = 100;
+      env.fetch.burst = 0;
+    endfunction
+
+    // S1 fires its block when S2 is empty or writes, unless a forced write or a redirect
+    // intervenes. A block that S0 fires in a sweep shows no read, so every sweep cycle leaves
+    // the queue untrusted until the next redirect empties it.
+    function void follow(bkw_sample_t seen);
+      bit write = seen.ftq_wr.valid && !seen.be_redirect.valid;
+      bit s2_busy = 0;
+      int s1 = -1;
+      fired_now = 0;
+      foreach (flight[k]) if (flight[k].fired) s2_busy = 1;
+      foreach (flight[k])
+      if (!flight[k].fired && flight[k].cycle < cycle) begin
+        s1 = k;
+        break;
+      end
+
+      if (seen.be_redirect.valid) begin
+        flight.delete();
+        flight_known = 1;
+      end else begin
+        if (s1 >= 0 && (write || !s2_busy) && !seen.stall_late && !seen.s2_redirect) begin
+          flight[s1].fired = 1;
+          fired_now = flight_known;
+          fired_block = flight[s1];
+        end
+        if (write) begin
+          if (flight.size() == 0 || !flight[0].fired ||
+              flight[0].pc != seen.ftq_wr.entry.block.start_pc)
+            flight_known = 0;
+          if (flight.size() != 0) void'(flight.pop_front());
+        end
+        if (seen.s2_redirect) begin
+          flight.delete();
+          flight_known = 1;
+        end else if (seen.early_rd.valid && !seen.s1_redirect) begin
+          flight.push_back('{cycle: cycle, pc: seen.early_rd.pc, fired: 0});
+        end
+      end
+      if (seen.sweep.active[GRP_BTB] || seen.sweep.active[GRP_BIM]) flight_known = 0;
+    endfunction
+
+    function void judge_write(bkw_sample_t seen);
+      bkw_ftq_entry_t written = seen.ftq_wr.entry;
+      bit initial_row = written.meta.bim == bkw_ref_pkg::bim_row_init();
+      held = 0;
+      if (seen.sweep.active[GRP_BIM]) begin
+        written_in_sweep++;
+        return;
+      end
+      check(written.block.start_pc == held_pc, $sformatf(
+            "first FTQ write after the sweep holds block %h, not %h from S1",
+            written.block.start_pc, held_pc));
+      reached++;
+      reached_at[margin]++;
+      if (!held_trained) return;
+      reached_trained++;
+      if (initial_row) initial_rows++;
+      check(initial_row, $sformatf(
+            "block %h left S1 in the first sweep cycle and was written in cycle %0d with row %h",
+            held_pc, cycle, written.meta.bim));
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      bit first = seen.sweep.active[GRP_BIM] && !bim_swept_before;
+      env = env_now;
+      cycle++;
+      bim_swept_before = seen.sweep.active[GRP_BIM];
+      if (!seen.rst_n || seen.since_release < 2) begin
+        flight.delete();
+        flight_known = 0;
+        rows.delete();
+        held = 0;
+        return;
+      end
+
+      // The block that S1 passes on in the first cycle of the operation's sweep
+      follow(seen);
+      if (first && phase == FIRST_SWEEP && fired_now) begin
+        first_cycle++;
+        held = 1;
+        held_pc = fired_block.pc;
+        held_trained = trained(fired_block.pc);
+      end else if (held && seen.be_redirect.valid) begin
+        held = 0;
+      end else if (held && seen.ftq_wr.valid && !first) begin
+        judge_write(seen);
+      end
+
+      // Rows as training leaves them
+      if (seen.sweep.active[GRP_BIM]) rows.delete();
+      if (seen.bim_wr.valid) begin
+        bkw_bim_row_t row = rows.exists(seen.bim_wr.row) ? rows[seen.bim_wr.row] :
+            bkw_ref_pkg::bim_row_init();
+        for (int lane = 0; lane < BimLanes; lane++)
+        if (seen.bim_wr.lane_en[lane]) row[lane] = seen.bim_wr.data[lane];
+        rows[seen.bim_wr.row] = row;
+      end
+
+      case (phase)
+        FIRST_TRAIN: begin
+          if (attempts < Attempts && cycle >= next_at && !env.maint.busy() && !seen.sweeping &&
+              all_trained()) begin
+            margin = attempts % $size(Margins);
+            env.fetch.ready_pct = 0;
+            hold_commits(env.backend);
+            phase = FIRST_FILL;
+            phase_at = cycle;
+          end
+        end
+        FIRST_FILL: begin
+          if (untrained_committed() == 0 &&
+              FtqEntries - env.scoreboard.alloc.size() <= Margins[margin]) begin
+            env.maint.issue(MAINT_FLUSH_ALL);
+            requests++;
+            phase = FIRST_SWEEP;
+          end
+        end
+        FIRST_SWEEP: begin
+          if (seen.maint_done) begin
+            phase = FIRST_HOLD;
+            phase_at = cycle;
+          end
+        end
+        default: begin
+          if (cycle - phase_at >= HoldCycles) begin
+            release_all();
+            attempts++;
+            next_at = cycle + 1000;
+            phase = FIRST_TRAIN;
+          end
+        end
+      endcase
+      if (phase != FIRST_TRAIN) hold_commits(env.backend);
+    endfunction
+
+    // Blocks transferred in this cycle are held too
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      if (phase != FIRST_TRAIN) hold_commits(backend);
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      $display("METRIC bim_sweep_first_requests %0d", requests);
+      $display("METRIC bim_sweep_first_cycle %0d", first_cycle);
+      $display("METRIC bim_sweep_first_written_in_sweep %0d", written_in_sweep);
+      $display("METRIC bim_sweep_first_reached %0d", reached);
+      $display("METRIC bim_sweep_first_reached_trained %0d", reached_trained);
+      $display("METRIC bim_sweep_first_initial_rows %0d", initial_rows);
+      foreach (Margins[k])
+      $display("METRIC bim_sweep_first_margin %0d reached %0d", Margins[k], reached_at[k]);
+      check(attempts == Attempts, $sformatf("only %0d of %0d attempts were made", attempts,
+                                            Attempts));
+      check(env != null && env.maint.done[MAINT_FLUSH_ALL] == Attempts, $sformatf(
+            "%0d of %0d flushes finished", env == null ? 0 : env.maint.done[MAINT_FLUSH_ALL],
+            Attempts));
+      check(reached_trained > 0, {"no block with a trained bimodal row left S1 in the first ",
+                                  "sweep cycle and was written after the sweep"});
+      check(initial_rows > 0, "no such block was written with the initial bimodal row");
+    endfunction
+  endclass
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -6541,6 +6811,7 @@ package bkw_tb_pkg;
       "stable_switch": test = bkw_test_stable_switch::new(name);
       "loop_veto": test = bkw_test_loop_veto::new(name);
       "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name);
+      "bim_sweep_first_cycle": test = bkw_test_bim_sweep_first::new(name);
       default: test = null;
     endcase
     return test;
