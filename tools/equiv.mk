@@ -43,6 +43,15 @@ endef
 # through links, so the inputs are copied one folder below. The recipe passes
 # once result.txt is written, so that every proof of a make -j run ends, and
 # the summary judges them.
+#
+# A unit is proved through a wrapper (equiv_live.py) when some of its output
+# bits are read by nothing outside it, or when the layout gave it ports that
+# its RTL lacks. The wrapper leaves those bits out, which the top proof makes
+# safe because it sees the units as boxes. In the netlist's wrapper a new
+# input is tied to the original input that the same top-level net reaches
+# through buffers and inverter pairs, and a new output is left open. The
+# reference gets a wrapper of its own with the RTL's ports only. The top
+# proof refuses a boxed unit with new ports, since its box would not match.
 define equiv_prove
 rm -rf $(3); mkdir -p $(3)/in; \
 cd $(3) || exit 1; \
@@ -54,15 +63,22 @@ if [ ! -f $(abspath $(1)) ]; then echo "equiv: $(1) is missing"; status=no-netli
 if [ -z "$$status" ] && [ ! -f $(abspath $(SYNTH_DIR))/macros.txt ]; then echo "equiv: no macro list in $(SYNTH_DIR)"; status=no-macros; fi; \
 if [ -z "$$status" ] && ! awk -v modules="$$modules" -v boxes="$$boxes" '$(equiv_part_awk)' \
     $(abspath $(1)) $(abspath $(1)) > in/net.v 2> part.log; then cat part.log; status=no-module; fi; \
-top=$(2); \
-if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then \
-  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py $(abspath $(1)) $(2) $(SYNTH_TOP) \
-      --wrapper in/live.v --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
-  elif [ -s dropped.txt ]; then top=$(2)_live; echo "equiv: $(2) proved without $$(wc -l < dropped.txt) output bits that have no source and no reader (dropped.txt)"; fi; \
-fi; \
 if [ -z "$$status" ] && ! $(SYN) ref --top $(2) $$(for lib in $$libs; do echo --lib $$lib; done) \
     $$(for box in $$boxes; do echo --blackbox $$box; done) -o in/ref.v --findings ref.findings \
     -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1; then cat ref.log; status=no-reference; fi; \
+top=$(2); \
+if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then \
+  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py unit $(abspath $(1)) $(2) $(SYNTH_TOP) \
+      --reference in/ref.v --reference-wrapper in/live_ref.v --netlist-wrapper in/live_net.v \
+      --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
+  else \
+    cat live.log; \
+    if [ -f in/live_net.v ]; then top=$(2)_live; fi; \
+    if [ -s dropped.txt ]; then echo "equiv: $(2) is proved without its $$(wc -l < dropped.txt) output bits that nothing outside the unit reads (dropped.txt)"; fi; \
+  fi; \
+fi; \
+if [ -z "$$status" ] && [ -n "$$boxes" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py boxes \
+    $(abspath $(1)) $$boxes --reference in/ref.v.boxes > boxes.log 2>&1; then cat boxes.log; status=new-ports; fi; \
 if [ -z "$$status" ]; then \
   golden_x=free; \
   if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \
@@ -72,8 +88,8 @@ if [ -z "$$status" ]; then \
       echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
       echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
     else \
-      echo "  - ['in/ref.v', 'in/live.v', 'in/ref.v.boxes']"; \
-      echo "  - ['in/net.v', 'in/live.v', 'in/ref.v.boxes']"; \
+      echo "  - ['in/ref.v', 'in/live_ref.v', 'in/ref.v.boxes']"; \
+      echo "  - ['in/net.v', 'in/live_net.v', 'in/ref.v.boxes']"; \
     fi; \
     echo "verilog_design1_top: $$top"; \
     echo "verilog_design2_top: $$top"; \

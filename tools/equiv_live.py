@@ -1,164 +1,419 @@
 #!/usr/bin/env python3
-"""Wrap one unit of a hierarchical netlist so that its proof leaves out the output bits
-that the netlist leaves without a source and that nothing outside the unit reads."""
+"""Wrap one unit of a hierarchical netlist for its proof against the RTL, or check the ports of
+the units that the top proof boxes.
+
+unit: output bits of the unit that nothing outside it reads are left out of the proof. Ports that
+the layout added to the unit are matched in the netlist's wrapper: a new input is tied to the
+original input that the same top-level net reaches, and a new output is left open. The reference
+gets a wrapper of its own with the RTL's ports only.
+
+boxes: a boxed unit whose netlist module has ports that its RTL lacks is refused."""
 import argparse
 import re
 import sys
 
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "GCLK", "H", "L"}
-DECL = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^\s;]+)\s*;")
-MODULE = re.compile(r"^module\s+([^\s(]+)")
-INSTANCE = re.compile(r"^\s*([^\s.()]+)\s+([^\s()]+)\s*\(")
-PIN = re.compile(r"\.([^\s(]+)\s*\(([^()]*)\)")
+BUFFER = re.compile(r"^(BUFx|HB\dx)")
+INVERTER = re.compile(r"^(INVx|CKINVDCx)")
+TIES = {"TIEHIx": ("H", "1'b1"), "TIELOx": ("L", "1'b0")}
+
+MODULE = re.compile(r"^\s*module\s+([^\s(;]+)")
+DECL = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]\s+)?(\\\S+|[^\s;,]+)\s*;")
+INSTANCE = re.compile(r"^\s*([^\s.()]+)\s+(\\\S+|[^\s()]+)\s*\(")
+PIN = re.compile(r"\.(\\\S+|[^\s(]+)\s*\(((?:[^()])*)\)")
+TOKEN = re.compile(
+    r"(\d*)'([bBhHdDoO])([0-9a-fA-FxXzZ_?]+)"
+    r"|(\\\S+|[A-Za-z_][\w$]*)(?:\s*\[\s*(\d+)\s*(?::\s*(\d+)\s*)?\])?"
+    r"|(\d+)")
 
 
-def bits(name, high, low):
-    if high is None:
+def bits(name, left, right):
+    if left is None:
         return [name]
-    high, low = int(high), int(low)
-    return [f"{name}[{i}]" for i in range(min(high, low), max(high, low) + 1)]
+    left, right = int(left), int(right)
+    step = -1 if left >= right else 1
+    return [f"{name}[{i}]" for i in range(left, right + step, step)]
 
 
-def split_nets(text):
-    text = text.strip()
-    if text.startswith("{"):
-        return [part.strip() for part in text[1:-1].split(",")]
-    return [text] if text else []
+def verilog_name(name):
+    return name + " " if name.startswith("\\") else name
 
 
-def read_modules(path):
-    """Ports, driven nets, read nets and instances of every module of the netlist."""
+def constant_bits(width, base, digits):
+    digits = digits.replace("_", "").lower()
+    if base in "hH":
+        text = "".join(c * 4 if c in "xz?" else format(int(c, 16), "04b") for c in digits)
+    elif base in "oO":
+        text = "".join(c * 3 if c in "xz?" else format(int(c, 8), "03b") for c in digits)
+    elif base in "dD":
+        text = format(int(digits), "b")
+    else:
+        text = digits
+    width = int(width) if width else len(text)
+    text = text.rjust(width, "0" if text[0] in "01" else text[0])[-width:]
+    return ["1'bx" if c not in "01" else f"1'b{c}" for c in text]
+
+
+def expand(expression, widths):
+    """Bits of a net expression, most significant first."""
+    result = []
+    for match in TOKEN.finditer(expression):
+        width, base, digits, name, left, right, number = match.groups()
+        if base:
+            result += constant_bits(width, base, digits)
+        elif name:
+            if left is not None:
+                result += bits(name, left, right if right is not None else left)
+            elif name in widths:
+                result += bits(name, *widths[name])
+            else:
+                result.append(name)
+        elif number:
+            result += constant_bits(32, "d", number)
+    return result
+
+
+class Module:
+    def __init__(self):
+        self.ports = []
+        self.inputs = set()
+        self.widths = {}
+        self.read = set()
+        self.buffers = {}
+        self.instances = []
+
+
+def read_modules(path, top, detailed):
+    """Ports and read bits of every module, with the buffers of the modules in detailed and the
+    instances of the top. Outside the top only bits of input ports are kept as read."""
     modules = {}
     current = None
+    name = None
     statement = ""
     with open(path) as handle:
         for line in handle:
-            match = MODULE.match(line)
-            if match:
-                current = {"ports": [], "driven": set(), "read": set(), "instances": []}
-                modules[match.group(1)] = current
-                statement = ""
-                continue
             if current is None:
+                match = MODULE.match(line)
+                if match:
+                    name = match.group(1)
+                    current = modules[name] = Module()
+                    statement = ""
                 continue
-            if line.startswith("endmodule"):
+            if line.lstrip().startswith("endmodule"):
                 current = None
-                continue
-            match = DECL.match(line)
-            if match:
-                current["ports"].append((match.group(1), match.group(4), match.group(2), match.group(3)))
                 continue
             statement += line
             if not statement.rstrip().endswith(";"):
                 continue
-            match = INSTANCE.match(statement)
-            if match and match.group(1) not in ("wire", "assign"):
-                pins = [(pin, split_nets(nets)) for pin, nets in PIN.findall(statement)]
-                current["instances"].append((match.group(1), match.group(2), pins))
-                for pin, nets in pins:
-                    target = current["driven"] if pin in OUTPUT_PINS else current["read"]
-                    target.update(nets)
-            elif statement.lstrip().startswith("assign"):
-                left, right = statement.split("=", 1)
-                current["driven"].update(split_nets(left.replace("assign", "")))
-                current["read"].update(re.findall(r"[^\s{},;]+", right))
-            statement = ""
+            text, statement = statement, ""
+            match = DECL.match(text)
+            if match:
+                way, left, right, net = match.groups()
+                if left is not None:
+                    current.widths[net] = (left, right)
+                if way != "wire":
+                    current.ports.append((way, net, left, right))
+                if way in ("input", "inout"):
+                    current.inputs.add(net)
+                continue
+            if name == top:
+                record_top_statement(current, text)
+            else:
+                record_statement(current, text, name in detailed)
     return modules
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist")
-    parser.add_argument("unit")
-    parser.add_argument("top")
-    parser.add_argument("--wrapper", required=True, help="Verilog of the wrapper, written when bits are left out")
-    parser.add_argument("--dropped", required=True, help="list of the bits left out")
-    args = parser.parse_args()
+def keep_read(module, nets):
+    for net in nets:
+        if net.split("[", 1)[0] in module.inputs:
+            module.read.add(net)
 
-    modules = read_modules(args.netlist)
+
+def record_buffer(module, cell, pins):
+    for prefix, (pin, value) in TIES.items():
+        if cell.startswith(prefix) and pin in pins and len(pins[pin]) == 1:
+            module.buffers[pins[pin][0]] = (value, False)
+            return
+    inverting = bool(INVERTER.match(cell))
+    if (inverting or BUFFER.match(cell)) and set(pins) == {"A", "Y"}:
+        if len(pins["A"]) == 1 and len(pins["Y"]) == 1:
+            module.buffers[pins["Y"][0]] = (pins["A"][0], inverting)
+
+
+def record_assign(module, text, detailed):
+    left, right = text.strip().rstrip(";")[len("assign"):].split("=", 1)
+    targets = expand(left, module.widths)
+    sources = expand(right, module.widths)
+    if detailed and len(targets) == len(sources):
+        for target, source in zip(targets, sources):
+            module.buffers[target] = (source, False)
+    return sources
+
+
+def record_statement(module, text, detailed):
+    if text.lstrip().startswith("assign"):
+        keep_read(module, record_assign(module, text, detailed))
+        return
+    match = INSTANCE.match(text)
+    if not match or match.group(1) == "wire":
+        return
+    pins = {pin: expand(nets, module.widths) for pin, nets in PIN.findall(text, match.end())}
+    for pin, nets in pins.items():
+        if pin not in OUTPUT_PINS:
+            keep_read(module, nets)
+    if detailed:
+        record_buffer(module, match.group(1), pins)
+
+
+def record_top_statement(module, text):
+    if text.lstrip().startswith("assign"):
+        module.instances.append(("assign", None, {"A": record_assign(module, text, True)}))
+        return
+    match = INSTANCE.match(text)
+    if not match or match.group(1) == "wire":
+        return
+    pins = {pin: expand(nets, module.widths) for pin, nets in PIN.findall(text, match.end())}
+    module.instances.append((match.group(1), match.group(2), pins))
+    record_buffer(module, match.group(1), pins)
+
+
+def read_ports(path, names):
+    """Ports of the named modules of a Verilog file, as declared."""
+    ports = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            match = MODULE.match(line)
+            if match:
+                current = ports.setdefault(match.group(1), []) if match.group(1) in names else None
+                continue
+            if current is None:
+                continue
+            if line.lstrip().startswith("endmodule"):
+                current = None
+                continue
+            match = DECL.match(line)
+            if match and match.group(1) != "wire":
+                way, left, right, net = match.groups()
+                current.append((way, net, left, right))
+    return ports
+
+
+def root(module, net):
+    """Net and polarity that net copies through buffers and inverters, or a constant."""
+    inverted = False
+    seen = set()
+    while net in module.buffers and net not in seen:
+        seen.add(net)
+        net, inverting = module.buffers[net]
+        inverted ^= inverting
+    if net.startswith("1'b"):
+        if net == "1'bx":
+            return None
+        return f"1'b{int(net[-1]) ^ inverted}", False
+    return net, inverted
+
+
+def describe(way, left, right):
+    return f"{way} [{left}:{right}]" if left is not None else f"{way}"
+
+
+def compare_ports(unit, reference, netlist):
+    """Ports that the netlist adds, and a description of each disagreement."""
+    rtl = {name: (way, left, right) for way, name, left, right in reference}
+    net = {name: (way, left, right) for way, name, left, right in netlist}
+    problems = []
+    missing = [name for name in rtl if name not in net]
+    if missing:
+        problems.append(f"the netlist's {unit} lacks ports of its RTL: {', '.join(missing)}")
+    for name in rtl:
+        if name in net and net[name] != rtl[name]:
+            problems.append(f"port {name} of {unit} is {describe(*net[name])} in the netlist "
+                            f"and {describe(*rtl[name])} in the RTL")
+    added = [port for port in netlist if port[1] not in rtl]
+    return added, problems
+
+
+def read_outside(modules, top):
+    """Top-level nets that a cell of the top, a port of the top or an input bit that a
+    module reads inside takes. A unit's output that comes back to its own input counts."""
+    nets = set()
+    for way, name, left, right in top.ports:
+        if way != "input":
+            nets.update(bits(name, left, right))
+    for cell, _name, pins in top.instances:
+        if cell in modules:
+            for way, name, left, right in modules[cell].ports:
+                if way != "output" and name in pins:
+                    for bit, net in zip(bits(name, left, right), pins[name]):
+                        if bit in modules[cell].read:
+                            nets.add(net)
+            continue
+        for pin, pin_nets in pins.items():
+            if pin not in OUTPUT_PINS:
+                nets.update(pin_nets)
+    return nets
+
+
+def write_wrapper(path, unit, ports, dropped, extra):
+    names = []
+    declarations = []
+    connections = []
+    assigns = []
+    for way, name, left, right in ports:
+        width = f"[{left}:{right}] " if left is not None else ""
+        port_bits = bits(name, left, right)
+        connections.append(f"    .{verilog_name(name)}({verilog_name(name)})")
+        if way != "output" or not dropped.intersection(port_bits):
+            names.append(verilog_name(name))
+            declarations.append(f"  {way} {width}{verilog_name(name)};")
+            continue
+        declarations.append(f"  wire {width}{verilog_name(name)};")
+        for bit in port_bits:
+            if bit not in dropped:
+                live = re.sub(r"\W", "_", bit.lstrip("\\")).strip("_") + "_live"
+                names.append(live)
+                declarations.append(f"  output {live};")
+                assigns.append(f"  assign {live} = {verilog_name(bit)};")
+    connections += extra
+    lines = [f"module {unit}_live({', '.join(names)});"] + declarations
+    lines += [f"  {unit} u_unit (", ",\n".join(connections), "  );"] + assigns + ["endmodule"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def prove_unit(args):
+    reference = read_ports(args.reference, {args.unit}).get(args.unit)
+    if not reference:
+        sys.exit(f"equiv_live: {args.unit} has no ports in {args.reference}")
+    modules = read_modules(args.netlist, args.top, {args.unit})
     if args.unit not in modules or args.top not in modules:
         sys.exit(f"equiv_live: {args.unit} or {args.top} is not in {args.netlist}")
     unit = modules[args.unit]
     top = modules[args.top]
+    added, problems = compare_ports(args.unit, reference, unit.ports)
+    if problems:
+        sys.exit("\n".join(f"equiv_live: {problem}" for problem in problems))
 
-    # Top-level nets read by a cell of the top, a port of the top, or an input bit of a unit
-    # that the unit reads inside
-    read_outside = set()
-    for module, _name, pins in top["instances"]:
-        if module not in modules:
-            for pin, nets in pins:
-                if pin not in OUTPUT_PINS:
-                    read_outside.update(nets)
-    for direction, name, high, low in top["ports"]:
-        if direction == "output":
-            read_outside.update(bits(name, high, low))
-    places = [inst for inst in top["instances"] if inst[0] in modules]
-    for module, _name, pins in top["instances"]:
-        if module not in modules:
+    # Top-level nets of each port bit
+    places = [pins for cell, _name, pins in top.instances if cell == args.unit]
+    if len(places) != 1:
+        sys.exit(f"equiv_live: {args.top} places {args.unit} {len(places)} times, not once")
+    outside = {}
+    for way, name, left, right in unit.ports:
+        port_bits = bits(name, left, right)
+        nets = places[0].get(name, [])
+        if nets and len(nets) != len(port_bits):
+            sys.exit(f"equiv_live: {args.top} connects {len(nets)} nets to port {name} of {args.unit}, "
+                     f"which has {len(port_bits)} bits")
+        outside.update(zip(port_bits, nets))
+    read = read_outside(modules, top)
+
+    # New inputs follow the top-level net back to its source, which must also reach an
+    # original input of the unit with the same polarity or be a constant
+    sources = {}
+    for way, name, left, right in reference:
+        if way == "input":
+            for bit in bits(name, left, right):
+                source = root(top, outside[bit]) if bit in outside else None
+                if source is not None:
+                    sources.setdefault(source, bit)
+    ties = []
+    untraced = []
+    for way, name, left, right in added:
+        if way == "output":
+            print(f"equiv_live: new output {name} of {args.unit} is left open in the netlist's wrapper")
+            ties.append(f"    .{verilog_name(name)}()")
             continue
-        for pin, nets in pins:
-            for direction, name, high, low in modules[module]["ports"]:
-                if name == pin and direction == "input":
-                    for bit, net in zip(reversed(bits(name, high, low)), nets):
-                        if bit in modules[module]["read"]:
-                            read_outside.add(net)
-    unit_places = [inst for inst in places if inst[0] == args.unit]
-    if len(unit_places) != 1:
-        sys.exit(f"equiv_live: {args.top} places {args.unit} {len(unit_places)} times, not once")
-    connected = {}
-    for pin, nets in unit_places[0][2]:
-        connected[pin] = nets
+        tied = []
+        for bit in bits(name, left, right):
+            source = root(top, outside[bit]) if bit in outside else None
+            if source is None:
+                untraced.append(bit)
+            elif source[0].startswith("1'b"):
+                tied.append(source[0])
+            elif source in sources:
+                tied.append(verilog_name(sources[source]))
+            else:
+                untraced.append(bit)
+        if len(tied) == len(bits(name, left, right)):
+            value = tied[0] if len(tied) == 1 else "{" + ", ".join(tied) + "}"
+            print(f"equiv_live: new input {name} of {args.unit} is tied to {value}")
+            ties.append(f"    .{verilog_name(name)}({value})")
+    if untraced:
+        sys.exit(f"equiv_live: new inputs of {args.unit} that reach no original input through "
+                 f"buffers and inverter pairs: {', '.join(untraced)}")
 
+    # An original output whose readers the layout moved to a new output, inside the unit a
+    # buffered copy of it, stays in the proof, because the wrapper leaves the new output open
+    copied = {}
+    for way, name, left, right in added:
+        if way == "output":
+            for bit in bits(name, left, right):
+                source = root(unit, bit)
+                if source is not None and outside.get(bit) in read:
+                    copied[source] = name
     dropped = []
-    for direction, name, high, low in unit["ports"]:
-        if direction != "output":
+    for way, name, left, right in reference:
+        if way != "output":
             continue
-        nets = connected.get(name, [])
-        port_bits = bits(name, high, low)
-        outside = dict(zip(reversed(port_bits), nets))
-        for bit in port_bits:
-            if bit in unit["driven"]:
+        for bit in bits(name, left, right):
+            if outside.get(bit) in read:
                 continue
-            if outside.get(bit) in read_outside:
+            if root(unit, bit) in copied:
+                print(f"equiv_live: {bit} is kept, because new output {copied[root(unit, bit)]} copies it")
                 continue
             dropped.append(bit)
 
     with open(args.dropped, "w") as handle:
         handle.write("".join(f"{bit}\n" for bit in dropped))
-    if not dropped:
+    if not dropped and not added:
         return
+    write_wrapper(args.reference_wrapper, args.unit, reference, set(dropped), [])
+    write_wrapper(args.netlist_wrapper, args.unit, reference, set(dropped), ties)
 
-    # The wrapper has the unit's ports but the dropped bits, and places the unit inside
-    lines = [f"module {args.unit}_live ("]
-    declarations = []
-    connections = []
-    outputs = []
-    for direction, name, high, low in unit["ports"]:
-        port_bits = bits(name, high, low)
-        if direction == "input":
-            width = f"[{high}:{low}] " if high is not None else ""
-            declarations.append(f"  input {width}{name};")
-            connections.append(f"    .{name}({name})")
+
+def check_boxes(args):
+    units = set(args.units)
+    reference = read_ports(args.reference, units)
+    netlist = read_ports(args.netlist, units)
+    failed = False
+    for unit in args.units:
+        if unit not in reference or unit not in netlist:
+            print(f"equiv_live: boxed unit {unit} is missing from "
+                  f"{args.reference if unit not in reference else args.netlist}")
+            failed = True
             continue
-        width = f"[{high}:{low}] " if high is not None else ""
-        declarations.append(f"  wire {width}{name};")
-        connections.append(f"    .{name}({name})")
-        for bit in port_bits:
-            if bit not in dropped:
-                live = re.sub(r"[\[\]]", "_", bit).rstrip("_") + "_live"
-                declarations.append(f"  output {live};")
-                outputs.append(f"  assign {live} = {bit};")
-    ports = [line.split()[-1].rstrip(";") for line in declarations if not line.lstrip().startswith("wire")]
-    lines[0] = f"module {args.unit}_live ({', '.join(ports)});"
-    lines += declarations
-    lines.append(f"  {args.unit} u_unit (")
-    lines.append(",\n".join(connections))
-    lines.append("  );")
-    lines += outputs
-    lines.append("endmodule")
-    with open(args.wrapper, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+        added, problems = compare_ports(unit, reference[unit], netlist[unit])
+        if added:
+            print(f"equiv_live: refused: new ports on boxed unit {unit}: {', '.join(port[1] for port in added)}")
+        for problem in problems:
+            print(f"equiv_live: refused: {problem}")
+        failed |= bool(added or problems)
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    steps = parser.add_subparsers(dest="step", required=True)
+    unit = steps.add_parser("unit", help="wrap a unit for its own proof")
+    unit.add_argument("netlist")
+    unit.add_argument("unit")
+    unit.add_argument("top")
+    unit.add_argument("--reference", required=True, help="reference of the unit, for the RTL's ports")
+    unit.add_argument("--reference-wrapper", required=True)
+    unit.add_argument("--netlist-wrapper", required=True)
+    unit.add_argument("--dropped", required=True, help="list of the output bits left out")
+    boxes = steps.add_parser("boxes", help="check the ports of the boxed units of the top proof")
+    boxes.add_argument("netlist")
+    boxes.add_argument("units", nargs="*")
+    boxes.add_argument("--reference", required=True, help="box file of the top's reference")
+    args = parser.parse_args()
+    if args.step == "unit":
+        prove_unit(args)
+        return 0
+    return check_boxes(args)
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
