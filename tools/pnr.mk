@@ -42,7 +42,8 @@ pnr-layout: synth-check-platform
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED, the flow stopped with status $$status"; exit 1; fi
 
 # The check reads the corner report of syn/final_corners.tcl and the
-# router's DRC report, and compares the macro count with the netlist's.
+# router's DRC report, compares the macro count with the netlist's, and fails
+# on any stage that gave a kept unit a new port (LPN-0191).
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/bkw_bpu/base
 
 pnr-check:
@@ -50,7 +51,7 @@ pnr-check:
 	@$(or $(PYTHON),python3) tools/pnr_check.py --corners $(PNR_REPORTS)/6_corners.rpt \
 	  --drc $(PNR_REPORTS)/5_route_drc.rpt --corner-names WC BC \
 	  --macros $$(grep -cE '^[[:space:]]*fake[a-z0-9_]+[[:space:]]' $(SYNTH_DIR)/bkw_bpu.v) \
-	  --layout-seconds $(PNR_DIR)/flow.seconds \
+	  --logs $(PNR_DIR)/logs/asap7/bkw_bpu/base --layout-seconds $(PNR_DIR)/flow.seconds \
 	  $(if $(wildcard $(PNR_DIR)/pnr.seconds),--total-seconds $(PNR_DIR)/pnr.seconds)
 
 # EQUIVALENCE

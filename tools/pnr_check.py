@@ -126,6 +126,15 @@ def read_drc(path):
     return violations
 
 
+def read_new_ports(folder):
+    """Lines of the stage logs in which a step gave a kept unit a new port"""
+    logs = sorted(Path(folder).glob("*.log"))
+    if not logs:
+        fail(f"no stage log in {folder}")
+    return [f"{log.name}: {line.strip()}" for log in logs
+            for line in log.read_text(errors="replace").splitlines() if "LPN-0191" in line]
+
+
 def read_seconds(path):
     try:
         return int(Path(path).read_text().strip())
@@ -140,6 +149,7 @@ def main():
     parser.add_argument("--corner-names", nargs="+", default=["WC", "BC"])
     parser.add_argument("--macros", type=int, required=True,
                         help="macros in the synthesized netlist")
+    parser.add_argument("--logs", required=True, help="folder of the stage logs")
     parser.add_argument("--layout-seconds", required=True, help="wall time of the flow")
     parser.add_argument("--total-seconds", help="wall time of synthesis and layout")
     options = parser.parse_args()
@@ -180,6 +190,12 @@ def main():
     cells = usage["Total"] - macros - sum(usage.get(kind, 0) for kind in PHYSICAL)
     if macros != options.macros:
         problems.append(f"{macros} macros placed, {options.macros} in the netlist")
+
+    new_ports = read_new_ports(options.logs)
+    for line in new_ports:
+        print(f"pnr-check: {line}")
+    if new_ports:
+        problems.append(f"{len(new_ports)} log lines of new unit ports, which the unit proofs refuse")
 
     layout_seconds = read_seconds(options.layout_seconds)
     total_seconds = read_seconds(options.total_seconds) if options.total_seconds else None
