@@ -16,6 +16,10 @@ export SDC_FILE = $(BKW_HOME)/syn/bkw_bpu.sdc
 # and their ports, so that the routed netlist can be proved unit by unit.
 export OPENROAD_HIERARCHICAL = 1
 
+# A gate copied beside a unit port would give the unit a new port, which the
+# unit-by-unit proof of the routed netlist refuses, so repairs copy no gates.
+export SKIP_GATE_CLONING = 1
+
 # MACROS
 # RAM shapes that synthesis found in the design, listed beside the netlist
 BKW_MACROS = $(shell cat $(BKW_SYNTH_DIR)/macros.txt)
