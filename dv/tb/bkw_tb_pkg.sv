@@ -6205,11 +6205,15 @@ package bkw_tb_pkg;
   // phase leave a stable not-taken entry at their count, which vetoes the hit there, and the
   // longer phase then takes the branch against that entry. A vetoed hit is a micro-BTB miss,
   // held to the bound of the stage that changes its block, while a hit that no stage changes
-  // costs no bubble. Sources come from the redirect nets.
+  // costs no bubble. Sources come from the redirect nets. In the second shape the jump sits at
+  // halfword 15 of the branch's own window, so S1 changes a vetoed fall-through at an exit to
+  // taken at the jump, and S2 keeps that unless it takes the branch.
   class bkw_test_ubtb_veto_bound extends bkw_test;
     localparam int ShortTrip = 3;
     localparam int LongTrip = 5;
     localparam int Runs = 4;  // runs of each phase in turn
+
+    bit jump_in_window;
 
     // block written last, as S0 read it
     bit pending = 0;
@@ -6228,9 +6232,11 @@ package bkw_tb_pkg;
     longint vetoed_override = 0;
     longint vetoed_taken = 0;
     longint vetoed_bubbles = 0;
+    longint vetoed_btb_bubbles = 0;
 
-    function new(string name);
+    function new(string name, bit jump_after_branch);
       super.new(name);
+      jump_in_window = jump_after_branch;
     endfunction
 
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
@@ -6259,7 +6265,7 @@ package bkw_tb_pkg;
       end
       generator.fill_to(branch_off - 1);
       void'(generator.emit(BR_COND, 1'b1, top, generator.pattern_behaviour(pattern, length)));
-      generator.fill_to(15);
+      generator.fill_to(jump_in_window ? 14 : 15);
       void'(generator.emit(BR_JUMP, 1'b1, top));
       return 1;
     endfunction
@@ -6278,8 +6284,10 @@ package bkw_tb_pkg;
         vetoed_bubbles += longint'(gap);
         if (block.taken) vetoed_taken++;
         if (pending_s2) vetoed_override++;
-        else if (pending_s1) vetoed_btb++;
-        else vetoed_kept++;
+        else if (pending_s1) begin
+          vetoed_btb++;
+          vetoed_btb_bubbles += longint'(gap);
+        end else vetoed_kept++;
         check(!block.taken || pending_s1 || pending_s2, $sformatf(
               "vetoed hit at %h written taken in cycle %0d without an S1 or S2 redirect",
               block.start_pc, causes.closed_cycle));
@@ -6323,6 +6331,7 @@ package bkw_tb_pkg;
       $display("METRIC ubtb_veto_bound_vetoed %0d", vetoed);
       $display("METRIC ubtb_veto_bound_vetoed_kept %0d", vetoed_kept);
       $display("METRIC ubtb_veto_bound_vetoed_btb %0d", vetoed_btb);
+      $display("METRIC ubtb_veto_bound_vetoed_btb_bubbles %0d", vetoed_btb_bubbles);
       $display("METRIC ubtb_veto_bound_vetoed_override %0d", vetoed_override);
       $display("METRIC ubtb_veto_bound_vetoed_taken %0d", vetoed_taken);
       $display("METRIC ubtb_veto_bound_vetoed_bubbles %0d", vetoed_bubbles);
@@ -6331,6 +6340,9 @@ package bkw_tb_pkg;
       check(vetoed >= 200, $sformatf("only %0d vetoed hits were followed", vetoed));
       check(vetoed_taken >= 50, $sformatf(
             "only %0d vetoed hits were written taken after an S1 or S2 redirect", vetoed_taken));
+      if (jump_in_window)
+        check(vetoed_btb >= 500, $sformatf(
+              "only %0d vetoed hits were changed by S1 alone", vetoed_btb));
     endfunction
   endclass
 
@@ -6810,7 +6822,8 @@ package bkw_tb_pkg;
       "short_loops": test = bkw_test_short_loops::new(name);
       "stable_switch": test = bkw_test_stable_switch::new(name);
       "loop_veto": test = bkw_test_loop_veto::new(name);
-      "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name);
+      "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name, 0);
+      "ubtb_veto_bound_s1": test = bkw_test_ubtb_veto_bound::new(name, 1);
       "bim_sweep_first_cycle": test = bkw_test_bim_sweep_first::new(name);
       default: test = null;
     endcase
