@@ -52,6 +52,16 @@ endef
 # through buffers and inverter pairs, and a new output is left open. The
 # reference gets a wrapper of its own with the RTL's ports only. The top
 # proof refuses a boxed unit with new ports, since its box would not match.
+#
+# Placement disconnects unit inputs that the unit does not read, and leaves
+# them on nets that nothing in the top drives. The checker refuses these,
+# because the inputs of a box are compared. Each such bit is tied in the top
+# (ties.txt) to the unit output, top input or constant that the synthesized
+# netlist connects to it. A pin that the unit does not read cannot change the
+# design, so the tie keeps every behaviour of the netlist and lets the box
+# see the same value as in the reference. The unit's own proof shows that its
+# compared outputs do not depend on the pin. A bit that the unit reads, or a
+# net that anything else reads, fails the proof as a layout fault.
 define equiv_prove
 rm -rf $(3); mkdir -p $(3)/in; \
 cd $(3) || exit 1; \
@@ -79,6 +89,12 @@ if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then \
 fi; \
 if [ -z "$$status" ] && [ -n "$$boxes" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py boxes \
     $(abspath $(1)) $$boxes --reference in/ref.v.boxes > boxes.log 2>&1; then cat boxes.log; status=new-ports; fi; \
+if [ -z "$$status" ] && [ "$(2)" = "$(SYNTH_TOP)" ]; then \
+  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py repair-top $(abspath $(1)) $(2) $$boxes \
+      --part in/net.v --synthesized $(abspath $(SYNTH_DIR))/$(SYNTH_TOP).v --ties ties.txt > ties.log 2>&1; \
+  then cat ties.log; status=undriven-pins; \
+  else echo "equiv: $(2) ties $$(wc -l < ties.txt) unread box inputs to their synthesized sources (ties.txt)"; fi; \
+fi; \
 if [ -z "$$status" ]; then \
   golden_x=free; \
   if grep -qE '^(x|undriven|full_case|parallel_case)[[:space:]]' ref.findings; then golden_x=dont_care; fi; \

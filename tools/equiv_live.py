@@ -7,8 +7,13 @@ the layout added to the unit are matched in the netlist's wrapper: a new input i
 original input that the same top-level net reaches, and a new output is left open. The reference
 gets a wrapper of its own with the RTL's ports only.
 
-boxes: a boxed unit whose netlist module has ports that its RTL lacks is refused."""
+boxes: a boxed unit whose netlist module has ports that its RTL lacks is refused.
+
+repair-top: an input bit of a boxed unit that sits on a net with no source in the top is tied to
+the source that the synthesized netlist gives the same bit, provided that the unit does not read
+the bit and nothing else reads the net."""
 import argparse
+import os
 import re
 import sys
 
@@ -83,9 +88,10 @@ class Module:
         self.instances = []
 
 
-def read_modules(path, top, detailed):
+def read_modules(path, top, detailed, parsed=None):
     """Ports and read bits of every module, with the buffers of the modules in detailed and the
-    instances of the top. Outside the top only bits of input ports are kept as read."""
+    instances of the top. Outside the top only bits of input ports are kept as read. With parsed,
+    only the top and the modules named there are read beyond their ports."""
     modules = {}
     current = None
     name = None
@@ -98,9 +104,12 @@ def read_modules(path, top, detailed):
                     name = match.group(1)
                     current = modules[name] = Module()
                     statement = ""
+                    whole = parsed is None or name == top or name in parsed
                 continue
             if line.lstrip().startswith("endmodule"):
                 current = None
+                continue
+            if not whole and not DECL.match(line):
                 continue
             statement += line
             if not statement.rstrip().endswith(";"):
@@ -167,7 +176,8 @@ def record_statement(module, text, detailed):
 
 def record_top_statement(module, text):
     if text.lstrip().startswith("assign"):
-        module.instances.append(("assign", None, {"A": record_assign(module, text, True)}))
+        targets = expand(text.strip()[len("assign"):].split("=", 1)[0], module.widths)
+        module.instances.append(("assign", None, {"A": record_assign(module, text, True), "Y": targets}))
         return
     match = INSTANCE.match(text)
     if not match or match.group(1) == "wire":
@@ -393,6 +403,181 @@ def check_boxes(args):
     return 1 if failed else 0
 
 
+def port_nets(module, pins, instance, cell):
+    """Direction, port bit and top-level net of each port bit of a unit instance, the net None
+    where the bit is left open."""
+    for way, name, left, right in module.ports:
+        port_bits = bits(name, left, right)
+        nets = pins.get(name, [])
+        if nets and len(nets) != len(port_bits):
+            raise SystemExit(f"equiv_live: {instance} ({cell}) has {len(nets)} nets on port {name}, "
+                             f"which has {len(port_bits)} bits")
+        for bit, net in zip(port_bits, nets or [None] * len(port_bits)):
+            yield way, bit, net
+
+
+def top_sources(modules, top):
+    """Source of each net of the top that something drives."""
+    sources = {}
+    for way, name, left, right in top.ports:
+        if way != "output":
+            for bit in bits(name, left, right):
+                sources[bit] = ("input", bit)
+    for cell, instance, pins in top.instances:
+        if cell == "assign":
+            targets, values = pins["Y"], pins["A"]
+            if len(values) != len(targets):
+                values = [None] * len(targets)
+            for target, value in zip(targets, values):
+                sources[target] = ("assign", value)
+        elif cell in modules:
+            for way, bit, net in port_nets(modules[cell], pins, instance, cell):
+                if way == "output" and net is not None:
+                    sources[net] = ("unit", instance, bit)
+        else:
+            for pin, nets in pins.items():
+                if pin in OUTPUT_PINS:
+                    for net in nets:
+                        sources[net] = ("cell", f"{cell} {instance}")
+    return sources
+
+
+def synthesized_source(modules, places, sources, instance, cell, bit):
+    """Unit output bit, top input bit or constant that drives an input bit of a unit instance in
+    the synthesized top, following assigns."""
+    if places.get(instance, (None,))[0] != cell:
+        return None, f"the synthesized top has no {cell} {instance}"
+    nets = {port_bit: net for _way, port_bit, net in port_nets(modules[cell], places[instance][1], instance, cell)}
+    net = nets.get(bit)
+    seen = set()
+    while net is not None and net not in seen:
+        seen.add(net)
+        if net.startswith("1'b"):
+            return (("constant", net), None) if net != "1'bx" else (None, "x in the synthesized top")
+        source = sources.get(net)
+        if source is None:
+            return None, f"net {net} of the synthesized top has no source"
+        if source[0] != "assign":
+            return (source, None) if source[0] != "cell" else (None, f"cell {source[1]} of the synthesized top")
+        net = source[1]
+    return None, "no single source in the synthesized top"
+
+
+def repair_top(args):
+    """Tie the undriven input bits of the boxed units. Returns 1 on a bit that cannot be tied."""
+    modules = read_modules(args.netlist, args.top, set(), parsed=set())
+    if args.top not in modules:
+        sys.exit(f"equiv_live: {args.top} is not in {args.netlist}")
+    top = modules[args.top]
+    sources = top_sources(modules, top)
+    units = set(args.units)
+
+    # Box inputs whose net nothing drives
+    undriven = []
+    for cell, instance, pins in top.instances:
+        if cell not in units:
+            continue
+        for way, bit, net in port_nets(modules[cell], pins, instance, cell):
+            if way == "input" and net is not None and not net.startswith("1'b") and net not in sources:
+                undriven.append((instance, cell, bit, net))
+    open(args.ties, "w").close()
+    if not undriven:
+        print(f"equiv_live: every input bit of the boxed units of {args.top} has a source")
+        return 0
+
+    # Every reader of such a net must be a unit input bit that the unit does not read
+    nets = {net for _instance, _cell, _bit, net in undriven}
+    readers = {net: [] for net in nets}
+    for way, name, left, right in top.ports:
+        if way != "input":
+            for bit in bits(name, left, right):
+                if bit in readers:
+                    readers[bit].append(("port", bit))
+    for cell, instance, pins in top.instances:
+        if cell in modules:
+            for way, bit, net in port_nets(modules[cell], pins, instance, cell):
+                if way != "output" and net in readers:
+                    readers[net].append(("unit", instance, cell, bit))
+            continue
+        for pin, pin_nets in pins.items():
+            for net in pin_nets:
+                if pin not in OUTPUT_PINS and net in readers:
+                    readers[net].append(("cell", f"{cell} {instance} pin {pin}"))
+    cells = {reader[2] for net in nets for reader in readers[net] if reader[0] == "unit"}
+    inside = read_modules(args.netlist, args.top, set(), parsed=cells)
+    failures = []
+    for net in sorted(nets):
+        for reader in readers[net]:
+            if reader[0] != "unit":
+                failures.append(f"undriven net {net} is read by {reader[0]} {reader[1]}")
+            elif reader[3] in inside[reader[2]].read:
+                failures.append(f"{reader[1]} ({reader[2]}) reads input {reader[3]}, "
+                                f"which sits on net {net} that has no source")
+    if failures:
+        print("\n".join(f"equiv_live: {failure}" for failure in failures))
+        return 1
+
+    # Source of the same bit in the synthesized top, on the routed top's nets
+    synthesized = read_modules(args.synthesized, args.top, set(), parsed=set())
+    if args.top not in synthesized:
+        sys.exit(f"equiv_live: {args.top} is not in {args.synthesized}")
+    synthesized_sources = top_sources(synthesized, synthesized[args.top])
+    places = {name: (cell, pins) for cell, name, pins in synthesized[args.top].instances if cell in synthesized}
+    outputs = {}
+    for cell, instance, pins in top.instances:
+        if cell in modules:
+            for way, bit, net in port_nets(modules[cell], pins, instance, cell):
+                if way == "output":
+                    outputs[(instance, bit)] = net
+    inputs = {bit for way, name, left, right in top.ports if way != "output" for bit in bits(name, left, right)}
+    ties = {}
+    lines = []
+    for net in sorted(nets):
+        for reader in readers[net]:
+            _kind, instance, cell, bit = reader
+            source, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
+            if source is None:
+                failures.append(f"{instance} ({cell}) input {bit} on undriven net {net} has no unit "
+                                f"output, top input or constant as source: {problem}")
+                continue
+            if source[0] == "constant":
+                value, name = source[1], source[1]
+            elif source[0] == "input":
+                value, name = (source[1], source[1]) if source[1] in inputs else (None, source[1])
+            else:
+                value, name = outputs.get((source[1], source[2])), f"{source[1]}.{source[2]}"
+            if value is None:
+                failures.append(f"{instance} ({cell}) input {bit} on undriven net {net}: its synthesized "
+                                f"source {name} is not connected in {args.netlist}")
+                continue
+            if ties.setdefault(net, value) != value:
+                failures.append(f"undriven net {net} would be tied to both {ties[net]} and {value}")
+                continue
+            lines.append(f"{instance}.{bit} <- {name} ({net} = {value})")
+    if failures:
+        print("\n".join(f"equiv_live: {failure}" for failure in failures))
+        return 1
+
+    # Ties before the top's endmodule
+    with open(args.part) as handle:
+        part = handle.readlines()
+    start = next((i for i, line in enumerate(part)
+                  if MODULE.match(line) and MODULE.match(line).group(1) == args.top), None)
+    end = next((i for i in range(start, len(part)) if part[i].lstrip().startswith("endmodule")), None) \
+        if start is not None else None
+    if end is None:
+        sys.exit(f"equiv_live: {args.top} is not in {args.part}")
+    part[end:end] = [f"  assign {verilog_name(net)} = {verilog_name(value)};\n" for net, value in ties.items()]
+    with open(args.part + ".tied", "w") as handle:
+        handle.writelines(part)
+    os.replace(args.part + ".tied", args.part)
+    with open(args.ties, "w") as handle:
+        handle.write("".join(f"{line}\n" for line in lines))
+    print(f"equiv_live: {len(lines)} unread input bits of boxed units on {len(ties)} undriven nets "
+          f"are tied to their synthesized sources")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     steps = parser.add_subparsers(dest="step", required=True)
@@ -408,7 +593,16 @@ def main():
     boxes.add_argument("netlist")
     boxes.add_argument("units", nargs="*")
     boxes.add_argument("--reference", required=True, help="box file of the top's reference")
+    repair = steps.add_parser("repair-top", help="tie undriven input bits of the boxed units")
+    repair.add_argument("netlist")
+    repair.add_argument("top")
+    repair.add_argument("units", nargs="*")
+    repair.add_argument("--part", required=True, help="netlist part of the top proof, rewritten with the ties")
+    repair.add_argument("--synthesized", required=True, help="synthesized netlist, for the sources")
+    repair.add_argument("--ties", required=True, help="list of the tied bits")
     args = parser.parse_args()
+    if args.step == "repair-top":
+        return repair_top(args)
     if args.step == "unit":
         prove_unit(args)
         return 0
