@@ -7,8 +7,8 @@ set_false_path -to [all_registers -async_pins]
 # UNIT PORTS
 # The nets at the ports of the kept units are held while the floorplan removes
 # dead logic, so every unit keeps the ports of its text, each with its driver,
-# and can be proved alone. About 38,000 cells that drive ports which the other
-# side never reads stay in the layout for that. The floorplan hook of the
+# and can be proved alone. The drivers of ports that the other side never
+# reads stay in the layout for that. The floorplan hook of the
 # router releases the nets that have loads, so later repairs can buffer them.
 # Nets without a load keep the hold, and so do their drivers, because
 # placement and repair otherwise drop such drivers and leave unit outputs
