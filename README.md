@@ -117,9 +117,9 @@ Figures come from the logs of one `make test` run on the final RTL, in a clean c
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in 59 of the 60 top-level tests that run the model. top_triple_redirect reports its 30 late restarts (known issues) | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in 63 of the 64 top-level tests that run the model. top_triple_redirect reports its 30 late restarts (known issues) | `make test` |
 | bubbles per taken branch, suite average at most 0.6 | met: 0.549 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.31 to 0.72). The bubbles after taken blocks alone give 0.271. S2 overrides give 0.430 of the 0.549 and S1 overrides 0.112 | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall whose reads the check could follow, in all 60 top-level tests (540,235 taken and 232,158 not-taken blocks), with the bounds and the micro-BTB hit as the interface note (Bubbles) defines them, against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall whose reads the check could follow, in all 64 top-level tests (593,505 taken and 237,254 not-taken blocks), with the bounds and the micro-BTB hit as the interface note (Bubbles) defines them, against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
 | conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.005, outer_history 0.985, dispatch 1.034, random_branches 0.969). Suite 38.24 MPKI against 38.86 | `make test-full` |
 | the same ratio on the cut runs of CI | recursion 1.042 (a full run there too), nested_loops 1.025, outer_history 0.985, dispatch 1.034, random_branches 0.968 | `make test` |
 | first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,547 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
@@ -127,7 +127,7 @@ Figures come from the logs of one `make test` run on the final RTL, in a clean c
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.268 over the trace suite (per trace 0.04 to 0.35), 0.275 over the full runs | `make test`, `make test-full` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | formal checks at small sizes | 10 of 10 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size. The indirect predictor has no harness | `make formal` |
-| line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.7% of lines (1,594 of 1,599) and 99.7% of branches (645 of 647), with all 69 cover points reached, in a clean clone of the final RTL, which CI measures. Of the 60 top-level runs, the two known-issue runs (top_full_window, top_triple_redirect) end on a failed check and write no coverage data, so the line and branch figures come from the other 58 | `make coverage` |
+| line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.7% of lines (1,594 of 1,599) and 99.7% of branches (645 of 647), with all 69 cover points reached, in a clean clone of the final RTL, which CI measures. Of the 64 top-level runs, the two known-issue runs (top_full_window, top_triple_redirect) end on a failed check and write no coverage data, so the line and branch figures come from the other 62 | `make coverage` |
 | mutants killed or proved equivalent | 55 killed, 9 proved equivalent and 2 waived (M30, M55) of 66 rows, in a clean clone of the final RTL | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 4.1 ps to spare, 680,515 cells, 116,793 um2, with the units kept as modules. The worst path runs from the FTQ's repair-port register into S1's block register, and paths from the BTB's read register through the S1 prediction into the global history ring follow at 8.9 ps | `make synth` |
 | layout at both corners, no negative slack | met: every net routed (770,308 nets), 0 router DRC violations, no new unit port. WC setup +54.8 ps and hold +41.3 ps, BC setup +446.9 ps and hold +15.3 ps (a port path). Die 480 x 480 um, 125,506 um2 of cells and macros (56.8% of the core), 770,801 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 34.1 min for the layout on 8 cores, with the units kept as modules | `make synth`, then `make pnr-layout` and `make pnr-check`, the steps of `make pnr` |
