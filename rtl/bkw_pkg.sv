@@ -40,6 +40,18 @@ package bkw_pkg;
     int unsigned      force_wait;          // cycles before a queued write takes its bank
     int unsigned      s1_dir_entries;      // S1 direction table, flops
     int unsigned      s1_dir_tag_bits;
+    int unsigned      l2_sets;
+    int unsigned      l2_ways;
+    int unsigned      l2_banks;            // one window of a region group per bank
+    int unsigned      l2_victim_entries;   // victim queue
+    int unsigned      l2_pending_groups;   // region groups waiting for a read
+    int unsigned      pf_records;          // prefetch buffer, flops
+    int unsigned      pf_filter_entries;   // recent-region filter
+    int unsigned      pf_target_windows;
+    int unsigned      pf_return_windows;
+    int unsigned      pf_chain_windows;
+    int unsigned      pf_chains;           // chained regions a compare cycle may open
+    int unsigned      epoch_bits;          // maintenance epoch
   } bkw_cfg_t;
 
   localparam bkw_cfg_t BKW_CFG = '{
@@ -79,7 +91,19 @@ package bkw_pkg;
       updq_entries: 16,
       force_wait: 8,
       s1_dir_entries: 1024,
-      s1_dir_tag_bits: 8
+      s1_dir_tag_bits: 8,
+      l2_sets: 1024,
+      l2_ways: 4,
+      l2_banks: 4,
+      l2_victim_entries: 8,
+      l2_pending_groups: 8,
+      pf_records: 32,
+      pf_filter_entries: 8,
+      pf_target_windows: 8,
+      pf_return_windows: 4,
+      pf_chain_windows: 4,
+      pf_chains: 2,
+      epoch_bits: 2
   };
 
   // DERIVED WIDTHS
@@ -141,6 +165,13 @@ package bkw_pkg;
   localparam int unsigned PrivW = 2;
   localparam int unsigned NumFolds = BKW_CFG.tage_tables + BKW_CFG.ind_tables + BKW_CFG.sc_tables;
   localparam int unsigned SweepRowW = 9;
+  localparam int unsigned WindowW = VaW - WinLsb;
+  localparam int unsigned L2SetW = $clog2(BKW_CFG.l2_sets);
+  localparam int unsigned L2BankW = $clog2(BKW_CFG.l2_banks);
+  localparam int unsigned L2RowW = L2SetW - L2BankW;
+  localparam int unsigned L2WayW = $clog2(BKW_CFG.l2_ways);
+  localparam int unsigned PfRecIdxW = $clog2(BKW_CFG.pf_records);
+  localparam int unsigned EpochW = BKW_CFG.epoch_bits;
 
   // SCALAR TYPES
   typedef logic [VaW-1:0] vaddr_t;
@@ -156,6 +187,8 @@ package bkw_pkg;
   typedef logic [PrivW-1:0] priv_t;
   typedef logic [AsidW-1:0] asid_t;
   typedef logic [AsidHashW-1:0] asid_hash_t;
+  typedef logic [WindowW-1:0] window_t;  // pc[38:5]
+  typedef logic [EpochW-1:0] epoch_t;
 
   typedef enum logic [2:0] {
     BR_NONE    = 3'd0,  // not a branch, or an invalid BTB way
@@ -186,9 +219,10 @@ package bkw_pkg;
     GRP_TAGE = 3'd2,
     GRP_SC   = 3'd3,  // corrector and IMLI-OH
     GRP_IND  = 3'd4,
-    GRP_RAS  = 3'd5
+    GRP_RAS  = 3'd5,
+    GRP_L2   = 3'd6   // L2 BTB, its queues and the prefetch buffer
   } table_grp_e;
-  localparam int unsigned NumGroups = 6;
+  localparam int unsigned NumGroups = 7;
 
   // PORT PAYLOADS
   typedef struct packed {
@@ -236,6 +270,7 @@ package bkw_pkg;
     logic [BKW_CFG.btb_ways-1:0] way_valid;
     logic [BKW_CFG.btb_ways-1:0] way_hit;  // tag and context match this block
     logic [BKW_CFG.btb_ways-1:0][OffW-1:0] way_off;
+    logic pf;  // the slots came from a prefetch record, no way holds them
   } bkw_btb_meta_t;
 
   typedef logic [BimLanes-1:0][BimLaneW-1:0] bkw_bim_row_t;  // per lane {hyst, pred[3:0]}
@@ -407,7 +442,79 @@ package bkw_pkg;
     logic [BtbSetW-1:0] set;    // bank is set[0]
     logic [BtbWayW-1:0] way;
     bkw_btb_entry_t     entry;
+    logic               replace;  // a fill over a valid way, whose old entry goes to the L2
   } bkw_btb_wr_t;
+
+  // L2 BTB
+  typedef struct packed {
+    logic [BtbTagW-1:0]  tag;
+    priv_t               priv;
+    asid_hash_t          asid_hash;
+    off_t                off;
+    br_type_e            br_type;
+    logic                rvc;
+    logic                long_form;  // target holds target[20:1], else target[12:1]
+    logic [BtbLongW-1:0] target;
+  } bkw_l2_entry_t;
+
+  // Victim read of one main-BTB way, data on the side output in the next cycle
+  typedef struct packed {
+    logic               valid;
+    logic [BtbSetW-1:0] set;
+    logic [BtbWayW-1:0] way;
+  } bkw_vic_rd_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [BtbSetW-1:0] set;
+    bkw_l2_entry_t      entry;
+  } bkw_l2_victim_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [L2SetW-1:0]  set;
+    logic [L2WayW-1:0]  way;
+    bkw_l2_entry_t      entry;
+  } bkw_l2_wr_t;
+
+  typedef struct packed {
+    logic       valid;
+    epoch_t     epoch;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+    vaddr_t     target;
+    logic       call;
+    vaddr_t     ret_addr;  // instruction after the call
+  } bkw_l2_trig_t;
+
+  // One region group read in a cycle
+  typedef struct packed {
+    logic                             valid;
+    logic [BKW_CFG.l2_banks-1:0]      win_valid;  // window read, its bank not taken by an earlier one
+    window_t                          first;      // window of lane 0, lane k reads first + k
+    priv_t                            priv;
+    asid_hash_t                       asid_hash;
+    epoch_t                           epoch;
+    logic                             chained;
+  } bkw_l2_rd_t;
+
+  // PREFETCH BUFFER
+  typedef struct packed {
+    logic                valid;
+    off_t                off;
+    br_type_e            br_type;
+    logic                rvc;
+    logic [BtbLongW-1:0] target;  // target[20:1]
+  } bkw_pf_branch_t;
+
+  typedef struct packed {
+    logic                                   valid;
+    window_t                                window;
+    priv_t                                  priv;
+    asid_hash_t                             asid_hash;
+    epoch_t                                 epoch;
+    bkw_pf_branch_t [BKW_CFG.l2_ways-1:0]   branch;  // by L2 way
+  } bkw_pf_rec_t;
 
   typedef struct packed {
     logic                valid;
@@ -693,6 +800,31 @@ package bkw_pkg;
 
   function automatic logic [BtbTagW-1:0] btb_tag(vaddr_t pc);
     return pc[32:25] ^ {2'b00, pc[38:33]};
+  endfunction
+
+  function automatic vaddr_t window_pc(window_t window);
+    return {window, {WinLsb{1'b0}}};
+  endfunction
+
+  // L2 way that a victim replaces in a full set
+  function automatic logic [L2WayW-1:0] l2_victim_way(off_t off);
+    return off[1:0] ^ off[3:2];
+  endfunction
+
+  // Full target from a k-bit target field and the branch address
+  function automatic vaddr_t rebuild_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
+                                            logic long_form);
+    vaddr_t result;
+    if (long_form) begin
+      logic [BtbLongW-1:0] disp;
+      disp = field - br_pc[BtbLongW:HalfW];
+      result = br_pc + {{(VaW - BtbLongW - 1) {disp[BtbLongW-1]}}, disp, 1'b0};
+    end else begin
+      logic [BtbShortW-1:0] disp;
+      disp = field[BtbShortW-1:0] - br_pc[BtbShortW:HalfW];
+      result = br_pc + {{(VaW - BtbShortW - 1) {disp[BtbShortW-1]}}, disp, 1'b0};
+    end
+    return result;
   endfunction
 
   function automatic logic [BimIdxW-1:0] bim_row(vaddr_t pc);
