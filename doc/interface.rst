@@ -206,28 +206,30 @@ Entries allocated before the sweep ends write nothing to the swept tables. Those
    * - operation
      - effect
    * - flush all
-     - reinitializes every prediction table, the IMLI outcome history included
+     - reinitializes every prediction table, the IMLI outcome history and the L2 BTB included
    * - flush by ASID
-     - invalidates micro-BTB and BTB entries whose ASID hash matches the operand's, at every privilege level, and clears the indirect tables
+     - invalidates micro-BTB, BTB and L2 entries whose ASID hash matches the operand's, at every privilege level, and clears the indirect tables
    * - fence.i
-     - invalidates the micro-BTB and the BTB, and clears the indirect tables
+     - invalidates the micro-BTB, the BTB and the L2, and clears the indirect tables
+
+Every operation empties the prefetch buffer, the L2's victim queue, recent-region filter and pending region reads, and takes no prefetch trigger from its transfer cycle until ``maint_done_o`` (prediction note, L2 BTB and prefetch buffer).
 
 The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after the transfer, so entries that commit in the transfer cycle count as earlier ones. The sweep starts eight cycles after the first cycle, counted from the cycle after the transfer, in which the train pointer has reached the recorded position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either. It is also low in the cycle in which ``maint_done_o`` pulses and in the cycle in which ``pwr_ack_o`` changes, and rises in the cycle after. When a maintenance request and a power request both wait for a sweep to end, ``maint_ready_o`` rises in the first cycle after the sweep and the operation runs first.
 
 The recorded allocate position is the allocate pointer in the first cycle after the sweep, so every entry written to the FTQ up to the last sweep cycle drops its writes to the swept groups. Each group keeps its own position, and a later sweep of the group replaces it. A back-end redirect that moves the allocate pointer below a recorded position lowers the position to the new allocate pointer, because entries allocated from there on came after the sweep and train normally.
 
-The operand carries no privilege level, so flush by ASID drops the matching entries of every level. The BTB keeps the entries of other ASID hashes. Its sweep reads each row of both banks, invalidates the matching ways and writes the row back, which takes two cycles per row, and the micro-BTB drops its matching entries in the first cycle of the sweep. The other sweeps write one row per bank per cycle. The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
+The operand carries no privilege level, so flush by ASID drops the matching entries of every level. The BTB keeps the entries of other ASID hashes. Its sweep reads each row of both banks, invalidates the matching ways and writes the row back, which takes two cycles per row, and the micro-BTB drops its matching entries in the first cycle of the sweep. The other sweeps write one row per bank per cycle. The L2 sweeps its four banks in parallel, 256 rows in 256 cycles, or in 512 for flush by ASID, so it ends within the BTB's sweep and the bound below is unchanged. The speculative histories and the return stack are path state and are not touched. ``maint_done_o`` pulses at most 1,100 cycles after acceptance when commits keep up.
 
 Reduced mode
 ~~~~~~~~~~~~
 
-1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector and indirect groups. From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it powers the macros down, gates the three groups' clocks and raises ``pwr_ack_o``. The controller may then remove their power.
-2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the three groups.
-3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the three groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the three groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
+1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector, indirect and L2 groups (the power-down groups). From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it powers the macros down, gates the power-down groups' clocks and raises ``pwr_ack_o``. The controller may then remove their power.
+2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the power-down groups. While the L2 is parked the prefetch buffer is empty and no victim reaches the L2.
+3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the power-down groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the power-down groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
 
 A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops. In simulation they lose their contents too, and the wake sweep rewrites them before any stage reads them.
 
-The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The three groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the three groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the three groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
+The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The power-down groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the power-down groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the power-down groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
 
 Meeting requests
 ----------------
@@ -256,6 +258,12 @@ Meeting requests
      - the back-end redirect wins and the S2 block is not written
    * - back-end redirect in the same cycle as a fetch transfer
      - the transfer completes. The fetch unit discards entries younger than the redirect, as the back end flushes it
+   * - a victim read and the prediction read of S0 or a table write on one BTB bank
+     - the victim read waits. A victim read of the bank that S1's block read leaves that block's data in place
+   * - a record installed and a lookup of its window in one cycle
+     - the lookup misses. The record is seen from the next cycle
+   * - a prefetch trigger in the transfer cycle of a maintenance operation, or until its ``maint_done_o``
+     - the trigger is dropped
    * - a forced table write and a prediction read of the same bank
      - the write takes the bank and the stage that reads stalls one cycle. The read follows the write and sees the new value
    * - a table write and a prediction read of the other bank of the same table
@@ -278,7 +286,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the three power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Reset empties the prefetch buffer and the L2's queues and clears the maintenance epoch. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------
@@ -330,6 +338,20 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - ``bkw_ind_wr_t`` and ``bkw_ras_train_t``: indirect table writes and return-stack training of the rule stage, which land at the end of the cycle
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
+   * - ``epoch``, ``l2_hold``
+     - the maintenance epoch and the hold of the L2 from the transfer cycle of an operation to its ``maint_done_o``
+   * - ``l2_trig``
+     - ``bkw_l2_trig_t``: the prefetch trigger registered in the cycle of a back-end redirect, seen by the L2 in this cycle
+   * - ``vic_rd``
+     - ``bkw_vic_rd_t``: the update engine reads a main-BTB way as a victim in this cycle
+   * - ``l2_vic``, ``vic_lost``
+     - ``bkw_l2_victim_t``: the victim offered to the L2 in the cycle in which its fill lands on ``btb_wr``, and a pulse for a fill with ``replace`` set that lands without its victim
+   * - ``l2_wr``, ``l2_vic_drop``
+     - ``bkw_l2_wr_t``: a victim written into the L2 at the end of this cycle, and a pulse for a victim dropped at the full queue. Sweep writes are not shown
+   * - ``l2_rd``, ``l2_filtered``
+     - ``bkw_l2_rd_t``: the region group read in this cycle, and the number of regions that the filter skipped in this cycle (0 to 3)
+   * - ``pf_rec``
+     - ``bkw_pf_rec_t [3:0]``: records installed in the prefetch buffer at the end of this cycle, indexed by the lane of the group read
 
 A block's early, bimodal and late reads see every table write of earlier cycles and none of later ones. A read takes place in every cycle in which ``early_rd``, ``bim_rd`` or ``late_rd`` is set, also when a back-end redirect or an S2 override squashes the block in that cycle, and it counts as a read. A read and a write of the same SRAM table in one cycle always use different banks. The flop tables (corrector, outcome history, indirect, S1 direction table) are read and written in the same cycle, and the read sees the entry as it was before the write. Writes of the post-reset sweep are not shown on these nets.
 

@@ -55,7 +55,7 @@ S0 forms the operation from the micro-BTB's view, which holds no vector writes. 
 Main BTB
 --------
 
-The BTB has 1,024 sets of 4 ways, in two banks by set parity.
+The BTB has 1,024 sets of 4 ways, in two banks by set parity. A block whose window hits no way can take its slots from the prefetch buffer (L2 BTB and prefetch buffer).
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +306,108 @@ After reset, and for maintenance, a sweep writes every row of each table concern
 Maintenance sweeps and the wake sweep of reduced mode act the same way, with two additions (interface note, Maintenance). Entries allocated before such a sweep ends drop their writes to the swept groups when they train later. The BTB sweep of a flush by ASID spends two cycles on each row and invalidates only the matching ways.
 
 The corrector tables and the IMLI outcome history are flops. A sweep of the corrector group clears entry ``row`` of every lane of every corrector table and of the outcome history in each of its first 256 cycles, and holds the threshold and its counter at 12 and 0.
+
+L2 BTB and prefetch buffer
+--------------------------
+
+The L2 BTB keeps branches that the main BTB evicts and brings them back when the predictor enters cold code. It is never read for a prediction. Region reads copy its entries into a 32-record prefetch buffer that belongs to the main BTB, and S1 takes a record's slots for a block whose window hits no main-BTB way. Training then fills the block's taken branch into the main BTB by the normal fill rule. Prefetching never writes the main BTB's ways.
+
+L2 organization
+~~~~~~~~~~~~~~~
+
+The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. It uses the main BTB's own set and tag hashes, because a victim read from the main BTB carries only its set and its 8-bit tag and its window address cannot be rebuilt from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - set
+     - ``btb_set(pc)``, as the main BTB
+   * - bank, row
+     - ``set[1:0]``, ``set[9:2]``
+   * - tag
+     - ``btb_tag(pc)``, 8 bits
+   * - entry
+     - tag 8, privilege 2, ASID hash 4, offset 4, type 3 (``BR_NONE`` marks an invalid way), compressed 1, long flag 1, target 20, 43 bits (``bkw_l2_entry_t``)
+   * - target field
+     - the main-BTB way's stored target field as it was evicted: ``target[20:1]`` with the long flag set (ways 2 and 3), or ``target[12:1]`` zero-extended with the flag clear (ways 0 and 1)
+
+An L2 entry hits a window ``W`` in context (priv, asid hash) when it is valid in set ``btb_set(W)`` and its tag, privilege and ASID hash equal ``btb_tag(W)`` and the context. Windows that share set and tag alias, as they do in the main BTB.
+
+Victims
+~~~~~~~
+
+The BTB training rule marks a fill that replaces a valid way (``replace`` of ``bkw_btb_wr_t``), which is rule 3 with no allowed way invalid. The update engine reads the way that such a fill will replace, so that its old entry can be written to the L2.
+
+1. The engine reads a victim only for the oldest queued record that still has a BTB write, and only while the BTB and L2 groups are open. The read may take place from the cycle after the record is formed.
+2. The read takes the BTB bank of the record's set in a cycle in which S0 holds no block that reads that bank (``s0_blk``) and no BTB write takes the bank. The read goes to a side output of the RAM wrapper, so the data that S1's block read from the same bank stays in place.
+3. While the read has not taken place, the record's BTB write is not made by bank steering. It is made once the read has taken place, in the next cycle in which steering allows it, or as a forced write at its bound (Update engine), whichever comes first.
+4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered.
+
+BTB writes land in record order, so no other write can reach the set between the read and the write. An assertion checks this.
+
+The L2 keeps offered victims in an 8-entry queue. A victim offered while the queue is full is dropped and counted (``l2_vic_drop``). The queue applies its oldest victim by a read-modify-write of the victim's set: the set is read in a cycle in which no region read takes its bank, and in a later cycle in which no region read takes the bank the victim is written to
+
+* the way that holds the same tag, privilege, ASID hash and offset, else
+* the lowest invalid way, else
+* way ``off[1:0] ^ off[3:2]``.
+
+The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time. A victim costs a hint when it is lost, never a wrong prediction that training does not correct.
+
+Prefetch trigger
+~~~~~~~~~~~~~~~~
+
+A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and lies at an offset that is no valid slot of the entry's block (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
+
+The L2 takes a trigger when its epoch equals the current epoch, no maintenance operation is in progress (``l2_hold``) and the L2 group is open. Taking a trigger cancels every region group that is still pending, and opens in this order:
+
+1. the target region, 8 windows from the target's window, as two groups of 4 windows;
+2. for a call, the return region, 4 windows from the window of the return address, one group.
+
+Region reads
+~~~~~~~~~~~~
+
+Before a region is opened its first window and context are looked up in an 8-entry recent-region filter. A region found there is skipped and counted (``l2_filtered``). Otherwise the region is written into the filter, replacing the oldest entry, and its groups join the pending queue of 8 groups. A region whose groups do not all fit is not opened. The two regions of a trigger are checked in order, so a return region equal to the target region is skipped.
+
+Each cycle the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes.
+
+In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
+
+Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, each open a chained region of 4 windows from the window of their target, through the filter, behind the pending groups. Chained regions open no further regions.
+
+The filter and the pending queue are cleared in every cycle in which the prefetch buffer is cleared.
+
+Prefetch buffer
+~~~~~~~~~~~~~~~
+
+The buffer holds 32 records in flops, fully associative on window, privilege and ASID hash, replaced in FIFO order. A record installed in cycle c first invalidates a valid record with the same window and context, then takes the FIFO position, and can be looked up from cycle c+1. The records of one cycle take their positions in window order.
+
+When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear), and the block's metadata then has ``buf`` set. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
+
+The buffer is cleared in every cycle in which ``l2_hold`` is high, the BTB or L2 group is swept or the L2 group is parked, and by reset. A clear in the cycle of an install wins.
+
+Training of buffer slots
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A buffer slot is held in no way. The BTB training rule, the landed-write patches of the saved slots and the forwarding of queued records treat every slot of an entry with ``buf`` set as a slot of no way. Its taken branch is therefore filled by rule 2 or 3 of the BTB training rule with the saved way metadata kept current, so one branch is never held in two valid ways of a set. Buffer slots that stay not taken are not filled. Direction tables follow buffer slots as they follow the main BTB's, and the tagged tables are read for a block whose conditional slot came from the buffer.
+
+Maintenance, power and reset of the L2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel, so the L2 finishes within the main BTB's sweep. The whole sweep takes 256 cycles, the ASID sweep 512. The first sweep cycle clears the victim queue and a read-modify-write in flight.
+
+The maintenance epoch is a 2-bit count that advances at the edge at which an operation is accepted. ``l2_hold`` is high from the transfer cycle of the operation up to and including the cycle of ``maint_done_o``. A trigger or region read from before the acceptance therefore installs no record after it, a record installed before it is neither used from the next cycle on nor kept, and no trigger is taken until the operation is done.
+
+Reduced mode parks the L2 with the tagged, corrector and indirect groups. While it is parked the buffer is cleared, no trigger is taken, no victim read is made and the macros see no enable. The wake sweep reinitializes it. Reset sweeps it with the other tables and clears the buffer, the queues, the filter and the epoch.
+
+Accuracy baseline with the L2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The baseline keeps its own L2, filter, pending queue and buffer with the rules above, and differs only in timing. A fill that replaces a valid way writes the old entry into the L2 at once by the victim rule, and no victim is lost or dropped. The L2 engine advances one step per predicted block. A trigger is taken at the step of the first block after its redirect, one pending group is read per step from the next step on, and the records of a group read at step s are installed before block s+2 is predicted, counted from 0 for the first block after the redirect, with the L2 content as it is then. This is the unit's best case, in which S0 predicts one block per cycle after the redirect. With the L2 option off, the baseline has no L2, trigger or buffer, which gives the reference of the L2 goal.
+
+A mispredict of a branch unknown to the main BTB is a mispredict resolve, or in the baseline a mispredicted branch, at a branch that is no slot of its block taken from a main-BTB way: a branch that the block did not know, or a slot of a block with ``buf`` set.
 
 Accuracy baseline
 -----------------
