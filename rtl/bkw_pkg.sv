@@ -812,7 +812,7 @@ package bkw_pkg;
   endfunction
 
   // Full target from a k-bit target field and the branch address
-  function automatic vaddr_t rebuild_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
+  function automatic vaddr_t field_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
                                             logic long_form);
     vaddr_t result;
     if (long_form) begin
