@@ -3,4 +3,5 @@
 ../../../rtl/bkw_sram_1rw.sv
 ../../../rtl/bkw_bimodal.sv
 ../../../rtl/bkw_bim_train.sv
++incdir+../common
 tb_bimodal.sv

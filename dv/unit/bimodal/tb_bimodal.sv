@@ -42,30 +42,7 @@ module tb_bimodal;
 
   always #5 clk = ~clk;
 
-  // WATCHDOG
-  int cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  // RESULTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReports) begin
-        $error("cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
+  `include "bkw_unit_cycle_check.svh"
 
   function automatic int row_of(vaddr_t pc);
     return int'(pc[13:5] ^ pc[22:14]);

@@ -4,4 +4,5 @@
 ../../../rtl/bkw_btb.sv
 ../../../rtl/bkw_btb_train.sv
 ../../../rtl/bkw_pred_form.sv
++incdir+../common
 tb_btb.sv

@@ -3,4 +3,5 @@
 ../../../rtl/bkw_ftq_record.sv
 ../../../rtl/bkw_ftq_snoop.sv
 ../../../rtl/bkw_ftq.sv
++incdir+../common
 tb_ftq.sv

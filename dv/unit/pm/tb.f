@@ -1,3 +1,4 @@
 ../../../rtl/bkw_pkg.sv
 ../../../rtl/bkw_pm.sv
++incdir+../common
 tb_pm.sv

@@ -50,25 +50,7 @@ module tb_pm;
       .clk_en_o      (clk_en)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // RESULTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReports) begin
-        $display("FAIL at %0t: %s", $time, what);
-      end
-    end
-  endfunction
+  `include "bkw_unit_time_check.svh"
 
   // FTQ POINTERS
   // Positions count entries from zero without wrapping, and the pointers the DUT sees are
@@ -436,13 +418,18 @@ module tb_pm;
     s2_tage = 1'b0;
   endtask
 
+  // Every case starts from a reset with quiet traffic
+  task automatic start_case(string name, logic request, int edges = 2);
+    phase_name = name;
+    quiet();
+    pwr_req = request;
+    apply_reset(edges);
+  endtask
+
   // CASES
   // Post-reset sweep rows and the idle stretch after it, with a reset in the middle
   task automatic case_reset_sweep();
-    phase_name = "post-reset sweep";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(3);
+    start_case("post-reset sweep", 1'b0, 3);
     for (int n = 0; n < SweepCycles; n++) begin
       cycle();
       check(sweep.active == Built && sweep.row == SweepRowW'(n), $sformatf(
@@ -463,10 +450,7 @@ module tb_pm;
     int swept;
     int drop_cycles;
     logic [NumGroups-1:0] groups;
-    phase_name = $sformatf("operation %s", op.name());
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case($sformatf("operation %s", op.name()), 1'b0);
     cycles(SweepCycles + 2);
     alloc_rate  = 60;
     commit_rate = 20;
@@ -517,10 +501,7 @@ module tb_pm;
   task automatic case_done_bound();
     int waited;
     int took;
-    phase_name = "done bound";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case("done bound", 1'b0);
     cycles(SweepCycles + 2);
     alloc_pos   = Depth;
     commit_pos  = Depth;
@@ -539,10 +520,7 @@ module tb_pm;
     int took;
     int waited;
     int swept;
-    phase_name = "reduced mode";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case("reduced mode", 1'b0);
     cycles(SweepCycles + 2);
     alloc_rate = 50;
     commit_rate = 40;
@@ -583,10 +561,7 @@ module tb_pm;
   task automatic case_pairings();
     int waited;
     int took;
-    phase_name = "pairings";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case("pairings", 1'b0);
     cycles(SweepCycles + 2);
     @(negedge clk);
     pwr_req = 1'b1;
@@ -626,10 +601,7 @@ module tb_pm;
   // maintenance first
   task automatic case_both_wait();
     int took;
-    phase_name = "both wait for the sweep";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case("both wait for the sweep", 1'b0);
     cycles(100);
     @(negedge clk);
     pwr_req = 1'b1;
@@ -661,10 +633,7 @@ module tb_pm;
   task automatic case_pwr_at_reset();
     int took;
     int swept;
-    phase_name = "parked at reset";
-    quiet();
-    pwr_req = 1'b1;
-    apply_reset(2);
+    start_case("parked at reset", 1'b1);
     swept = 0;
     took  = -1;
     for (int n = 1; n < SweepCycles + 64 && took < 0; n++) begin
@@ -685,10 +654,7 @@ module tb_pm;
   task automatic case_pwr_withdrawn_at_reset();
     int rose;
     int swept;
-    phase_name = "request withdrawn in the post-reset sweep";
-    quiet();
-    pwr_req = 1'b1;
-    apply_reset(2);
+    start_case("request withdrawn in the post-reset sweep", 1'b1);
     cycles(100);
     @(negedge clk);
     pwr_req = 1'b0;
@@ -707,11 +673,8 @@ module tb_pm;
   // Reset in the middle of each step starts over with the post-reset sweep
   task automatic case_reset_mid();
     int waited;
-    phase_name = "reset mid-operation";
     for (int step = 0; step < 4; step++) begin
-      quiet();
-      pwr_req = 1'b0;
-      apply_reset(2);
+      start_case("reset mid-operation", 1'b0);
       cycles(SweepCycles + 2);
       alloc_rate  = 50;
       commit_rate = 40;
@@ -748,10 +711,7 @@ module tb_pm;
     int   drop_cycles = 0;
     int   parked_ops = 0;
     logic ack_before = 1'b0;
-    phase_name = "random";
-    quiet();
-    pwr_req = 1'b0;
-    apply_reset(2);
+    start_case("random", 1'b0);
     for (int n = 0; n < length; n++) begin
       @(negedge clk);
       alloc_rate = 60;

@@ -1,3 +1,4 @@
 ../../../rtl/bkw_pkg.sv
 ../../../rtl/bkw_s1_dir.sv
++incdir+../common
 tb_s1_dir.sv

@@ -12,7 +12,6 @@ module tb_s1_dir;
 
   // DUT
   logic clk = 1'b0;
-  int cycle = 0;
   logic rst_ni = 1'b0;
   bkw_s1_dir_rd_t rd;
   bkw_s1_dir_resp_t resp;
@@ -22,20 +21,7 @@ module tb_s1_dir;
   logic flush;
   logic asid_sweep;
   bkw_sweep_t sweep;
-
-  // Both kinds of BTB sweep clear the table, and other groups' sweeps leave it alone
   logic other_sweep;
-
-  always_comb begin
-    sweep = '0;
-    sweep.active[GRP_BTB] = flush || asid_sweep;
-    sweep.active[GRP_TAGE] = other_sweep;
-    sweep.active[GRP_BIM] = other_sweep;
-    sweep.off[GRP_TAGE] = other_sweep;
-    sweep.asid_only = asid_sweep && !flush;
-    sweep.asid_hash = 4'h5;
-    sweep.row = 9'(cycle);
-  end
 
   bkw_s1_dir dut (
       .clk_i      (clk),
@@ -50,29 +36,21 @@ module tb_s1_dir;
 
   always #5 clk = ~clk;
 
-  // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `include "bkw_unit_cycle_check.svh"
 
-  // RESULTS
-  int passed = 0;
-  int failed = 0;
   int stable_hits = 0;
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReports) begin
-        $error("cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
+  // Both kinds of BTB sweep clear the table, and other groups' sweeps leave it alone
+  always_comb begin
+    sweep = '0;
+    sweep.active[GRP_BTB] = flush || asid_sweep;
+    sweep.active[GRP_TAGE] = other_sweep;
+    sweep.active[GRP_BIM] = other_sweep;
+    sweep.off[GRP_TAGE] = other_sweep;
+    sweep.asid_only = asid_sweep && !flush;
+    sweep.asid_hash = 4'h5;
+    sweep.row = 9'(cycle);
+  end
 
   // ENTRY MODEL
   // An entry is stable when its last write repeated the tag and directions of a valid entry

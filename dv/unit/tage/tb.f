@@ -3,4 +3,5 @@
 ../../../rtl/bkw_sram_1rw.sv
 ../../../rtl/bkw_tage.sv
 ../../../rtl/bkw_tage_train.sv
++incdir+../common
 tb_tage.sv

@@ -1,3 +1,4 @@
 ../../../rtl/bkw_pkg.sv
 ../../../rtl/bkw_ubtb.sv
++incdir+../common
 tb_ubtb.sv

@@ -10,7 +10,6 @@ module tb_ubtb;
 
   // DUT
   logic clk = 1'b0;
-  int cycle = 0;
   logic rst_ni = 1'b0;
   bkw_rd_req_t lookup;
   bkw_ubtb_resp_t resp;
@@ -19,15 +18,6 @@ module tb_ubtb;
   logic asid_sweep;
   asid_hash_t sweep_hash;
   bkw_sweep_t sweep;
-
-  // A flush is a sweep of the BTB group, and an ASID sweep one with the ASID-only flag
-  always_comb begin
-    sweep = '0;
-    sweep.active[GRP_BTB] = flush || asid_sweep;
-    sweep.asid_only = asid_sweep && !flush;
-    sweep.asid_hash = sweep_hash;
-    sweep.row = 9'(cycle);
-  end
 
   bkw_ubtb dut (
       .clk_i   (clk),
@@ -40,29 +30,16 @@ module tb_ubtb;
 
   always #5 clk = ~clk;
 
-  // WATCHDOG
+  `include "bkw_unit_cycle_check.svh"
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
+  // A flush is a sweep of the BTB group, and an ASID sweep one with the ASID-only flag
+  always_comb begin
+    sweep = '0;
+    sweep.active[GRP_BTB] = flush || asid_sweep;
+    sweep.asid_only = asid_sweep && !flush;
+    sweep.asid_hash = sweep_hash;
+    sweep.row = 9'(cycle);
   end
-
-  // RESULTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReports) begin
-        $error("cycle %0d: %s", cycle, what);
-      end
-    end
-  endfunction
 
   // ENTRY MODEL
   class ubtb_model;

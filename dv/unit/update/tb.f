@@ -4,4 +4,5 @@ bkw_bim_train.sv
 bkw_tage_train.sv
 ../../../rtl/bkw_train_fwd.sv
 ../../../rtl/bkw_update.sv
++incdir+../common
 tb_update.sv

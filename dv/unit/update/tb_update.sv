@@ -56,25 +56,7 @@ module tb_update;
       .busy_o       (busy)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  // RESULTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= MaxReports) begin
-        $display("FAIL at %0t: %s", $time, what);
-      end
-    end
-  endfunction
+  `include "bkw_unit_time_check.svh"
 
   // MODEL
   typedef struct {
