@@ -2,7 +2,7 @@
 include tools/tools.mk
 
 BUILD ?= build
-UNITS := $(notdir $(wildcard dv/unit/*))
+UNITS := $(filter-out common,$(notdir $(wildcard dv/unit/*)))
 JOBS ?= 2
 TEST_LISTS ?= dv/tests.list dv/tests/top.list
 
