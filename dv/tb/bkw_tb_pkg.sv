@@ -6903,7 +6903,7 @@ package bkw_tb_pkg;
     endfunction
 
     function void report_pm();
-      string groups[NumGroups] = '{"btb", "bim", "tage", "sc", "ind", "ras"};
+      string groups[NumGroups] = '{"btb", "bim", "tage", "sc", "ind", "ras", "l2"};
       $display("METRIC maint_accepted %0d %0d %0d", maint.accepted[MAINT_FLUSH_ALL],
                maint.accepted[MAINT_FLUSH_ASID], maint.accepted[MAINT_FENCE_I]);
       $display("METRIC maint_done %0d", maint.total_done());
