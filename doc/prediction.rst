@@ -343,8 +343,8 @@ The BTB training rule marks a fill that replaces a valid way (``replace`` of ``b
 
 1. The engine reads a victim only for the oldest queued record that still has a BTB write, and only while the BTB and L2 groups are open. The read may take place from the cycle after the record is formed.
 2. The read takes the BTB bank of the record's set in a cycle in which S0 holds no block that reads that bank (``s0_blk``) and no BTB write takes the bank. The read goes to a side output of the RAM wrapper, so the data that S1's block read from the same bank stays in place.
-3. While the read has not taken place, the record's BTB write is not made by bank steering. It is made once the read has taken place, in the next cycle in which steering allows it, or as a forced write at its bound (Update engine), whichever comes first.
-4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered.
+3. While the read has not taken place and both groups are open, the record's BTB write is not made by bank steering. It is made once the read has taken place, in the next cycle in which steering allows it, or as a forced write at its bound (Update engine), whichever comes first.
+4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place and both groups are open, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered, and nothing is offered or counted while either group is closed.
 
 BTB writes land in record order, so no other write can reach the set between the read and the write. An assertion checks this.
 
