@@ -1702,6 +1702,17 @@ package bkw_tb_pkg;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
     int             since_release;  // rising edges since rst_ni rose
+    epoch_t         epoch;
+    logic           l2_hold;
+    bkw_l2_trig_t   l2_trig;
+    bkw_vic_rd_t    vic_rd;
+    bkw_l2_victim_t l2_vic;
+    logic           vic_lost;
+    bkw_l2_wr_t     l2_wr;
+    logic           l2_vic_drop;
+    bkw_l2_rd_t     l2_rd;
+    logic [1:0]     l2_filtered;
+    bkw_pf_rec_t [3:0] pf_rec;
   } bkw_sample_t;
 
   // TAGE ALLOCATION FAILURES
