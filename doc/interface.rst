@@ -349,7 +349,7 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``l2_wr``, ``l2_vic_drop``
      - ``bkw_l2_wr_t``: a victim written into the L2 at the end of this cycle, and a pulse for a victim dropped at the full queue. Sweep writes are not shown
    * - ``l2_rd``, ``l2_filtered``
-     - ``bkw_l2_rd_t``: the region group read in this cycle, and the number of regions that the filter skipped in this cycle (0 to 3)
+     - ``bkw_l2_rd_t``: the region group read in this cycle, and the number of regions that the filter skipped in this cycle (0 to 2)
    * - ``pf_rec``
      - ``bkw_pf_rec_t [3:0]``: records installed in the prefetch buffer at the end of this cycle, indexed by the lane of the group read
 

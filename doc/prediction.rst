@@ -348,7 +348,7 @@ The BTB training rule marks a fill that replaces a valid way (``replace`` of ``b
 
 BTB writes land in record order, so no other write can reach the set between the read and the write. An assertion checks this.
 
-The L2 keeps offered victims in an 8-entry queue. A victim offered while the queue is full is dropped and counted (``l2_vic_drop``). The queue applies its oldest victim by a read-modify-write of the victim's set: the set is read in a cycle in which no region read takes its bank, and in a later cycle in which no region read takes the bank the victim is written to
+The L2 keeps offered victims in an 8-entry queue, which counts the victim in flight until its write lands. A victim offered while the queue holds 8 at the start of the cycle is dropped and counted (``l2_vic_drop``). Victims are accepted while a maintenance operation waits for its sweep. The queue applies its oldest victim by a read-modify-write of the victim's set: the set is read in a cycle in which no region read takes its bank, compared in the next cycle, and written at the earliest in the cycle after, in a cycle in which no region read takes the bank, to
 
 * the way that holds the same tag, privilege, ASID hash and offset, else
 * the lowest invalid way, else
@@ -361,7 +361,7 @@ Prefetch trigger
 
 A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and lies at an offset that is no valid slot of the entry's block (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
 
-The L2 takes a trigger when its epoch equals the current epoch, no maintenance operation is in progress (``l2_hold``) and the L2 group is open. Taking a trigger cancels every region group that is still pending, and opens in this order:
+The L2 takes a trigger when its epoch equals the current epoch and the prefetch buffer is not being cleared (below), so never while a maintenance operation is in progress (``l2_hold``). Taking a trigger cancels every region group that is still pending and every chained region not yet opened, and opens in this order:
 
 1. the target region, 8 windows from the target's window, as two groups of 4 windows;
 2. for a call, the return region, 4 windows from the window of the return address, one group.
@@ -369,13 +369,13 @@ The L2 takes a trigger when its epoch equals the current epoch, no maintenance o
 Region reads
 ~~~~~~~~~~~~
 
-Before a region is opened its first window and context are looked up in an 8-entry recent-region filter. A region found there is skipped and counted (``l2_filtered``). Otherwise the region is written into the filter, replacing the oldest entry, and its groups join the pending queue of 8 groups. A region whose groups do not all fit is not opened. The two regions of a trigger are checked in order, so a return region equal to the target region is skipped.
+Before a region is opened its first window and context are looked up in an 8-entry recent-region filter. A region found there is skipped and counted (``l2_filtered``). Otherwise the region is written into the filter, replacing the oldest entry, and its groups join the pending queue of 8 groups. A region whose groups do not all fit is not opened, neither written into the filter nor counted. The group read in the same cycle counts as free room. The two regions of a trigger are checked in order, so a return region equal to the target region is skipped.
 
-Each cycle the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes.
+Each cycle in which the buffer is not cleared, the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes.
 
 In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
 
-Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, each open a chained region of 4 windows from the window of their target, through the filter, behind the pending groups. Chained regions open no further regions.
+Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, are registered with the group's context and epoch. In the next cycle each opens a chained region of 4 windows from the window of its target, through the filter, behind the pending groups, unless the compare cycle did not install the records or a trigger is taken or the buffer is cleared in that cycle. The register keeps the target rebuild off the compare path. Chained regions open no further regions, and a trigger's regions and chained regions never open in one cycle, so at most two regions meet the filter in a cycle.
 
 The filter and the pending queue are cleared in every cycle in which the prefetch buffer is cleared.
 
@@ -396,7 +396,7 @@ A buffer slot is held in no way. The BTB training rule, the landed-write patches
 Maintenance, power and reset of the L2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel, so the L2 finishes within the main BTB's sweep. The whole sweep takes 256 cycles, the ASID sweep 512. The first sweep cycle clears the victim queue and a read-modify-write in flight.
+The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel, so the L2 finishes within the main BTB's sweep. The whole sweep takes 256 cycles, the ASID sweep 512. Every cycle in which the L2 group is closed clears the victim queue and a read-modify-write in flight.
 
 The maintenance epoch is a 2-bit count that advances at the edge at which an operation is accepted. ``l2_hold`` is high from the transfer cycle of the operation up to and including the cycle of ``maint_done_o``. A trigger or region read from before the acceptance therefore installs no record after it, a record installed before it is neither used from the next cycle on nor kept, and no trigger is taken until the operation is done.
 
