@@ -382,16 +382,16 @@ The filter and the pending queue are cleared in every cycle in which the prefetc
 Prefetch buffer
 ~~~~~~~~~~~~~~~
 
-The buffer holds 32 records in flops, fully associative on window, privilege and ASID hash, replaced in FIFO order. A record installed in cycle c first invalidates a valid record with the same window and context, then takes the FIFO position, and can be looked up from cycle c+1. The records of one cycle take their positions in window order.
+The buffer holds 32 records in flops, fully associative on window, privilege and ASID hash, replaced in FIFO order. A record installed in cycle c first invalidates a valid record with the same window and context, whatever its epoch, then takes the FIFO position, and can be looked up from cycle c+1. The records of one cycle take their positions in window order.
 
-When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear), and the block's metadata then has ``buf`` set. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
+When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear) and the lookup hit, and the block's metadata then has ``pf`` set, even when the record holds no branch at or after the start offset and the block has no slot. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
 
-The buffer is cleared in every cycle in which ``l2_hold`` is high, the BTB or L2 group is swept or the L2 group is parked, and by reset. A clear in the cycle of an install wins.
+The buffer is cleared at the end of every cycle in which ``l2_hold`` is high, the BTB or L2 group is swept or the L2 group is parked, and by reset. A lookup in such a cycle still sees the records, and a clear in the cycle of an install wins. A block in S1 keeps the buffer slots it looked up over a clear, except from the first cycle of a sweep of the BTB group.
 
 Training of buffer slots
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A buffer slot is held in no way. The BTB training rule, the landed-write patches of the saved slots and the forwarding of queued records treat every slot of an entry with ``buf`` set as a slot of no way. Its taken branch is therefore filled by rule 2 or 3 of the BTB training rule with the saved way metadata kept current, so one branch is never held in two valid ways of a set. Buffer slots that stay not taken are not filled. Direction tables follow buffer slots as they follow the main BTB's, and the tagged tables are read for a block whose conditional slot came from the buffer.
+A buffer slot is held in no way. The BTB training rule, the landed-write patches of the saved slots and the forwarding of queued records treat every slot of an entry with ``pf`` set as a slot of no way. Its taken branch is therefore filled by rule 2 or 3 of the BTB training rule with the saved way metadata kept current, so one branch is never held in two valid ways of a set. Buffer slots that stay not taken are not filled. Direction tables follow buffer slots as they follow the main BTB's, and the tagged tables are read for a block whose conditional slot came from the buffer.
 
 Maintenance, power and reset of the L2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +407,7 @@ Accuracy baseline with the L2
 
 The baseline keeps its own L2, filter, pending queue and buffer with the rules above, and differs only in timing. A fill that replaces a valid way writes the old entry into the L2 at once by the victim rule, and no victim is lost or dropped. The L2 engine advances one step per predicted block. A trigger is taken at the step of the first block after its redirect, one pending group is read per step from the next step on, and the records of a group read at step s are installed before block s+2 is predicted, counted from 0 for the first block after the redirect, with the L2 content as it is then. This is the unit's best case, in which S0 predicts one block per cycle after the redirect. With the L2 option off, the baseline has no L2, trigger or buffer, which gives the reference of the L2 goal.
 
-A mispredict of a branch unknown to the main BTB is a mispredict resolve, or in the baseline a mispredicted branch, at a branch that is no slot of its block taken from a main-BTB way: a branch that the block did not know, or a slot of a block with ``buf`` set.
+A mispredict of a branch unknown to the main BTB is a mispredict resolve, or in the baseline a mispredicted branch, at a branch that is no slot of its block taken from a main-BTB way: a branch that the block did not know, or a slot of a block with ``pf`` set.
 
 Accuracy baseline
 -----------------
