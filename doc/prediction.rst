@@ -341,10 +341,10 @@ Victims
 
 The BTB training rule marks a fill that replaces a valid way (``replace`` of ``bkw_btb_wr_t``), which is rule 3 with no allowed way invalid. The update engine reads the way that such a fill will replace, so that its old entry can be written to the L2.
 
-1. The engine reads a victim only for the oldest queued record that still has a BTB write, and only while the BTB and L2 groups are open. The read may take place from the cycle after the record is formed.
+1. The engine reads a victim only for a record with ``replace`` set that is the oldest one with a BTB write, and only while the BTB and L2 groups are open. The read may take place in the rule stage, in the cycle in which the record is formed, when no older BTB write is queued, and otherwise from the queue once every older BTB write has landed.
 2. The read takes the BTB bank of the record's set in a cycle in which S0 holds no block that reads that bank (``s0_blk``) and no BTB write takes the bank. The read goes to a side output of the RAM wrapper, so the data that S1's block read from the same bank stays in place.
 3. While the read has not taken place and both groups are open, the record's BTB write is not made by bank steering. It is made once the read has taken place, in the next cycle in which steering allows it, or as a forced write at its bound (Update engine), whichever comes first.
-4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place and both groups are open, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered, and nothing is offered or counted while either group is closed.
+4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place and both groups are open, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered, and nothing is offered or counted while either group is closed. A read made before a group closes is forgotten.
 
 BTB writes land in record order, so no other write can reach the set between the read and the write. An assertion checks this.
 
