@@ -106,6 +106,7 @@ def main():
 
     records = 0
     since = 0
+    taken_pcs = set()
     with open(prefix + ".trace", "w") as out:
         for index, pc in enumerate(pcs):
             since += 1
@@ -118,10 +119,14 @@ def main():
             taken = 1 if next_pc != pc + length else 0
             out.write(f"{pc:x} {1 if length == 2 else 0} {br_type} {taken} {next_pc:x} {since}\n")
             records += 1
+            if taken:
+                taken_pcs.add(pc)
             since = 0
         out.write(f"end {since}\n")
     if records == 0:
         sys.exit("no control-flow instruction in the trace")
+    print(f"{prefix}.trace: {len(pcs)} instructions, {records} branch records, "
+          f"{len(taken_pcs)} distinct taken branches")
 
 
 if __name__ == "__main__":
