@@ -36,11 +36,11 @@ elab: top-filelist
 test: traces
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --build $(BUILD)/test --root $(BUILD) --jobs $(JOBS) \
 	  --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
-	$(if $(filter dv/tests/top.list,$(TEST_LISTS)),$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test)
+	$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test $(addprefix --list ,$(TEST_LISTS))
 
 # Suite figures of the trace tests that the last 'make test' ran
 suite-metrics:
-	$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test
+	$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test $(addprefix --list ,$(TEST_LISTS))
 
 unit: $(addprefix unit-,$(UNITS))
 

@@ -24,4 +24,4 @@ $(TRACE_DIR)/%.trace: dv/tests/cases/%.c dv/tests/cases/start.h dv/scripts/make_
 test-full: traces
 	$(PYTHON) dv/run_tests.py --list dv/tests/full.list --build $(BUILD)/test-full --root $(BUILD) \
 	  --jobs $(JOBS) --timeout 1800 --command '$(SIM_TEMPLATE)' --random-command '$(SIM_RANDOM_TEMPLATE)'
-	$(PYTHON) dv/scripts/trace_summary.py $(BUILD)/test-full
+	$(PYTHON) dv/scripts/suite_metrics.py $(BUILD)/test-full --list dv/tests/full.list
