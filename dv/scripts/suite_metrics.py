@@ -24,7 +24,7 @@ L2_RATES = {"l2_triggers": "triggers", "l2_filtered": "filtered", "l2_reads": "r
             "l2_writes": "writes", "l2_victims": "victims", "l2_victims_lost": "lost",
             "l2_victims_dropped": "dropped", "pf_records": "records", "pf_used": "used"}
 UNKNOWN = ["unknown_mispredicts_rtl", "unknown_mispredicts_model", "unknown_mispredicts_nol2"]
-# Lines that the testbench does not print yet. They read as n/a until some run prints them.
+# Read as n/a while no run prints them, and needed from every run once one does
 OPTIONAL = list(L2_RATES) + UNKNOWN + ["bubble_skipped"]
 GOAL_TRACE = "large_footprint"
 GOAL_SHARE = 1 / 3
