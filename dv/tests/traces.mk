@@ -7,13 +7,23 @@ RISCV_OBJDUMP ?= riscv64-unknown-elf-objdump
 RISCV_ISS ?= qemu-riscv64
 RISCV_CFLAGS := -O2 -march=rv64gc -mabi=lp64d -ffreestanding -nostdlib -static -Wl,--no-relax-gp
 
+# Region a of large_spread is placed 64 KiB into the 32 MiB region a + 1, so every region
+# has a BTB tag of its own
+RISCV_LDFLAGS_large_spread := \
+  -Wl,--section-start=.region0=0x2010000 \
+  -Wl,--section-start=.region1=0x4010000 \
+  -Wl,--section-start=.region2=0x6010000 \
+  -Wl,--section-start=.region3=0x8010000 \
+  -Wl,--section-start=.region4=0xa010000 \
+  -Wl,--section-start=.region5=0xc010000
+
 .PHONY: traces
 
 traces: $(addprefix $(TRACE_DIR)/,$(addsuffix .trace,$(TRACE_CASES)))
 
-$(TRACE_DIR)/%.trace: dv/tests/cases/%.c dv/tests/cases/start.h dv/scripts/make_trace.py
+$(TRACE_DIR)/%.trace: dv/tests/cases/%.c $(wildcard dv/tests/cases/*.h) dv/scripts/make_trace.py
 	@mkdir -p $(TRACE_DIR)
-	$(RISCV_CC) $(RISCV_CFLAGS) -o $(TRACE_DIR)/$*.elf $<
+	$(RISCV_CC) $(RISCV_CFLAGS) $(RISCV_LDFLAGS_$*) -o $(TRACE_DIR)/$*.elf $<
 	$(RISCV_ISS) -one-insn-per-tb -d exec,nochain -D $(TRACE_DIR)/$*.log $(TRACE_DIR)/$*.elf
 	python3 dv/scripts/make_trace.py $(TRACE_DIR)/$*.elf $(TRACE_DIR)/$*.log $(RISCV_OBJDUMP) $(TRACE_DIR)/$*
 
