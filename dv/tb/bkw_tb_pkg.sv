@@ -492,8 +492,10 @@ package bkw_tb_pkg;
       void'(emit(BR_NONE, 1'b0, '0, -1, 1'b1));
     endfunction
 
-    // Programs stay below 32 KiB inside one aligned region, so no two windows share a BTB set
-    // and tag. A prediction of a branch that the image does not hold is then a design error.
+    // No two windows of a program share a BTB set and tag, so a prediction of a branch that the
+    // image does not hold is a design error. A generated program stays below 32 KiB inside one
+    // aligned 32 KiB block. A trace program keeps each of its code parts that way and places
+    // every part in a 32 MiB region of its own, except large_footprint, which is a known failure.
     function void build(shape_e shape, vaddr_t base);
       image.base = base;
       cursor = base + vaddr_t'(2 * rng.range(0, 15));
