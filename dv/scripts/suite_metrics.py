@@ -26,7 +26,7 @@ L2_RATES = {"l2_triggers": "triggers", "l2_filtered": "filtered", "l2_reads": "r
 UNKNOWN = ["unknown_mispredicts_rtl", "unknown_mispredicts_model", "unknown_mispredicts_nol2"]
 # Read as n/a while no run prints them, and needed from every run once one does
 OPTIONAL = list(L2_RATES) + UNKNOWN + ["bubble_skipped"]
-GOAL_TRACE = "large_footprint"
+GOAL_TRACE = "large_spread"
 GOAL_SHARE = 1 / 3
 
 
