@@ -114,7 +114,8 @@ module bkw_bimodal
   assign row_o  = row_live ? bank_rdata[bank_q] : RowInit;
   assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
 
-  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  // The parking, drop and ASID fields of the sweep are left unread. The bimodal group is never
+  // parked, the update engine drops a write before it reaches wr_i, and the rows hold no ASID.
   logic unused_sweep;
 
   assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};

@@ -73,7 +73,8 @@ module bkw_imli
 
   assign busy_o = wr_o.en != '0;
 
-  // Power-down, training and flush-by-ASID fields are not used by this table yet
+  // The parking, drop and ASID fields of the sweep are left unread. The update engine lowers
+  // train_i while the corrector group is parked or dropped, and the history holds no ASID.
   logic unused_sweep;
 
   assign unused_sweep = ^{sweep_i.off, sweep_i.drop, sweep_i.asid_only, sweep_i.asid_hash};
