@@ -2368,6 +2368,8 @@ package bkw_tb_pkg;
     longint override_bubbles[NumReasons];
     longint overrides_to_taken = 0;
     longint overrides_to_not_taken = 0;
+    longint blocks = 0;
+    longint skipped = 0;  // reads not followed, no stall
     longint checked = 0;
     longint checked_not_taken = 0;
     longint failures = 0;
@@ -2601,6 +2603,7 @@ package bkw_tb_pkg;
       veto_e veto;
       bit keep;
 
+      blocks++;
       open = 1;
       open_cycle = cycle;
       open_block = block;
@@ -2691,6 +2694,7 @@ package bkw_tb_pkg;
       if (open_disturbed) cause = CAUSE_STALLED;
       else if (open_unknown) cause = CAUSE_OTHER;
       else cause = open_cause;
+      if (cause == CAUSE_OTHER) skipped++;
       if (cause == CAUSE_OTHER && others_left > 0) begin
         others_left--;
         $display("BUBBLE OTHER cycle %0d pc %h: %s", open_cycle, open_block.start_pc, open_why);
@@ -2762,8 +2766,11 @@ package bkw_tb_pkg;
       $display("METRIC s2_override_to_taken %0d", overrides_to_taken);
       $display("METRIC s2_override_to_not_taken %0d", overrides_to_not_taken);
       $display("METRIC bubble_check_enabled %0d", enabled);
-      $display("METRIC bubble_checked %0d", checked);
+      $display("METRIC bubble_blocks %0d", blocks);
+      $display("METRIC bubble_checked %0d", checked + checked_not_taken);
+      $display("METRIC bubble_checked_taken %0d", checked);
       $display("METRIC bubble_checked_not_taken %0d", checked_not_taken);
+      $display("METRIC bubble_skipped %0d", skipped);
       $display("METRIC bubble_mismatches %0d", failures);
       $display("METRIC s1_redirect_unwarranted %0d", unwarranted[0]);
       $display("METRIC s1_redirect_missing %0d", missing[0]);
@@ -2788,6 +2795,11 @@ package bkw_tb_pkg;
       $display("METRIC s1_table_slots_used %0d", s1_table_used);
       $display("METRIC s5_blocks %0d", s5_blocks);
       $display("METRIC s5_bubbles %0d", s5_bubbles);
+
+      // Skip bound
+      if (enabled)
+        check(skipped * 100 <= blocks, $sformatf(
+              "the bubble check skipped %0d of %0d blocks, more than 1%%", skipped, blocks));
     endfunction
   endclass
 
