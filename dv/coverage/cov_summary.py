@@ -37,6 +37,13 @@ def read_points(path):
     return points, spans
 
 
+def holds_points(path):
+    if not os.path.exists(path):
+        return False
+    with open(path, encoding="latin-1") as handle:
+        return any(raw.startswith("C '") for raw in handle)
+
+
 def span_lines(span):
     lines = set()
     for part in span.split(","):
@@ -248,27 +255,55 @@ def main():
     count_line = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
     if args.log or args.unit_log:
         print(f"{'run':28} {'exit':>4}  result")
+    empty_runs = []
     for log in args.log + args.unit_log:
         name = os.path.splitext(os.path.basename(log))[0]
+        data = os.path.splitext(log)[0] + ".dat"
         if name == "run":
             name = "unit " + os.path.basename(os.path.dirname(log))
+            data = os.path.join(os.path.dirname(log), "coverage.dat")
         status = "missing"
         rc_path = os.path.splitext(log)[0] + ".rc"
         if os.path.exists(rc_path):
             with open(rc_path, encoding="utf-8") as handle:
                 status = handle.read().strip()
-        counts = []
+        text = ""
         if os.path.exists(log):
             with open(log, encoding="latin-1") as handle:
-                counts = count_line.findall(handle.read())
+                text = handle.read()
+        counts = count_line.findall(text)
         result = f"{counts[-1][0]} passed, {counts[-1][1]} failed" if counts else "no count line"
         # A known issue may fail its checks, but it must still run to its count line
         known = name in args.known and counts and status != "missing"
         print(f"{name:28} {status:>4}  {result}{'  (known issue)' if known else ''}")
+
+        if not holds_points(data):
+            if not text:
+                why = "no run log"
+            elif "is not in the list of commit" in text:
+                why = "not in the test list of the measured commit"
+            elif counts and counts[-1][1] != "0":
+                failed = int(counts[-1][1])
+                why = f"ended with exit {status} after {failed} failed check{'s' if failed > 1 else ''}"
+            elif status != "0":
+                why = f"stopped before its count line with exit {status}"
+            else:
+                why = "passed, but the simulator wrote no data"
+                errors.append(f"run {name} wrote no coverage data")
+            empty_runs.append((name, why + (", known issue" if known else "")))
+
         if known:
             continue
         if status != "0" or not counts or counts[-1][1] != "0":
             errors.append(f"run {name} did not pass")
+
+    # Runs without data
+    # The simulator writes coverage only at a clean finish, so a run that ends on a failed check
+    # adds nothing to the figures above.
+    if args.log or args.unit_log:
+        print(f"runs without coverage data: {len(empty_runs)}")
+        for name, why in empty_runs:
+            print(f"  {name}: {why}")
 
     # Cover points of the top-level runs
     if args.cover_points:
