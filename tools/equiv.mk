@@ -19,28 +19,11 @@ EQUIV_CONTROL_RULE_OFF ?= $(SYNTH_TOP)
 # Cell and macro libraries, the macros as listed by synthesis
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $$(sed 's|.*|$(SYNTH_LIB_DIR)/&.lib|' $(abspath $(SYNTH_DIR))/macros.txt)
 
-# Netlist part: modules, boxes. Writes the modules named and counts their
-# library cells and macros. A module that is missing, or an instance of
-# another module of the netlist that is neither written nor boxed, fails the
-# part. The netlist is read twice, first for the names of its modules.
-define equiv_part_awk
-BEGIN { split(modules, list, " "); for (i in list) wanted[list[i]] = 1; \
-  split(boxes, list, " "); for (i in list) boxed[list[i]] = 1 } \
-FNR == NR { if ($$1 == "module") { name = $$2; sub(/\(.*/, "", name); defined[name] = 1 } next } \
-$$1 == "module" { name = $$2; sub(/\(.*/, "", name); inside = (name in wanted); if (inside) found[name] = 1 } \
-inside { print } \
-inside && $$0 ~ /^[ \t]+[^ \t]+[ \t]+[^ \t]+[ \t]*\(/ && $$1 !~ /^(module|input|output|inout|wire|assign)$$/ { \
-  if (($$1 in defined) && !($$1 in wanted) && !($$1 in boxed)) { \
-    print "equiv: " $$1 " is instantiated but neither proved here nor boxed" > "/dev/stderr"; bad = 1 } \
-  if (!($$1 in defined) && !($$1 in boxed)) cells++ } \
-$$1 == "endmodule" { inside = 0 } \
-END { for (name in wanted) if (!(name in found)) { print "equiv: module " name " is not in the netlist" > "/dev/stderr"; bad = 1 } \
-  print cells + 0 > "cells.txt"; exit bad }
-endef
-
 # equiv_prove: netlist, module, folder, hints folder (may be empty), wall
 # budget in seconds. The checker refuses inputs in its own folder and paths
-# through links, so the inputs are copied one folder below. The recipe passes
+# through links, so the inputs are copied one folder below, and the part step
+# of equiv_live.py also fails on a missing module or on an instance of another
+# module that is neither proved nor boxed. The recipe passes
 # once result.txt is written, so that every proof of a make -j run ends, and
 # the summary judges them.
 #
@@ -71,8 +54,8 @@ boxes="$(if $(filter $(SYNTH_TOP),$(2)),$(EQUIV_TOP_BOXES))"; \
 libs="$(EQUIV_LIBS)"; \
 if [ ! -f $(abspath $(1)) ]; then echo "equiv: $(1) is missing"; status=no-netlist; fi; \
 if [ -z "$$status" ] && [ ! -f $(abspath $(SYNTH_DIR))/macros.txt ]; then echo "equiv: no macro list in $(SYNTH_DIR)"; status=no-macros; fi; \
-if [ -z "$$status" ] && ! awk -v modules="$$modules" -v boxes="$$boxes" '$(equiv_part_awk)' \
-    $(abspath $(1)) $(abspath $(1)) > in/net.v 2> part.log; then cat part.log; status=no-module; fi; \
+if [ -z "$$status" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py part $(abspath $(1)) $$modules \
+    --boxes $$boxes --out in/net.v --cells cells.txt > part.log 2>&1; then cat part.log; status=no-module; fi; \
 if [ -z "$$status" ] && ! $(SYN) ref --top $(2) $$(for lib in $$libs; do echo --lib $$lib; done) \
     $$(for box in $$boxes; do echo --blackbox $$box; done) -o in/ref.v --findings ref.findings \
     -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1; then cat ref.log; status=no-reference; fi; \

@@ -1,17 +1,4 @@
 #!/usr/bin/env python3
-"""Wrap one unit of a hierarchical netlist for its proof against the RTL, or check the ports of
-the units that the top proof boxes.
-
-unit: output bits of the unit that nothing outside it reads are left out of the proof. Ports that
-the layout added to the unit are matched in the netlist's wrapper: a new input is tied to the
-original input that the same top-level net reaches, and a new output is left open. The reference
-gets a wrapper of its own with the RTL's ports only.
-
-boxes: a boxed unit whose netlist module has ports that its RTL lacks is refused.
-
-repair-top: an input bit of a boxed unit that sits on a net with no source in the top is tied to
-the source that the synthesized netlist gives the same bit, provided that the unit does not read
-the bit and nothing else reads the net."""
 import argparse
 import os
 import re
@@ -21,6 +8,7 @@ OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "GCLK", "H", "L"}
 BUFFER = re.compile(r"^(BUFx|HB\dx)")
 INVERTER = re.compile(r"^(INVx|CKINVDCx)")
 TIES = {"TIEHIx": ("H", "1'b1"), "TIELOx": ("L", "1'b0")}
+KEYWORDS = {"module", "input", "output", "inout", "wire", "assign"}
 
 MODULE = re.compile(r"^\s*module\s+([^\s(;]+)")
 DECL = re.compile(r"^\s*(input|output|inout|wire)\s+(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]\s+)?(\\\S+|[^\s;,]+)\s*;")
@@ -32,6 +20,7 @@ TOKEN = re.compile(
     r"|(\d+)")
 
 
+# NETS
 def bits(name, left, right):
     if left is None:
         return [name]
@@ -60,7 +49,6 @@ def constant_bits(width, base, digits):
 
 
 def expand(expression, widths):
-    """Bits of a net expression, most significant first."""
     result = []
     for match in TOKEN.finditer(expression):
         width, base, digits, name, left, right, number = match.groups()
@@ -78,6 +66,7 @@ def expand(expression, widths):
     return result
 
 
+# NETLIST
 class Module:
     def __init__(self):
         self.ports = []
@@ -86,16 +75,16 @@ class Module:
         self.read = set()
         self.buffers = {}
         self.instances = []
+        self.text = []
+        self.cells = []
 
 
-def read_modules(path, top, detailed, parsed=None):
-    """Ports and read bits of every module, with the buffers of the modules in detailed and the
-    instances of the top. Outside the top only bits of input ports are kept as read. With parsed,
-    only the top and the modules named there are read beyond their ports."""
+def read_netlist(path, top=None, whole=None, detailed=(), text=()):
+    """Ports of every module. Modules of whole (every one when None) and the top also get the
+    input bits they read, those of detailed and the top their buffers, the top its instances.
+    Modules of text keep their lines and the cell of each instance line."""
     modules = {}
     current = None
-    name = None
-    statement = ""
     with open(path) as handle:
         for line in handle:
             if current is None:
@@ -104,18 +93,25 @@ def read_modules(path, top, detailed, parsed=None):
                     name = match.group(1)
                     current = modules[name] = Module()
                     statement = ""
-                    whole = parsed is None or name == top or name in parsed
+                    parse = whole is None or name == top or name in whole
+                    keep = name in text
+                    if keep:
+                        current.text.append(line)
                 continue
+            if keep:
+                current.text.append(line)
+                match = INSTANCE.match(line)
+                if match and match.group(1) not in KEYWORDS:
+                    current.cells.append(match.group(1))
             if line.lstrip().startswith("endmodule"):
                 current = None
                 continue
-            if not whole and not DECL.match(line):
+            if not parse and not DECL.match(line):
                 continue
             statement += line
             if not statement.rstrip().endswith(";"):
                 continue
-            text, statement = statement, ""
-            match = DECL.match(text)
+            match = DECL.match(statement)
             if match:
                 way, left, right, net = match.groups()
                 if left is not None:
@@ -124,18 +120,35 @@ def read_modules(path, top, detailed, parsed=None):
                     current.ports.append((way, net, left, right))
                 if way in ("input", "inout"):
                     current.inputs.add(net)
-                continue
-            if name == top:
-                record_top_statement(current, text)
             else:
-                record_statement(current, text, name in detailed)
+                record_statement(current, statement, name == top, name == top or name in detailed)
+            statement = ""
     return modules
 
 
-def keep_read(module, nets):
-    for net in nets:
-        if net.split("[", 1)[0] in module.inputs:
-            module.read.add(net)
+def record_statement(module, text, is_top, detailed):
+    if text.lstrip().startswith("assign"):
+        left, right = text.strip().rstrip(";")[len("assign"):].split("=", 1)
+        targets = expand(left, module.widths)
+        sources = expand(right, module.widths)
+        if detailed and len(targets) == len(sources):
+            module.buffers.update((target, (source, False)) for target, source in zip(targets, sources))
+        if is_top:
+            module.instances.append(("assign", None, {"A": sources, "Y": targets}))
+        read = sources
+    else:
+        match = INSTANCE.match(text)
+        if not match or match.group(1) == "wire":
+            return
+        cell = match.group(1)
+        pins = {pin: expand(nets, module.widths) for pin, nets in PIN.findall(text, match.end())}
+        if is_top:
+            module.instances.append((cell, match.group(2), pins))
+        if detailed:
+            record_buffer(module, cell, pins)
+        read = [net for pin, nets in pins.items() if pin not in OUTPUT_PINS for net in nets]
+    if not is_top:
+        module.read.update(net for net in read if net.split("[", 1)[0] in module.inputs)
 
 
 def record_buffer(module, cell, pins):
@@ -149,64 +162,15 @@ def record_buffer(module, cell, pins):
             module.buffers[pins["Y"][0]] = (pins["A"][0], inverting)
 
 
-def record_assign(module, text, detailed):
-    left, right = text.strip().rstrip(";")[len("assign"):].split("=", 1)
-    targets = expand(left, module.widths)
-    sources = expand(right, module.widths)
-    if detailed and len(targets) == len(sources):
-        for target, source in zip(targets, sources):
-            module.buffers[target] = (source, False)
-    return sources
-
-
-def record_statement(module, text, detailed):
-    if text.lstrip().startswith("assign"):
-        keep_read(module, record_assign(module, text, detailed))
-        return
-    match = INSTANCE.match(text)
-    if not match or match.group(1) == "wire":
-        return
-    pins = {pin: expand(nets, module.widths) for pin, nets in PIN.findall(text, match.end())}
-    for pin, nets in pins.items():
-        if pin not in OUTPUT_PINS:
-            keep_read(module, nets)
-    if detailed:
-        record_buffer(module, match.group(1), pins)
-
-
-def record_top_statement(module, text):
-    if text.lstrip().startswith("assign"):
-        targets = expand(text.strip()[len("assign"):].split("=", 1)[0], module.widths)
-        module.instances.append(("assign", None, {"A": record_assign(module, text, True), "Y": targets}))
-        return
-    match = INSTANCE.match(text)
-    if not match or match.group(1) == "wire":
-        return
-    pins = {pin: expand(nets, module.widths) for pin, nets in PIN.findall(text, match.end())}
-    module.instances.append((match.group(1), match.group(2), pins))
-    record_buffer(module, match.group(1), pins)
-
-
-def read_ports(path, names):
-    """Ports of the named modules of a Verilog file, as declared."""
-    ports = {}
-    current = None
-    with open(path) as handle:
-        for line in handle:
-            match = MODULE.match(line)
-            if match:
-                current = ports.setdefault(match.group(1), []) if match.group(1) in names else None
-                continue
-            if current is None:
-                continue
-            if line.lstrip().startswith("endmodule"):
-                current = None
-                continue
-            match = DECL.match(line)
-            if match and match.group(1) != "wire":
-                way, left, right, net = match.groups()
-                current.append((way, net, left, right))
-    return ports
+def port_nets(module, pins, instance, cell):
+    """Direction, port bit and top-level net of each port bit of an instance, None where open."""
+    for way, name, left, right in module.ports:
+        port_bits = bits(name, left, right)
+        nets = pins.get(name, [])
+        if nets and len(nets) != len(port_bits):
+            sys.exit(f"equiv_live: {instance} ({cell}) has {len(nets)} nets on port {name}, "
+                     f"which has {len(port_bits)} bits")
+        yield from ((way, bit, net) for bit, net in zip(port_bits, nets or [None] * len(port_bits)))
 
 
 def root(module, net):
@@ -218,18 +182,15 @@ def root(module, net):
         net, inverting = module.buffers[net]
         inverted ^= inverting
     if net.startswith("1'b"):
-        if net == "1'bx":
-            return None
-        return f"1'b{int(net[-1]) ^ inverted}", False
+        return None if net == "1'bx" else (f"1'b{int(net[-1]) ^ inverted}", False)
     return net, inverted
 
 
-def describe(way, left, right):
-    return f"{way} [{left}:{right}]" if left is not None else f"{way}"
-
-
 def compare_ports(unit, reference, netlist):
-    """Ports that the netlist adds, and a description of each disagreement."""
+    """Ports that the netlist adds, and each disagreement."""
+    def describe(way, left, right):
+        return f"{way} [{left}:{right}]" if left is not None else way
+
     rtl = {name: (way, left, right) for way, name, left, right in reference}
     net = {name: (way, left, right) for way, name, left, right in netlist}
     problems = []
@@ -240,28 +201,46 @@ def compare_ports(unit, reference, netlist):
         if name in net and net[name] != rtl[name]:
             problems.append(f"port {name} of {unit} is {describe(*net[name])} in the netlist "
                             f"and {describe(*rtl[name])} in the RTL")
-    added = [port for port in netlist if port[1] not in rtl]
-    return added, problems
+    return [port for port in netlist if port[1] not in rtl], problems
 
 
+# PROOF PART
+def write_part(args):
+    modules = read_netlist(args.netlist, whole=set(), text=set(args.modules))
+    boxes = set(args.boxes)
+    failed = False
+    cells = 0
+    for name in args.modules:
+        if name not in modules:
+            print(f"equiv: module {name} is not in the netlist", file=sys.stderr)
+            failed = True
+    with open(args.out, "w") as handle:
+        for name in (name for name in modules if name in args.modules):
+            handle.writelines(modules[name].text)
+            for cell in modules[name].cells:
+                if cell in modules and cell not in args.modules and cell not in boxes:
+                    print(f"equiv: {cell} is instantiated but neither proved here nor boxed", file=sys.stderr)
+                    failed = True
+                cells += cell not in modules and cell not in boxes
+    with open(args.cells, "w") as handle:
+        handle.write(f"{cells}\n")
+    return 1 if failed else 0
+
+
+# UNIT WRAPPER
 def read_outside(modules, top):
-    """Top-level nets that a cell of the top, a port of the top or an input bit that a
-    module reads inside takes. A unit's output that comes back to its own input counts."""
+    """Top-level nets that a cell or port of the top, or an input bit read inside a unit, takes."""
     nets = set()
     for way, name, left, right in top.ports:
         if way != "input":
             nets.update(bits(name, left, right))
-    for cell, _name, pins in top.instances:
+    for cell, instance, pins in top.instances:
         if cell in modules:
-            for way, name, left, right in modules[cell].ports:
-                if way != "output" and name in pins:
-                    for bit, net in zip(bits(name, left, right), pins[name]):
-                        if bit in modules[cell].read:
-                            nets.add(net)
-            continue
-        for pin, pin_nets in pins.items():
-            if pin not in OUTPUT_PINS:
-                nets.update(pin_nets)
+            nets.update(net for way, bit, net in port_nets(modules[cell], pins, instance, cell)
+                        if way != "output" and bit in modules[cell].read)
+        else:
+            nets.update(net for pin, pin_nets in pins.items() if pin not in OUTPUT_PINS for net in pin_nets)
+    nets.discard(None)
     return nets
 
 
@@ -293,10 +272,11 @@ def write_wrapper(path, unit, ports, dropped, extra):
 
 
 def prove_unit(args):
-    reference = read_ports(args.reference, {args.unit}).get(args.unit)
-    if not reference:
+    reference = read_netlist(args.reference, whole=set()).get(args.unit)
+    if reference is None or not reference.ports:
         sys.exit(f"equiv_live: {args.unit} has no ports in {args.reference}")
-    modules = read_modules(args.netlist, args.top, {args.unit})
+    reference = reference.ports
+    modules = read_netlist(args.netlist, top=args.top, detailed={args.unit})
     if args.unit not in modules or args.top not in modules:
         sys.exit(f"equiv_live: {args.unit} or {args.top} is not in {args.netlist}")
     unit = modules[args.unit]
@@ -305,22 +285,17 @@ def prove_unit(args):
     if problems:
         sys.exit("\n".join(f"equiv_live: {problem}" for problem in problems))
 
-    # Top-level nets of each port bit
-    places = [pins for cell, _name, pins in top.instances if cell == args.unit]
+    # Top-level net of each port bit
+    places = [(instance, pins) for cell, instance, pins in top.instances if cell == args.unit]
     if len(places) != 1:
         sys.exit(f"equiv_live: {args.top} places {args.unit} {len(places)} times, not once")
-    outside = {}
-    for way, name, left, right in unit.ports:
-        port_bits = bits(name, left, right)
-        nets = places[0].get(name, [])
-        if nets and len(nets) != len(port_bits):
-            sys.exit(f"equiv_live: {args.top} connects {len(nets)} nets to port {name} of {args.unit}, "
-                     f"which has {len(port_bits)} bits")
-        outside.update(zip(port_bits, nets))
+    outside = {bit: net for _way, bit, net in port_nets(unit, places[0][1], places[0][0], args.unit)
+               if net is not None}
     read = read_outside(modules, top)
 
-    # New inputs follow the top-level net back to its source, which must also reach an
-    # original input of the unit with the same polarity or be a constant
+    # New inputs
+    # A new input is tied only where its top-level source also reaches an original input with
+    # the same polarity, or is a constant.
     sources = {}
     for way, name, left, right in reference:
         if way == "input":
@@ -338,11 +313,9 @@ def prove_unit(args):
         tied = []
         for bit in bits(name, left, right):
             source = root(top, outside[bit]) if bit in outside else None
-            if source is None:
-                untraced.append(bit)
-            elif source[0].startswith("1'b"):
+            if source is not None and source[0].startswith("1'b"):
                 tied.append(source[0])
-            elif source in sources:
+            elif source is not None and source in sources:
                 tied.append(verilog_name(sources[source]))
             else:
                 untraced.append(bit)
@@ -354,8 +327,9 @@ def prove_unit(args):
         sys.exit(f"equiv_live: new inputs of {args.unit} that reach no original input through "
                  f"buffers and inverter pairs: {', '.join(untraced)}")
 
-    # An original output whose readers the layout moved to a new output, inside the unit a
-    # buffered copy of it, stays in the proof, because the wrapper leaves the new output open
+    # Dropped outputs
+    # An output whose readers the layout moved to a new output, a buffered copy of it inside the
+    # unit, stays in the proof, because the wrapper leaves the new output open.
     copied = {}
     for way, name, left, right in added:
         if way == "output":
@@ -377,16 +351,16 @@ def prove_unit(args):
 
     with open(args.dropped, "w") as handle:
         handle.write("".join(f"{bit}\n" for bit in dropped))
-    if not dropped and not added:
-        return
-    write_wrapper(args.reference_wrapper, args.unit, reference, set(dropped), [])
-    write_wrapper(args.netlist_wrapper, args.unit, reference, set(dropped), ties)
+    if dropped or added:
+        write_wrapper(args.reference_wrapper, args.unit, reference, set(dropped), [])
+        write_wrapper(args.netlist_wrapper, args.unit, reference, set(dropped), ties)
+    return 0
 
 
+# BOXES
 def check_boxes(args):
-    units = set(args.units)
-    reference = read_ports(args.reference, units)
-    netlist = read_ports(args.netlist, units)
+    reference = read_netlist(args.reference, whole=set())
+    netlist = read_netlist(args.netlist, whole=set())
     failed = False
     for unit in args.units:
         if unit not in reference or unit not in netlist:
@@ -394,7 +368,7 @@ def check_boxes(args):
                   f"{args.reference if unit not in reference else args.netlist}")
             failed = True
             continue
-        added, problems = compare_ports(unit, reference[unit], netlist[unit])
+        added, problems = compare_ports(unit, reference[unit].ports, netlist[unit].ports)
         if added:
             print(f"equiv_live: refused: new ports on boxed unit {unit}: {', '.join(port[1] for port in added)}")
         for problem in problems:
@@ -403,48 +377,31 @@ def check_boxes(args):
     return 1 if failed else 0
 
 
-def port_nets(module, pins, instance, cell):
-    """Direction, port bit and top-level net of each port bit of a unit instance, the net None
-    where the bit is left open."""
-    for way, name, left, right in module.ports:
-        port_bits = bits(name, left, right)
-        nets = pins.get(name, [])
-        if nets and len(nets) != len(port_bits):
-            raise SystemExit(f"equiv_live: {instance} ({cell}) has {len(nets)} nets on port {name}, "
-                             f"which has {len(port_bits)} bits")
-        for bit, net in zip(port_bits, nets or [None] * len(port_bits)):
-            yield way, bit, net
-
-
+# TOP REPAIR
 def top_sources(modules, top):
-    """Source of each net of the top that something drives."""
     sources = {}
     for way, name, left, right in top.ports:
         if way != "output":
-            for bit in bits(name, left, right):
-                sources[bit] = ("input", bit)
+            sources.update((bit, ("input", bit)) for bit in bits(name, left, right))
     for cell, instance, pins in top.instances:
         if cell == "assign":
             targets, values = pins["Y"], pins["A"]
             if len(values) != len(targets):
                 values = [None] * len(targets)
-            for target, value in zip(targets, values):
-                sources[target] = ("assign", value)
+            sources.update((target, ("assign", value)) for target, value in zip(targets, values))
         elif cell in modules:
-            for way, bit, net in port_nets(modules[cell], pins, instance, cell):
-                if way == "output" and net is not None:
-                    sources[net] = ("unit", instance, bit)
+            sources.update((net, ("unit", instance, bit))
+                           for way, bit, net in port_nets(modules[cell], pins, instance, cell)
+                           if way == "output" and net is not None)
         else:
-            for pin, nets in pins.items():
-                if pin in OUTPUT_PINS:
-                    for net in nets:
-                        sources[net] = ("cell", f"{cell} {instance}")
+            sources.update((net, ("cell", f"{cell} {instance}"))
+                           for pin, nets in pins.items() if pin in OUTPUT_PINS for net in nets)
     return sources
 
 
 def synthesized_source(modules, places, sources, instance, cell, bit):
-    """Unit output bit, top input bit or constant that drives an input bit of a unit instance in
-    the synthesized top, following assigns."""
+    """Unit output bit, top input bit or constant that drives an input bit of an instance in the
+    synthesized top, through assigns."""
     if places.get(instance, (None,))[0] != cell:
         return None, f"the synthesized top has no {cell} {instance}"
     nets = {port_bit: net for _way, port_bit, net in port_nets(modules[cell], places[instance][1], instance, cell)}
@@ -464,28 +421,28 @@ def synthesized_source(modules, places, sources, instance, cell, bit):
 
 
 def repair_top(args):
-    """Tie the undriven input bits of the boxed units. Returns 1 on a bit that cannot be tied."""
-    modules = read_modules(args.netlist, args.top, set(), parsed=set())
+    modules = read_netlist(args.netlist, top=args.top, whole=set())
     if args.top not in modules:
         sys.exit(f"equiv_live: {args.top} is not in {args.netlist}")
     top = modules[args.top]
     sources = top_sources(modules, top)
     units = set(args.units)
 
-    # Box inputs whose net nothing drives
+    # Undriven box inputs
     undriven = []
     for cell, instance, pins in top.instances:
-        if cell not in units:
-            continue
-        for way, bit, net in port_nets(modules[cell], pins, instance, cell):
-            if way == "input" and net is not None and not net.startswith("1'b") and net not in sources:
-                undriven.append((instance, cell, bit, net))
+        if cell in units:
+            undriven += [(instance, cell, bit, net)
+                         for way, bit, net in port_nets(modules[cell], pins, instance, cell)
+                         if way == "input" and net is not None and not net.startswith("1'b")
+                         and net not in sources]
     open(args.ties, "w").close()
     if not undriven:
         print(f"equiv_live: every input bit of the boxed units of {args.top} has a source")
         return 0
 
-    # Every reader of such a net must be a unit input bit that the unit does not read
+    # Readers of the undriven nets
+    # Every reader must be a unit input bit that the unit does not read.
     nets = {net for _instance, _cell, _bit, net in undriven}
     readers = {net: [] for net in nets}
     for way, name, left, right in top.ports:
@@ -504,7 +461,7 @@ def repair_top(args):
                 if pin not in OUTPUT_PINS and net in readers:
                     readers[net].append(("cell", f"{cell} {instance} pin {pin}"))
     cells = {reader[2] for net in nets for reader in readers[net] if reader[0] == "unit"}
-    inside = read_modules(args.netlist, args.top, set(), parsed=cells)
+    inside = read_netlist(args.netlist, top=args.top, whole=cells)
     failures = []
     for net in sorted(nets):
         for reader in readers[net]:
@@ -517,24 +474,20 @@ def repair_top(args):
         print("\n".join(f"equiv_live: {failure}" for failure in failures))
         return 1
 
-    # Source of the same bit in the synthesized top, on the routed top's nets
-    synthesized = read_modules(args.synthesized, args.top, set(), parsed=set())
+    # Synthesized sources
+    synthesized = read_netlist(args.synthesized, top=args.top, whole=set())
     if args.top not in synthesized:
         sys.exit(f"equiv_live: {args.top} is not in {args.synthesized}")
     synthesized_sources = top_sources(synthesized, synthesized[args.top])
     places = {name: (cell, pins) for cell, name, pins in synthesized[args.top].instances if cell in synthesized}
-    outputs = {}
-    for cell, instance, pins in top.instances:
-        if cell in modules:
-            for way, bit, net in port_nets(modules[cell], pins, instance, cell):
-                if way == "output":
-                    outputs[(instance, bit)] = net
+    outputs = {(instance, bit): net
+               for cell, instance, pins in top.instances if cell in modules
+               for way, bit, net in port_nets(modules[cell], pins, instance, cell) if way == "output"}
     inputs = {bit for way, name, left, right in top.ports if way != "output" for bit in bits(name, left, right)}
     ties = {}
     lines = []
     for net in sorted(nets):
-        for reader in readers[net]:
-            _kind, instance, cell, bit = reader
+        for _kind, instance, cell, bit in readers[net]:
             source, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
             if source is None:
                 failures.append(f"{instance} ({cell}) input {bit} on undriven net {net} has no unit "
@@ -543,7 +496,7 @@ def repair_top(args):
             if source[0] == "constant":
                 value, name = source[1], source[1]
             elif source[0] == "input":
-                value, name = (source[1], source[1]) if source[1] in inputs else (None, source[1])
+                value, name = (source[1] if source[1] in inputs else None), source[1]
             else:
                 value, name = outputs.get((source[1], source[2])), f"{source[1]}.{source[2]}"
             if value is None:
@@ -579,8 +532,14 @@ def repair_top(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description="netlist steps of the unit-by-unit equivalence proofs")
     steps = parser.add_subparsers(dest="step", required=True)
+    part = steps.add_parser("part", help="copy the proved modules out of the netlist and count their cells")
+    part.add_argument("netlist")
+    part.add_argument("modules", nargs="+")
+    part.add_argument("--boxes", nargs="*", default=[])
+    part.add_argument("--out", required=True)
+    part.add_argument("--cells", required=True)
     unit = steps.add_parser("unit", help="wrap a unit for its own proof")
     unit.add_argument("netlist")
     unit.add_argument("unit")
@@ -601,12 +560,8 @@ def main():
     repair.add_argument("--synthesized", required=True, help="synthesized netlist, for the sources")
     repair.add_argument("--ties", required=True, help="list of the tied bits")
     args = parser.parse_args()
-    if args.step == "repair-top":
-        return repair_top(args)
-    if args.step == "unit":
-        prove_unit(args)
-        return 0
-    return check_boxes(args)
+    steps = {"part": write_part, "unit": prove_unit, "boxes": check_boxes, "repair-top": repair_top}
+    return steps[args.step](args)
 
 
 if __name__ == "__main__":
