@@ -220,7 +220,7 @@ Repair
 
 Every stage keeps a snapshot of the speculative state as it was before its block's operation. S1 and S2 repair by applying their own operation to the snapshot. A back-end mispredict repairs from the FTQ entry's checkpoint and the operation of the resolved instruction, formed from:
 
-* ``imli_clear`` when a conditional slot of the entry before the resolved offset is backward, or when the resolved instruction is a not-taken backward conditional branch (a not-taken branch is backward when its BTB slot's target lies below it);
+* ``imli_clear`` when a conditional slot of the entry before the resolved offset is backward, or when the resolved instruction is a not-taken backward conditional branch (a not-taken branch is backward when its conditional BTB slot's target lies below it);
 * ``taken``, ``call``, ``ret`` and ``imli_inc`` from the resolved branch, with ``br_pc`` at the resolved offset and the resolved target;
 * vector writes of ``oh_j`` (as the entry keeps it) for every conditional slot of the entry before the resolved offset, and for the slot at the resolved offset when the resolved instruction is a conditional branch.
 
@@ -237,7 +237,7 @@ An entry holds the block as S2 predicted it, the context of the block, the metad
 * one extra outcome for a branch that the BTB did not know (offset, type, compressed, taken, target);
 * a truncated flag and a trap flag.
 
-A mispredict resolve at a slot records the slot's outcome. At any other offset it records the extra outcome. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
+A mispredict resolve at a slot of the same branch type records the slot's outcome. At any other offset, or at a slot of another type (an aliased BTB entry), it records the extra outcome, so training uses the resolved type. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
 
 Training
 --------
@@ -361,7 +361,7 @@ Prefetch trigger
 
 A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and lies at an offset that is no valid slot of the entry's block (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
 
-The L2 takes a trigger when its epoch equals the current epoch and the prefetch buffer is not being cleared (below), so never while a maintenance operation is in progress (``l2_hold``). Taking a trigger cancels every region group that is still pending and every chained region not yet opened, and opens in this order:
+The L2 takes a trigger when its epoch equals the current epoch and the prefetch buffer is not being cleared (below), so never while a maintenance operation is in progress (``l2_hold``). Taking a trigger cancels every region group that is still pending and every chained region not yet opened, including those of a group read in the same cycle, and opens in this order:
 
 1. the target region, 8 windows from the target's window, as two groups of 4 windows;
 2. for a call, the return region, 4 windows from the window of the return address, one group.
@@ -373,9 +373,9 @@ Before a region is opened its first window and context are looked up in an 8-ent
 
 Each cycle in which the buffer is not cleared, the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes.
 
-In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
+In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and epoch and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
 
-Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, are registered with the group's context and epoch. In the next cycle each opens a chained region of 4 windows from the window of its target, through the filter, behind the pending groups, unless the compare cycle did not install the records or a trigger is taken or the buffer is cleared in that cycle. The register keeps the target rebuild off the compare path. Chained regions open no further regions, and a trigger's regions and chained regions never open in one cycle, so at most two regions meet the filter in a cycle.
+Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, are registered with the group's context and epoch. In the next cycle each opens a chained region of 4 windows from the window of its target, through the filter, behind the pending groups, unless the compare cycle did not install the records, or a trigger is taken in the cycle of the group's read, of its compare or of this opening, or the buffer is cleared in the cycle of the opening. The register keeps the target rebuild off the compare path. Chained regions open no further regions, and a trigger's regions and chained regions never open in one cycle, so at most two regions meet the filter in a cycle.
 
 The filter and the pending queue are cleared in every cycle in which the prefetch buffer is cleared.
 
@@ -384,7 +384,7 @@ Prefetch buffer
 
 The buffer holds 32 records in flops, fully associative on window, privilege and ASID hash, replaced in FIFO order. A record installed in cycle c first invalidates a valid record with the same window and context, whatever its epoch, then takes the FIFO position, and can be looked up from cycle c+1. The records of one cycle take their positions in window order.
 
-When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear) and the lookup hit, and the block's metadata then has ``pf`` set, even when the record holds no branch at or after the start offset and the block has no slot. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
+When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. The way field of a buffer slot is zero and means nothing. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear) and the lookup hit, and the block's metadata then has ``pf`` set, even when the record holds no branch at or after the start offset and the block has no slot. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
 
 The buffer is cleared at the end of every cycle in which ``l2_hold`` is high, the BTB or L2 group is swept or the L2 group is parked, and by reset. A lookup in such a cycle still sees the records, and a clear in the cycle of an install wins. A block in S1 keeps the buffer slots it looked up over a clear, except from the first cycle of a sweep of the BTB group.
 
