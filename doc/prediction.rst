@@ -359,7 +359,7 @@ The written way is shown on ``l2_wr``. One read-modify-write is in flight at a t
 Prefetch trigger
 ~~~~~~~~~~~~~~~~
 
-A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and lies at an offset that is no valid slot of the entry's block (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
+A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and is no valid slot of the entry's block with its offset and type (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
 
 The L2 takes a trigger when its epoch equals the current epoch and the prefetch buffer is not being cleared (below), so never while a maintenance operation is in progress (``l2_hold``). Taking a trigger cancels every region group that is still pending and every chained region not yet opened, including those of a group read in the same cycle, and opens in this order:
 
