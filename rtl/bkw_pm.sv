@@ -21,6 +21,9 @@ module bkw_pm
     input  logic       [NumGroups-1:0] group_busy_i,
     output sweep_t                     sweep_o,
     output logic                       tage_pwr_off_o,
+    output logic                       l2_pwr_off_o,
+    output epoch_t                     epoch_o,
+    output logic                       l2_hold_o,       // transfer cycle up to maint_done_o
     output logic       [NumGroups-1:0] clk_en_o
 );
 
@@ -28,12 +31,15 @@ module bkw_pm
                                                  (NumGroups'(1) << GRP_BIM) |
                                                  (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC) |
-                                                 (NumGroups'(1) << GRP_IND);
+                                                 (NumGroups'(1) << GRP_IND) |
+                                                 (NumGroups'(1) << GRP_L2);
   localparam logic [NumGroups-1:0] PowerGroups = (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC) |
-                                                 (NumGroups'(1) << GRP_IND);
+                                                 (NumGroups'(1) << GRP_IND) |
+                                                 (NumGroups'(1) << GRP_L2);
   localparam logic [NumGroups-1:0] TargetGroups = (NumGroups'(1) << GRP_BTB) |
-                                                  (NumGroups'(1) << GRP_IND);
+                                                  (NumGroups'(1) << GRP_IND) |
+                                                  (NumGroups'(1) << GRP_L2);
   localparam logic [NumGroups-1:0] FlushAllGroups = PowerGroups | TargetGroups |
                                                     (NumGroups'(1) << GRP_BIM);
   localparam logic [SweepRowW-1:0] LastRow = '1;
@@ -302,6 +308,29 @@ module bkw_pm
     end
   end
 
+  // EPOCH AND L2 HOLD
+  logic   transfer;
+  epoch_t epoch_q;
+  logic   hold_q;  // after the transfer edge, through the done cycle
+
+  assign transfer = maint_valid_i && maint_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+      hold_q  <= 1'b0;
+    end else begin
+      if (transfer) begin
+        epoch_q <= epoch_q + EpochW'(1);
+      end
+      if (transfer) begin
+        hold_q <= 1'b1;
+      end else if (maint_done_q) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
   // DROP POSITIONS
   // Each group keeps the allocate position taken in the cycle after its last sweep ended.
   // Entries before it drop the group's writes. A back-end redirect that moves the allocate
@@ -359,6 +388,9 @@ module bkw_pm
   // The enables go straight to the clock-gate latches ahead of the edge.
   assign clk_en_o = (group_busy_i | active_now) & ~gated;
   assign tage_pwr_off_o = pwr_off_q;
+  assign l2_pwr_off_o = pwr_off_q;
+  assign epoch_o = epoch_q;
+  assign l2_hold_o = transfer || hold_q;
 
   assign maint_ready_o = maint_ready_q;
   assign maint_done_o = maint_done_q;
@@ -414,6 +446,16 @@ module bkw_pm
                    maint_done_q |-> state_q == PM_IDLE && $past(
       state_q
   ) == PM_SWEEP);
+
+  // EPOCH AND HOLD
+  a_epoch_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rst_ni |=> epoch_q == $past(epoch_q) + EpochW'($past(transfer)));
+
+  a_hold_during_operation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_q == (req_valid_q || state_q == PM_DRAIN ||
+                              (state_q == PM_SWEEP && kind_q == SWEEP_MAINT) || maint_done_q));
 
   // HANDSHAKES
   a_quiet_in_reset :

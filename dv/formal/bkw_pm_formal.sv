@@ -18,7 +18,8 @@ module bkw_pm_formal
 
   localparam logic [NumGroups-1:0] PowerGroups = (NumGroups'(1) << GRP_TAGE) |
                                                  (NumGroups'(1) << GRP_SC) |
-                                                 (NumGroups'(1) << GRP_IND);
+                                                 (NumGroups'(1) << GRP_IND) |
+                                                 (NumGroups'(1) << GRP_L2);
   localparam int unsigned Rows = 1 << SweepRowW;
   localparam int unsigned DoneLimit = 1100;
   localparam int unsigned SweepStart = 8;  // from the first cycle past the mark
@@ -64,6 +65,9 @@ module bkw_pm_formal
   logic        pwr_ack;
   bkw_sweep_t  sweep;
   logic        tage_pwr_off;
+  logic        l2_pwr_off;
+  epoch_t      epoch;
+  logic        l2_hold;
   logic [NumGroups-1:0] clk_en;
 
   bkw_pm u_pm (
@@ -82,6 +86,9 @@ module bkw_pm_formal
       .group_busy_i  (group_busy_i),
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
+      .l2_pwr_off_o  (l2_pwr_off),
+      .epoch_o       (epoch),
+      .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
 
@@ -181,6 +188,17 @@ module bkw_pm_formal
     end
   end
 
+  // EPOCH
+  epoch_t epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (transfer) begin
+      epoch_q <= epoch_q + EpochW'(1);
+    end
+  end
+
   // SWEEP RUN
   // Cycles of the current sweep before this one, or the length of the sweep that ended
   run_t run_q;
@@ -213,6 +231,7 @@ module bkw_pm_formal
       assert (!pwr_ack);
       assert (!maint_ready);
       assert (!maint_done);
+      assert (!l2_hold);
     end
 
     if (started_q && rst_ni) begin
@@ -246,6 +265,11 @@ module bkw_pm_formal
       assert (!transfer || !pending_q);
       assert (!maint_done || pending_q);
       assert (!pending_q || (age_q <= age_t'(DoneLimit)));
+
+      // L2 power, epoch and hold
+      assert (l2_pwr_off == tage_pwr_off);
+      assert (epoch == epoch_q);
+      assert (l2_hold == (transfer || pending_q));
     end
   end
 
@@ -299,6 +323,7 @@ module bkw_pm_formal
       assert (!u_pm.maint_ready_q || (in_idle && !pending_q && !u_pm.req_valid_q));
 
       // Operation in flight
+      assert (u_pm.hold_q == pending_q);
       assert (pending_q == (u_pm.req_valid_q || in_drain || maint_sweep || u_pm.maint_done_q));
       assert (!pending_q || (u_pm.req_q.op != maint_op_e'(2'd3)));
       assert (!u_pm.req_valid_q || (age_q == age_t'(1)));

@@ -8,10 +8,10 @@ module tb_pm;
   localparam int unsigned Depth = 48;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxReports = 20;
-  localparam logic [NumGroups-1:0] Built = 6'b011111;  // BTB, bimodal, TAGE, corrector and indirect
-  localparam logic [NumGroups-1:0] PowerGroups = 6'b011100;  // TAGE, corrector, indirect
-  localparam logic [NumGroups-1:0] AllGroups = 6'b011111;
-  localparam logic [NumGroups-1:0] TargetGroups = 6'b010001;  // BTB and indirect
+  localparam logic [NumGroups-1:0] Built = 7'b1011111;  // all but the return stack
+  localparam logic [NumGroups-1:0] PowerGroups = 7'b1011100;  // TAGE, corrector, indirect, L2
+  localparam logic [NumGroups-1:0] AllGroups = 7'b1011111;
+  localparam logic [NumGroups-1:0] TargetGroups = 7'b1010001;  // BTB, indirect, L2
 
   // DUT
   logic                           clk;
@@ -29,6 +29,9 @@ module tb_pm;
   logic           [NumGroups-1:0] group_busy;
   bkw_sweep_t                     sweep;
   logic                           tage_pwr_off;
+  logic                           l2_pwr_off;
+  epoch_t                         epoch;
+  logic                           l2_hold;
   logic           [NumGroups-1:0] clk_en;
 
   bkw_pm dut (
@@ -47,6 +50,9 @@ module tb_pm;
       .group_busy_i  (group_busy),
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
+      .l2_pwr_off_o  (l2_pwr_off),
+      .epoch_o       (epoch),
+      .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
 
@@ -130,6 +136,8 @@ module tb_pm;
   bit [NumGroups-1:0] m_drop_set;
   bit [NumGroups-1:0] m_drop_taking;
   int m_drop_pos[NumGroups];
+  epoch_t m_epoch;
+  bit m_hold;  // after a transfer edge, up to its done pulse
 
   function automatic void model_reset();
     m_phase = M_SWEEP;
@@ -148,6 +156,8 @@ module tb_pm;
     m_accepted = 0;
     m_drop_set = '0;
     m_drop_taking = '0;
+    m_epoch = '0;
+    m_hold = 0;
   endfunction
 
   // Values the model shows in the current cycle
@@ -191,6 +201,7 @@ module tb_pm;
     bit first;
     bit req_sampled;
     bit ack_before;
+    bit done_before;
     m_phase_e phase_before;
 
     active = exp_active();
@@ -201,7 +212,16 @@ module tb_pm;
     transfer = maint_valid && m_ready;
     ack_before = m_ack;
     phase_before = m_phase;
+    done_before = m_done;
     m_done = 0;
+
+    // epoch and L2 hold
+    if (transfer) begin
+      m_epoch = m_epoch + EpochW'(1);
+      m_hold  = 1;
+    end else if (done_before) begin
+      m_hold = 0;
+    end
 
     // drop positions
     for (int g = 0; g < NumGroups; g++) begin
@@ -313,6 +333,11 @@ module tb_pm;
     check(pwr_ack == m_ack, $sformatf("%s: pwr_ack %b, expected %b", when, pwr_ack, m_ack));
     check(tage_pwr_off == m_down, $sformatf(
           "%s: TAGE power-down %b, expected %b", when, tage_pwr_off, m_down));
+    check(l2_pwr_off == m_down, $sformatf(
+          "%s: L2 power-down %b, expected %b", when, l2_pwr_off, m_down));
+    check(epoch == m_epoch, $sformatf("%s: epoch %0d, expected %0d", when, epoch, m_epoch));
+    check(l2_hold == (m_hold || (maint_valid && m_ready)), $sformatf(
+          "%s: L2 hold %b, expected %b", when, l2_hold, m_hold || (maint_valid && m_ready)));
     check(clk_en == ((group_busy & ~gated) | active), $sformatf(
           "%s: clock enables %b, expected %b", when, clk_en, (group_busy & ~gated) | active));
   endfunction
@@ -362,6 +387,7 @@ module tb_pm;
       @(negedge clk);
       #1;
       check(!maint_ready && !maint_done && !pwr_ack, "handshakes low in reset");
+      check(!l2_hold && epoch == '0, "L2 hold low and epoch cleared in reset");
     end
     @(posedge clk);
     #1;
@@ -450,6 +476,7 @@ module tb_pm;
     int swept;
     int drop_cycles;
     logic [NumGroups-1:0] groups;
+    epoch_t epoch_before;
     start_case($sformatf("operation %s", op.name()), 1'b0);
     cycles(SweepCycles + 2);
     alloc_rate  = 60;
@@ -457,12 +484,14 @@ module tb_pm;
     train_rate  = 100;
     cycles(100);
     // 20 committed entries wait for training when the request arrives
-    alloc_pos  = train_pos + 30;
+    alloc_pos = train_pos + 30;
     commit_pos = train_pos + 20;
     commit_lag = commit_pos;
     train_rate = 0;
+    epoch_before = epoch;
     request(op, asid, waited);
     check(waited == 0, "operation accepted at once when idle");
+    check(epoch == epoch_before + EpochW'(1) && l2_hold, "epoch steps and the L2 is held");
     cycles(30);
     check(sweep.active == '0, "no sweep while training lags the commit position");
     train_rate = 100;
@@ -475,9 +504,12 @@ module tb_pm;
         swept++;
         groups = sweep.active;
       end
+      check(l2_hold, "L2 held up to the done pulse");
       if (maint_done) took = n;
     end
     check(took >= 0, "maint_done pulses");
+    cycle();
+    check(!l2_hold, "L2 hold falls after the done pulse");
     check(groups == ((op == MAINT_FLUSH_ALL) ? AllGroups : TargetGroups), $sformatf(
           "groups swept %b", groups));
     check(sweep.asid_only == 1'b0, "ASID-only flag ends with the sweep");
