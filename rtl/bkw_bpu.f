@@ -9,6 +9,8 @@ bkw_ubtb.sv
 bkw_s1_dir.sv
 bkw_btb.sv
 bkw_btb_train.sv
+bkw_l2btb_region.sv
+bkw_l2btb.sv
 bkw_bimodal.sv
 bkw_bim_train.sv
 bkw_tage.sv
