@@ -71,15 +71,17 @@ module bkw_bimodal
         .Lanes(BimLanes),
         .LaneW(BimLaneW)
     ) u_sram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .ce_i     (ram_ce),
-        .we_i     (bank_write),
-        .addr_i   (ram_addr),
-        .lane_en_i(lane_en),
-        .wdata_i  (wdata),
-        .rdata_o  (bank_rdata[bank]),
-        .pwr_off_i(1'b0)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ce_i        (ram_ce),
+        .we_i        (bank_write),
+        .side_i      (1'b0),
+        .addr_i      (ram_addr),
+        .lane_en_i   (lane_en),
+        .wdata_i     (wdata),
+        .rdata_o     (bank_rdata[bank]),
+        .side_rdata_o(),
+        .pwr_off_i   (1'b0)
     );
   end
 

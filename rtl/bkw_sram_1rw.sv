@@ -9,10 +9,12 @@ module bkw_sram_1rw #(
     input  logic                   rst_ni,
     input  logic                   ce_i,
     input  logic                   we_i,
+    input  logic                   side_i,
     input  logic [      AddrW-1:0] addr_i,
     input  logic [      Lanes-1:0] lane_en_i,
     input  logic [Lanes*LaneW-1:0] wdata_i,
     output logic [Lanes*LaneW-1:0] rdata_o,
+    output logic [Lanes*LaneW-1:0] side_rdata_o,
     input  logic                   pwr_off_i
 );
 
@@ -103,12 +105,17 @@ module bkw_sram_1rw #(
   localparam int unsigned RowSlots = 1 << RowW;  // read mux inputs, unused ones tied off
 
   logic read;
+  logic main_read;  // a read that rdata_o shows
+  logic side_read;
   logic write;
 
-  assign read  = ce_i & ~we_i;
+  assign read = ce_i & ~we_i;
+  assign main_read = read & ~side_i;
+  assign side_read = read & side_i;
   assign write = ce_i & we_i;
 
   logic [Lanes*LaneW-1:0] raw_rdata;
+  logic [Lanes*LaneW-1:0] raw_side_rdata;
   logic macro_enabled;  // some macro or the flop array sees an enable
 
   if (UseMacros) begin : gen_macros
@@ -312,12 +319,14 @@ module bkw_sram_1rw #(
     // READ HOLD
     // The macros drive no defined data after a write or an idle cycle, so the
     // last read is kept in a register and muxed in behind the macro output.
+    // A side read leaves rd_valid_q low, so rdata_o shows the hold register
+    // while side_rdata_o takes the macro output.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rd_valid_q <= 1'b0;
         rd_row_q   <= '0;
       end else begin
-        rd_valid_q <= read;
+        rd_valid_q <= main_read;
         if (read) rd_row_q <= row;
       end
     end
@@ -331,11 +340,13 @@ module bkw_sram_1rw #(
     end
 
     assign raw_rdata = rd_valid_q ? macro_lane_rdata : hold_q;
+    assign raw_side_rdata = macro_lane_rdata;
     assign macro_enabled = macro_ce_all != '0;
 
   end else begin : gen_flops
     logic [Lanes-1:0][LaneW-1:0] mem_q[Depth];
     logic [Lanes*LaneW-1:0] rdata_q;
+    logic [Lanes*LaneW-1:0] side_rdata_q;
 
     // FLOP ARRAY
     always_ff @(posedge clk_i) begin
@@ -346,15 +357,25 @@ module bkw_sram_1rw #(
       end
     end
 
+    // Side reads load their own register, so rdata_q keeps the read before
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rdata_q <= '0;
-      end else if (read) begin
+      end else if (main_read) begin
         rdata_q <= mem_q[addr_i];
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_rdata_q <= '0;
+      end else if (side_read) begin
+        side_rdata_q <= mem_q[addr_i];
+      end
+    end
+
     assign raw_rdata = rdata_q;
+    assign raw_side_rdata = side_rdata_q;
     assign macro_enabled = ce_i;
   end
 
@@ -364,27 +385,34 @@ module bkw_sram_1rw #(
   // same model covers the flops, the macro models and a macro netlist.
   logic [Lanes-1:0] lost_q[Depth];
   logic [Lanes-1:0] rd_lost_q;
+  logic [Lanes-1:0] side_lost_q;
   logic [Lanes*LaneW-1:0] lost_mask;
+  logic [Lanes*LaneW-1:0] side_lost_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q    <= '{default: '0};
-      rd_lost_q <= '0;
+      lost_q      <= '{default: '0};
+      rd_lost_q   <= '0;
+      side_lost_q <= '0;
     end else begin
       if (pwr_off_i) begin
         lost_q <= '{default: '1};
       end else if (write) begin
         lost_q[addr_i] <= lost_q[addr_i] & ~lane_en_i;
       end
-      if (read) rd_lost_q <= lost_q[addr_i];
+      if (main_read) rd_lost_q <= lost_q[addr_i];
+      if (side_read) side_lost_q <= lost_q[addr_i];
     end
   end
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lost
     assign lost_mask[lane*LaneW+:LaneW] = {LaneW{rd_lost_q[lane]}};
+    assign side_lost_mask[lane*LaneW+:LaneW] = {LaneW{side_lost_q[lane]}};
   end
 
   assign rdata_o = (raw_rdata & ~lost_mask) | (lost_mask & {(Lanes * LaneW) {1'bx}});
+  assign side_rdata_o = (raw_side_rdata & ~side_lost_mask) |
+      (side_lost_mask & {(Lanes * LaneW) {1'bx}});
 
   // ASSERTIONS
   ctrl_known_a :
@@ -392,8 +420,14 @@ module bkw_sram_1rw #(
   else $error("bkw_sram_1rw: X on ce_i or pwr_off_i");
 
   access_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ce_i |-> !$isunknown({we_i, addr_i}))
-  else $error("bkw_sram_1rw: X on we_i or addr_i during an access");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ce_i |-> !$isunknown(
+      {we_i, side_i, addr_i}
+  ))
+  else $error("bkw_sram_1rw: X on we_i, side_i or addr_i during an access");
+
+  side_is_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ce_i && side_i) |-> !we_i)
+  else $error("bkw_sram_1rw: side_i with a write");
 
   lanes_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> !$isunknown(lane_en_i))
@@ -412,6 +446,7 @@ module bkw_sram_1rw #(
   else $error("bkw_sram_1rw: macro enabled while powered off");
 `else
   assign rdata_o = raw_rdata;
+  assign side_rdata_o = raw_side_rdata;
 `endif
 
 endmodule

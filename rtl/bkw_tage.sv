@@ -134,15 +134,17 @@ module bkw_tage
           .Lanes(NumSlots),
           .LaneW(LowW)
       ) u_low (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .ce_i     (ram_ce),
-          .we_i     (bank_write),
-          .addr_i   (ram_addr),
-          .lane_en_i(low_en),
-          .wdata_i  (low_wdata),
-          .rdata_o  (bank_low[bank]),
-          .pwr_off_i(pwr_off_i)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .ce_i        (ram_ce),
+          .we_i        (bank_write),
+          .side_i      (1'b0),
+          .addr_i      (ram_addr),
+          .lane_en_i   (low_en),
+          .wdata_i     (low_wdata),
+          .rdata_o     (bank_low[bank]),
+          .side_rdata_o(),
+          .pwr_off_i   (pwr_off_i)
       );
 
       bkw_sram_1rw #(
@@ -150,15 +152,17 @@ module bkw_tage
           .Lanes(NumSlots),
           .LaneW(HighW)
       ) u_high (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .ce_i     (ram_ce),
-          .we_i     (bank_write),
-          .addr_i   (ram_addr),
-          .lane_en_i(high_en),
-          .wdata_i  (high_wdata),
-          .rdata_o  (bank_high[bank]),
-          .pwr_off_i(pwr_off_i)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .ce_i        (ram_ce),
+          .we_i        (bank_write),
+          .side_i      (1'b0),
+          .addr_i      (ram_addr),
+          .lane_en_i   (high_en),
+          .wdata_i     (high_wdata),
+          .rdata_o     (bank_high[bank]),
+          .side_rdata_o(),
+          .pwr_off_i   (pwr_off_i)
       );
     end
 
