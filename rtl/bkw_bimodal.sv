@@ -58,6 +58,7 @@ module bkw_bimodal
     row_t ram_addr;
     logic [BimLanes-1:0] lane_en;
     bkw_bim_row_t wdata;
+    bkw_bim_row_t unused_side_rdata;
 
     assign bank_read = read_en && (rd_bank == 1'(bank));
     assign bank_write = (sweep_on && sweep_row_ok) || (write_en && (wr_bank == 1'(bank)));
@@ -80,7 +81,7 @@ module bkw_bimodal
         .lane_en_i   (lane_en),
         .wdata_i     (wdata),
         .rdata_o     (bank_rdata[bank]),
-        .side_rdata_o(),
+        .side_rdata_o(unused_side_rdata),
         .pwr_off_i   (1'b0)
     );
   end

@@ -290,13 +290,18 @@ module bkw_bpu
   bkw_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i  (btb_clk),
-      .rst_ni (rst_n),
-      .rd_i   (early_rd),
-      .resp_o (btb_resp),
-      .wr_i   (btb_wr),
-      .sweep_i(sweep),
-      .busy_o (btb_busy)
+      .clk_i      (btb_clk),
+      .rst_ni     (rst_n),
+      .rd_i       (early_rd),
+      .resp_o     (btb_resp),
+      .wr_i       (btb_wr),
+      .sweep_i    (sweep),
+      .vic_rd_i   ('0),
+      .vic_entry_o(),
+      .rec_i      ('0),
+      .epoch_i    ('0),
+      .hold_i     (1'b0),
+      .busy_o     (btb_busy)
   );
 
   bkw_bimodal #(

@@ -7,13 +7,18 @@ module bkw_btb
     parameter type resp_t = bkw_btb_resp_t,
     parameter type wr_req_t = bkw_btb_wr_t
 ) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  rd_req_t    rd_i,
-    output resp_t      resp_o,
-    input  wr_req_t    wr_i,
-    input  bkw_sweep_t sweep_i,
-    output logic       busy_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  rd_req_t                           rd_i,
+    output resp_t                             resp_o,
+    input  wr_req_t                           wr_i,
+    input  bkw_sweep_t                        sweep_i,
+    input  bkw_vic_rd_t                       vic_rd_i,     // from the update engine
+    output bkw_btb_entry_t                    vic_entry_o,  // in the cycle after the read
+    input  bkw_pf_rec_t    [Cfg.l2_banks-1:0] rec_i,        // installed at the end of the cycle
+    input  epoch_t                            epoch_i,
+    input  logic                              hold_i,
+    output logic                              busy_o
 );
 
   localparam int unsigned NumWays = Cfg.btb_ways;
@@ -43,8 +48,10 @@ module bkw_btb
   row_t rd_row;
   row_t wr_row;
   row_t sweep_row;
+  row_t vic_row;
   logic rd_bank;
   logic wr_bank;
+  logic vic_bank;
 
   assign sweep_on = sweep_i.active[GRP_BTB];
   assign sweep_all = sweep_on && !sweep_i.asid_only;
@@ -57,9 +64,12 @@ module bkw_btb
   assign wr_bank = wr_i.set[0];
   assign wr_row = wr_i.set[BtbSetW-1:1];
   assign sweep_row = sweep_i.row[RowW-1:0];
+  assign vic_bank = vic_rd_i.set[0];
+  assign vic_row = vic_rd_i.set[BtbSetW-1:1];
 
   // ARRAYS
   bkw_btb_entry_t [NumBanks-1:0][NumWays-1:0] bank_entry;
+  bkw_btb_entry_t [NumBanks-1:0][NumWays-1:0] side_entry;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic bank_read;
@@ -73,13 +83,17 @@ module bkw_btb
       localparam int unsigned TargetW = (ram == 0) ? ShortW : LongW;
 
       logic ram_write;
+      logic ram_side;  // victim read of a way in this RAM
       logic ram_ce;
+      logic rd_addr;
+      row_t other_addr;
       row_t ram_addr;
       logic [WaysPerRam-1:0] lane_en;
       logic [WaysPerRam-1:0] lane_match;
       logic [LaneW-1:0] lane_wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] rdata;
+      logic [WaysPerRam-1:0][LaneW-1:0] side_rdata;
 
       // ASID sweep match on the row read in the cycle before
       for (genvar lane = 0; lane < WaysPerRam; lane++) begin : gen_match
@@ -90,8 +104,14 @@ module bkw_btb
 
       assign ram_write = sweep_all || (sweep_asid && sweep_second_q && (lane_match != '0)) ||
           (bank_write && (wr_i.way[BtbWayW-1] == 1'(ram)));
-      assign ram_ce = bank_read || ram_write || (sweep_asid && !sweep_second_q);
-      assign ram_addr = sweep_on ? sweep_row : (bank_write ? wr_row : rd_row);
+      assign ram_side = vic_rd_i.valid && (vic_bank == 1'(bank)) &&
+          (vic_rd_i.way[BtbWayW-1] == 1'(ram));
+      assign ram_ce = bank_read || ram_write || ram_side || (sweep_asid && !sweep_second_q);
+
+      // The S0 row passes a single mux level, the other sources are all from registers
+      assign rd_addr = !sweep_on && !bank_write && !ram_side;
+      assign other_addr = sweep_on ? sweep_row : (bank_write ? wr_row : vic_row);
+      assign ram_addr = rd_addr ? rd_row : other_addr;
 
       always_comb begin
         lane_en = '0;
@@ -112,15 +132,17 @@ module bkw_btb
           .Lanes(WaysPerRam),
           .LaneW(LaneW)
       ) u_sram (
-          .clk_i    (clk_i),
-          .rst_ni   (rst_ni),
-          .ce_i     (ram_ce),
-          .we_i     (ram_write),
-          .addr_i   (ram_addr),
-          .lane_en_i(lane_en),
-          .wdata_i  (wdata),
-          .rdata_o  (rdata),
-          .pwr_off_i(1'b0)
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .ce_i        (ram_ce),
+          .we_i        (ram_write),
+          .side_i      (ram_side),
+          .addr_i      (ram_addr),
+          .lane_en_i   (lane_en),
+          .wdata_i     (wdata),
+          .rdata_o     (rdata),
+          .side_rdata_o(side_rdata),
+          .pwr_off_i   (1'b0)
       );
 
       // Unpack, short targets zero-extended
@@ -128,9 +150,56 @@ module bkw_btb
         assign bank_entry[bank][ram*WaysPerRam+lane] = {
           rdata[lane][LaneW-1:TargetW], LongW'(rdata[lane][TargetW-1:0])
         };
+        assign side_entry[bank][ram*WaysPerRam+lane] = {
+          side_rdata[lane][LaneW-1:TargetW], LongW'(side_rdata[lane][TargetW-1:0])
+        };
       end
     end
   end
+
+  // VICTIM READ
+  logic vic_bank_q;
+  logic [BtbWayW-1:0] vic_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vic_bank_q <= 1'b0;
+      vic_way_q  <= '0;
+    end else if (vic_rd_i.valid) begin
+      vic_bank_q <= vic_bank;
+      vic_way_q  <= vic_rd_i.way;
+    end
+  end
+
+  assign vic_entry_o = side_entry[vic_bank_q][vic_way_q];
+
+  // PREFETCH BUFFER
+  logic pf_clear;
+  logic pf_hit;
+  bkw_slot_t [1:0] pf_slot;
+  logic pf_cut;
+  logic pf_busy;
+
+  assign pf_clear = hold_i || sweep_on || sweep_i.active[GRP_L2] || sweep_i.off[GRP_L2];
+
+  bkw_pf_buf #(
+      .Cfg(Cfg)
+  ) u_pf_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lookup_i   (read_en),
+      .window_i   (rd_i.pc[VaW-1:WinLsb]),
+      .start_off_i(rd_i.pc[WinLsb-1:HalfW]),
+      .priv_i     (rd_i.priv),
+      .asid_hash_i(rd_i.asid_hash),
+      .epoch_i    (epoch_i),
+      .rec_i      (rec_i),
+      .clear_i    (pf_clear),
+      .hit_o      (pf_hit),
+      .slot_o     (pf_slot),
+      .cut_o      (pf_cut),
+      .busy_o     (pf_busy)
+  );
 
   // REQUEST REGISTER
   logic       rd_seen_q;
@@ -165,7 +234,7 @@ module bkw_btb
     end
   end
 
-  assign busy_o = rd_i.valid || wr_i.valid || sweep_on || rd_seen_q;
+  assign busy_o = rd_i.valid || wr_i.valid || vic_rd_i.valid || sweep_on || rd_seen_q || pf_busy;
 
   // The register voids the response from the second sweep cycle on. In the first one the block
   // held in S1 read before the sweep, and it must see no valid way either.
@@ -293,38 +362,52 @@ module bkw_btb
     end
   end
 
-  // RESPONSE
+  // WAY SLOTS
+  bkw_slot_t [1:0] way_slot;
+
   always_comb begin
-    resp_o = '0;
-    resp_o.valid = resp_live;
-    resp_o.cut = cut;
-    resp_o.meta.way_valid = way_valid;
-    resp_o.meta.way_hit = way_hit;
-    resp_o.meta.way_off = way_off;
+    way_slot = '0;
     for (int w = 0; w < NumWays; w++) begin
       if (slot0_sel[w]) begin
-        resp_o.slot[0].valid   = 1'b1;
-        resp_o.slot[0].off     = way_off[w];
-        resp_o.slot[0].br_type = way_entry[w].br_type;
-        resp_o.slot[0].rvc     = way_entry[w].rvc;
-        resp_o.slot[0].way     = BtbWayW'(w);
-        resp_o.slot[0].target  = way_target[w];
+        way_slot[0].valid   = 1'b1;
+        way_slot[0].off     = way_off[w];
+        way_slot[0].br_type = way_entry[w].br_type;
+        way_slot[0].rvc     = way_entry[w].rvc;
+        way_slot[0].way     = BtbWayW'(w);
+        way_slot[0].target  = way_target[w];
       end
       if (slot1_sel[w]) begin
-        resp_o.slot[1].valid   = 1'b1;
-        resp_o.slot[1].off     = way_off[w];
-        resp_o.slot[1].br_type = way_entry[w].br_type;
-        resp_o.slot[1].rvc     = way_entry[w].rvc;
-        resp_o.slot[1].way     = BtbWayW'(w);
-        resp_o.slot[1].target  = way_target[w];
+        way_slot[1].valid   = 1'b1;
+        way_slot[1].off     = way_off[w];
+        way_slot[1].br_type = way_entry[w].br_type;
+        way_slot[1].rvc     = way_entry[w].rvc;
+        way_slot[1].way     = BtbWayW'(w);
+        way_slot[1].target  = way_target[w];
       end
     end
   end
 
-  // Parking and training fields are for the pipeline and the update engine
-  logic unused_sweep;
+  // RESPONSE
+  // The buffer slots are ready from the S1 register, so they cost only the final select.
+  logic use_pf;
 
-  assign unused_sweep = ^{sweep_i.off, sweep_i.drop};
+  assign use_pf = resp_live && pf_hit && (way_hit == '0);
+
+  always_comb begin
+    resp_o = '0;
+    resp_o.valid = resp_live;
+    resp_o.slot = use_pf ? pf_slot : way_slot;
+    resp_o.cut = use_pf ? pf_cut : cut;
+    resp_o.meta.way_valid = way_valid;
+    resp_o.meta.way_hit = way_hit;
+    resp_o.meta.way_off = way_off;
+    resp_o.meta.pf = use_pf;
+  end
+
+  // Parking, training and victim fields are for the pipeline and the update engine
+  logic unused_fields;
+
+  assign unused_fields = ^{sweep_i.off, sweep_i.drop, wr_i.replace};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -334,6 +417,20 @@ module bkw_btb
     assert (BankRows == (1 << SweepRowW))
     else $fatal(1, "BTB bank depth must match the sweep row range");
   end
+
+  a_vic_bank_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vic_rd_i.valid |-> !(rd_i.valid && (rd_bank == vic_bank)) &&
+                       !(wr_i.valid && (wr_bank == vic_bank)))
+  else $error("BTB victim read meets a read or write of its bank");
+
+  a_vic_groups_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_rd_i.valid |-> !group_closed(
+      sweep_i, GRP_BTB
+  ) && !group_closed(
+      sweep_i, GRP_L2
+  ))
+  else $error("BTB victim read while the BTB or L2 group is closed");
 
   a_bank_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -107,6 +107,8 @@ module bkw_tage
       logic [NumSlots-1:0] high_en;
       logic [NumSlots-1:0][LowW-1:0] low_wdata;
       logic [NumSlots-1:0][HighW-1:0] high_wdata;
+      logic [NumSlots-1:0][LowW-1:0] unused_side_low;
+      logic [NumSlots-1:0][HighW-1:0] unused_side_high;
 
       assign bank_read = read_en && (rd_bank == 1'(bank));
       assign bank_write = sweep_on || (write_en && (wr_bank == 1'(bank)));
@@ -143,7 +145,7 @@ module bkw_tage
           .lane_en_i   (low_en),
           .wdata_i     (low_wdata),
           .rdata_o     (bank_low[bank]),
-          .side_rdata_o(),
+          .side_rdata_o(unused_side_low),
           .pwr_off_i   (pwr_off_i)
       );
 
@@ -161,7 +163,7 @@ module bkw_tage
           .lane_en_i   (high_en),
           .wdata_i     (high_wdata),
           .rdata_o     (bank_high[bank]),
-          .side_rdata_o(),
+          .side_rdata_o(unused_side_high),
           .pwr_off_i   (pwr_off_i)
       );
     end
