@@ -44,8 +44,11 @@ module bkw_btb_train
   set_t                       set;
   logic         [BtbTagW-1:0] tag;
 
+  logic                       buffered;  // slots from the prefetch buffer, held in no way
+
   assign block = entry_i.block;
   assign outcome = entry_i.outcome;
+  assign buffered = entry_i.meta.btb.pf;
   assign set = btb_set(block.start_pc);
   assign tag = btb_tag(block.start_pc);
 
@@ -110,7 +113,7 @@ module bkw_btb_train
 
       // Predicted slots give the stored fields
       for (int s = 0; s < 2; s++) begin
-        if (block.slot[s].valid && (block.slot[s].way == way_t'(w))) begin
+        if (block.slot[s].valid && !buffered && (block.slot[s].way == way_t'(w))) begin
           way_known[w] = 1'b1;
           way_entry[w].tag = tag;
           way_entry[w].priv = block.priv;
@@ -173,7 +176,7 @@ module bkw_btb_train
       free[w] = allowed[w] && !way_valid[w];
     end
 
-    slot_held = !final_branch.extra && same_branch[final_branch.way];
+    slot_held = !final_branch.extra && !buffered && same_branch[final_branch.way];
     in_place = same_branch != '0;
     target_way = '0;
 
@@ -222,6 +225,7 @@ module bkw_btb_train
     wr_o.set = set;
     wr_o.way = target_way;
     wr_o.entry = new_entry;
+    wr_o.replace = branch_valid && !in_place && (free == '0);
   end
 
   // ASSERTIONS
@@ -234,6 +238,11 @@ module bkw_btb_train
   a_slot_final_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(final_branch.slot_hit))
   else $error("two slots at the end offset");
+
+  a_replace_valid_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_o.valid && wr_o.replace) |-> way_valid[wr_o.way])
+  else $error("replace marked on a free way");
 
   a_long_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
