@@ -153,6 +153,7 @@ module bkw_bpu
   ftq_idx_t                              alloc_idx;
   bkw_redirect_t                         be_redirect;
   bkw_hist_upd_t                         be_repair;
+  bkw_l2_trig_t                          l2_trig;
   logic                                  train_valid;
   logic                                  train_ready;
   bkw_ftq_entry_t                        train_entry;
@@ -394,6 +395,8 @@ module bkw_bpu
       .commit_i       (commit_i),
       .redirect_o     (be_redirect),
       .repair_o       (be_repair),
+      .trig_o         (l2_trig),
+      .epoch_i        ('0),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -405,6 +408,7 @@ module bkw_bpu
       .s1_fire_i      (s1_fire),
       .s1_blk_i       (s1_blk),
       .s1_slot_i      (btb_resp.slot),
+      .s1_pf_i        (1'b0),
       .commit_ptr_o   (commit_ptr),
       .train_ptr_o    (train_ptr),
       .alloc_ptr_o    (alloc_ptr)
@@ -476,6 +480,11 @@ module bkw_bpu
 
   assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
                         ind_wr, ras_train};
+
+  // The L2 BTB is not connected yet
+  logic unused_l2_nets;
+
+  assign unused_l2_nets = ^{l2_trig};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -109,9 +109,11 @@ module bkw_ftq_patch
         way_match[w][i] = set_match && (btb_i[i].way == way_t'(w));
       end
 
-      // A slot follows its way only while the way holds the same branch
+      // A slot follows its way only while the way holds the same branch. Buffer
+      // slots belong to no way.
       for (int unsigned s = 0; s < 2; s++) begin
-        slot_match[s][i] = set_match && block.slot[s].valid && (block.slot[s].way == btb_i[i].way) &&
+        slot_match[s][i] = set_match && !entry_i.meta.btb.pf && block.slot[s].valid &&
+            (block.slot[s].way == btb_i[i].way) &&
             written_hit[i] && (btb_i[i].entry.off == block.slot[s].off) &&
             (btb_i[i].entry.br_type == block.slot[s].br_type);
       end
