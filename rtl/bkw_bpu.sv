@@ -154,6 +154,9 @@ module bkw_bpu
   bkw_redirect_t                         be_redirect;
   bkw_hist_upd_t                         be_repair;
   bkw_l2_trig_t                          l2_trig;
+  bkw_vic_rd_t                           vic_rd;
+  bkw_l2_victim_t                        l2_vic;
+  logic                                  vic_lost;
   logic                                  train_valid;
   logic                                  train_ready;
   bkw_ftq_entry_t                        train_entry;
@@ -420,6 +423,10 @@ module bkw_bpu
   ) u_update (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .vic_rd_o     (vic_rd),
+      .vic_entry_i  ('0),
+      .l2_vic_o     (l2_vic),
+      .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
       .train_entry_i(train_entry),
       .train_ready_o(train_ready),
@@ -484,7 +491,7 @@ module bkw_bpu
   // The L2 BTB is not connected yet
   logic unused_l2_nets;
 
-  assign unused_l2_nets = ^{l2_trig};
+  assign unused_l2_nets = ^{l2_trig, vic_rd, l2_vic, vic_lost};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

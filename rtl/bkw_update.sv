@@ -12,6 +12,10 @@ module bkw_update
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    output bkw_vic_rd_t                         vic_rd_o,       // BTB way read on the side port
+    input  bkw_btb_entry_t                      vic_entry_i,    // way read in the last cycle
+    output bkw_l2_victim_t                      l2_vic_o,       // victim of the landing BTB write
+    output logic                                vic_lost_o,     // replace lands without its read
     input  logic                                train_valid_i,
     input  entry_t                              train_entry_i,
     output logic                                train_ready_o,
@@ -326,6 +330,7 @@ module bkw_update
   logic bim_forced;
   logic btb_issue;
   logic bim_issue;
+  logic btb_wait_victim;  // the oldest BTB write waits for its victim read
 
   assign s0_set = btb_set(s0_blk_i.pc);
   assign s0_row = bim_row(s0_blk_i.pc);
@@ -338,7 +343,7 @@ module bkw_update
   assign btb_forced = restart_q ? (btb_age == age_t'(ForceWait)) : (btb_age >= DueAge);
   assign bim_forced = restart_q ? (bim_age == age_t'(ForceWait)) : (bim_age >= DueAge);
 
-  assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
+  assign btb_issue = btb_found && !btb_swept && (btb_forced || (!btb_collide && !btb_wait_victim));
   assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
 
   always_comb begin
@@ -350,6 +355,76 @@ module bkw_update
 
   assign stall_early_o = (btb_issue && btb_forced && btb_collide) ||
                          (bim_issue && bim_forced && bim_collide);
+
+  // VICTIM READS
+  // A fill that replaces a valid way first reads the old entry on the side port, so that it
+  // can go to the L2 as the fill lands. Only the oldest BTB write may read, which keeps every
+  // other write off the set between the read and the fill. The read takes a cycle in which
+  // neither S0 nor a write uses the bank, and the fill follows at the next cycle that steering
+  // allows. A fill at its bound goes without the read and its victim is lost.
+  logic                        victim_open;  // BTB and L2 groups both open
+  logic           [Slots-1:0]  btb_read_q;   // victim read made for the slot's record
+  logic                        read_fresh_q; // the read data is on vic_entry_i
+  bkw_btb_entry_t              vic_entry_q;
+  bkw_btb_entry_t              vic_entry;
+  logic                        head_read;
+  logic                        vic_read;
+
+  assign victim_open = !btb_swept && !group_closed(sweep_i, GRP_L2);
+
+  always_comb begin
+    head_read = 1'b0;
+    for (int k = 0; k < Slots; k++) begin
+      if (btb_slot == slot_t'(k)) begin
+        head_read = btb_read_q[k];
+      end
+    end
+  end
+
+  assign btb_wait_victim = btb_found && btb_oldest.replace && victim_open && !head_read;
+  assign vic_read = btb_wait_victim && !btb_collide && !btb_forced;
+
+  always_comb begin
+    vic_rd_o = '0;
+    vic_rd_o.valid = vic_read;
+    vic_rd_o.set = btb_oldest.set;
+    vic_rd_o.way = btb_oldest.way;
+  end
+
+  // Victim data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_fresh_q <= 1'b0;
+      vic_entry_q  <= '0;
+    end else begin
+      read_fresh_q <= vic_read;
+      if (read_fresh_q) begin
+        vic_entry_q <= vic_entry_i;
+      end
+    end
+  end
+
+  assign vic_entry = read_fresh_q ? vic_entry_i : vic_entry_q;
+
+  // Offer to the L2
+  always_comb begin
+    l2_vic_o = '0;
+    l2_vic_o.valid = btb_issue && head_read && victim_open && (vic_entry.br_type != BR_NONE);
+    l2_vic_o.set = btb_oldest.set;
+    l2_vic_o.entry.tag = vic_entry.tag;
+    l2_vic_o.entry.priv = vic_entry.priv;
+    l2_vic_o.entry.asid_hash = vic_entry.asid_hash;
+    l2_vic_o.entry.off = vic_entry.off;
+    l2_vic_o.entry.br_type = vic_entry.br_type;
+    l2_vic_o.entry.rvc = vic_entry.rvc;
+    l2_vic_o.entry.long_form = btb_oldest.way[BtbWayW-1];
+    l2_vic_o.entry.target = vic_entry.target;
+    if (!btb_oldest.way[BtbWayW-1]) begin
+      l2_vic_o.entry.target = BtbLongW'(vic_entry.target[Cfg.btb_short_bits-1:0]);
+    end
+  end
+
+  assign vic_lost_o = btb_issue && btb_oldest.replace && victim_open && !head_read;
 
   // LATE BANK STEERING
   // The oldest pending write of each table is kept in registers, with its slot and whether it
@@ -439,9 +514,10 @@ module bkw_update
   // BUSY
   always_comb begin
     group_busy_o           = '0;
-    group_busy_o[GRP_BTB]  = btb_issue;
+    group_busy_o[GRP_BTB]  = btb_issue || vic_read;
     group_busy_o[GRP_BIM]  = bim_issue;
     group_busy_o[GRP_TAGE] = tage_issue != '0;
+    group_busy_o[GRP_L2]   = l2_vic_o.valid;
   end
 
   assign busy_o = group_busy_o != '0;
@@ -455,6 +531,7 @@ module bkw_update
   bim_wr_t  [  Slots-1:0]              bim_next;
   tage_wr_t [  Slots-1:0][NumTage-1:0] tage_next;
   logic     [  Slots-1:0]              btb_pending_next;
+  logic     [  Slots-1:0]              btb_read_next;
   logic     [  Slots-1:0]              bim_pending_next;
   logic     [NumTage-1:0][  Slots-1:0] tage_pending_next;
   age_t     [  Slots-1:0]              age_next;
@@ -464,6 +541,7 @@ module bkw_update
     bim_next = bim_q;
     tage_next = tage_q;
     btb_pending_next = btb_pending_q;
+    btb_read_next = btb_read_q;
     bim_pending_next = bim_pending_q;
     tage_pending_next = tage_pending_q;
 
@@ -474,8 +552,15 @@ module bkw_update
       end
     end
 
+    if (vic_read) begin
+      btb_read_next[btb_slot] = 1'b1;
+    end
     if (btb_issue) begin
       btb_pending_next[btb_slot] = 1'b0;
+      btb_read_next[btb_slot] = 1'b0;
+    end
+    if (!victim_open) begin
+      btb_read_next = '0;
     end
     if (bim_issue) begin
       bim_pending_next[bim_slot] = 1'b0;
@@ -513,6 +598,7 @@ module bkw_update
       btb_q <= '0;
       bim_q <= '0;
       btb_pending_q <= '0;
+      btb_read_q <= '0;
       bim_pending_q <= '0;
       tage_q <= '0;
       tage_pending_q <= '0;
@@ -533,6 +619,7 @@ module bkw_update
           bim_q[i] <= bim_next[i-1];
           tage_q[i] <= tage_next[i-1];
           btb_pending_q[i] <= btb_pending_next[i-1];
+          btb_read_q[i] <= btb_read_next[i-1];
           bim_pending_q[i] <= bim_pending_next[i-1];
           for (int t = 0; t < NumTage; t++) begin
             tage_pending_q[t][i] <= tage_pending_next[t][i-1];
@@ -544,6 +631,7 @@ module bkw_update
         bim_q[Slots-1:1] <= bim_next[Slots-1:1];
         tage_q[Slots-1:1] <= tage_next[Slots-1:1];
         btb_pending_q[Slots-1:1] <= btb_pending_next[Slots-1:1];
+        btb_read_q[Slots-1:1] <= btb_read_next[Slots-1:1];
         bim_pending_q[Slots-1:1] <= bim_pending_next[Slots-1:1];
         for (int t = 0; t < NumTage; t++) begin
           tage_pending_q[t][Slots-1:1] <= tage_pending_next[t][Slots-1:1];
@@ -557,6 +645,7 @@ module bkw_update
       bim_q[0] <= bim_rule_wr;
       bim_q[0].valid <= bim_keep;
       btb_pending_q[0] <= btb_keep;
+      btb_read_q[0] <= 1'b0;
       bim_pending_q[0] <= bim_keep;
       for (int t = 0; t < NumTage; t++) begin
         tage_q[0][t] <= tage_rule_wr[t];
@@ -692,6 +781,38 @@ module bkw_update
                        !(tage_pending_q[t][i] && !tage_q[i][t].valid));
     end
   end
+
+  // VICTIM CHECKS
+  // At most one record holds its victim, and it is the oldest BTB write, so every BTB write
+  // between a read and its fill is that fill
+  a_one_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(btb_read_q));
+
+  a_victim_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (btb_read_q & ~btb_pending_q) == '0);
+
+  a_victim_set_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_wr_o.valid && btb_read_q != '0 |-> head_read);
+
+  a_victim_bank_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vic_rd_o.valid |->
+                   !(s0_blk_i.valid && s0_btb_bank == vic_rd_o.set[0]) &&
+                   !(btb_wr_o.valid && btb_wr_o.set[0] == vic_rd_o.set[0]));
+
+  a_victim_replace :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vic_rd_o.valid |-> btb_oldest.replace && victim_open);
+
+  a_victim_with_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   l2_vic_o.valid || vic_lost_o |-> btb_wr_o.valid && btb_wr_o.replace);
+
+  // A fill waits for its read only below its bound
+  a_victim_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_found && btb_wait_victim && !btb_forced |-> !btb_issue);
 
   // Per-table order
   a_order_btb :
