@@ -153,6 +153,10 @@ module bkw_bpu
   ftq_idx_t                              alloc_idx;
   bkw_redirect_t                         be_redirect;
   bkw_hist_upd_t                         be_repair;
+  bkw_l2_trig_t                          l2_trig;
+  bkw_vic_rd_t                           vic_rd;
+  bkw_l2_victim_t                        l2_vic;
+  logic                                  vic_lost;
   logic                                  train_valid;
   logic                                  train_ready;
   bkw_ftq_entry_t                        train_entry;
@@ -399,6 +403,8 @@ module bkw_bpu
       .commit_i       (commit_i),
       .redirect_o     (be_redirect),
       .repair_o       (be_repair),
+      .trig_o         (l2_trig),
+      .epoch_i        ('0),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -410,6 +416,7 @@ module bkw_bpu
       .s1_fire_i      (s1_fire),
       .s1_blk_i       (s1_blk),
       .s1_slot_i      (btb_resp.slot),
+      .s1_pf_i        (1'b0),
       .commit_ptr_o   (commit_ptr),
       .train_ptr_o    (train_ptr),
       .alloc_ptr_o    (alloc_ptr)
@@ -421,6 +428,10 @@ module bkw_bpu
   ) u_update (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .vic_rd_o     (vic_rd),
+      .vic_entry_i  ('0),
+      .l2_vic_o     (l2_vic),
+      .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
       .train_entry_i(train_entry),
       .train_ready_o(train_ready),
@@ -481,6 +492,11 @@ module bkw_bpu
 
   assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
                         ind_wr, ras_train};
+
+  // The L2 BTB is not connected yet
+  logic unused_l2_nets;
+
+  assign unused_l2_nets = ^{l2_trig, vic_rd, l2_vic, vic_lost};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
