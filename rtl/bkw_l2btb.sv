@@ -296,6 +296,7 @@ module bkw_l2btb
     logic [NumWays-1:0]             asid_match;
     logic [NumWays-1:0][EntryW-1:0] wdata;
     logic [NumWays-1:0][EntryW-1:0] rdata;
+    logic [NumWays-1:0][EntryW-1:0] unused_side_rdata;
 
     assign vic_read  = rmw_read && (vic_bank == bank_t'(b));
     assign vic_write = rmw_write && (vic_bank == bank_t'(b));
@@ -328,15 +329,17 @@ module bkw_l2btb
         .Lanes(NumWays),
         .LaneW(EntryW)
     ) u_sram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .ce_i     (ram_ce[b]),
-        .we_i     (ram_write),
-        .addr_i   (ram_addr),
-        .lane_en_i(lane_en),
-        .wdata_i  (wdata),
-        .rdata_o  (rdata),
-        .pwr_off_i(pwr_off_i)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ce_i        (ram_ce[b]),
+        .we_i        (ram_write),
+        .side_i      (1'b0),
+        .addr_i      (ram_addr),
+        .lane_en_i   (lane_en),
+        .wdata_i     (wdata),
+        .rdata_o     (rdata),
+        .side_rdata_o(unused_side_rdata),
+        .pwr_off_i   (pwr_off_i)
     );
   end
 
