@@ -35,6 +35,7 @@ module bkw_bpu
   logic tage_clk;
   logic sc_clk;
   logic ind_clk;
+  logic l2_clk;
 
   bkw_reset_sync u_reset_sync (
       .clk_i    (clk_i),
@@ -79,6 +80,13 @@ module bkw_bpu
       .en_i     (clk_en[GRP_IND]),
       .test_en_i(test_en_i),
       .clk_o    (ind_clk)
+  );
+
+  bkw_clock_gate u_l2_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en[GRP_L2]),
+      .test_en_i(test_en_i),
+      .clk_o    (l2_clk)
   );
 
   // PREDICTION NETS
@@ -147,16 +155,28 @@ module bkw_bpu
   vaddr_t                                ras_s1_addr;
   bkw_ras_train_t                        ras_train;
 
+  // L2 AND PREFETCH NETS
+  epoch_t                                epoch;
+  logic                                  l2_hold;
+  logic                                  l2_pwr_off;
+  bkw_l2_trig_t                          l2_trig;
+  bkw_vic_rd_t                           vic_rd;
+  bkw_btb_entry_t                        vic_entry;
+  bkw_l2_victim_t                        l2_vic;
+  logic                                  vic_lost;
+  bkw_l2_wr_t                            l2_wr;
+  logic                                  l2_vic_drop;
+  bkw_l2_rd_t                            l2_rd;
+  logic            [                1:0] l2_filtered;
+  bkw_pf_rec_t     [     Cfg.l2_banks-1:0] pf_rec;
+  logic                                  l2_busy;
+
   // QUEUE AND TRAINING NETS
   bkw_ftq_wr_t                           ftq_wr;
   logic                                  alloc_ready;
   ftq_idx_t                              alloc_idx;
   bkw_redirect_t                         be_redirect;
   bkw_hist_upd_t                         be_repair;
-  bkw_l2_trig_t                          l2_trig;
-  bkw_vic_rd_t                           vic_rd;
-  bkw_l2_victim_t                        l2_vic;
-  logic                                  vic_lost;
   logic                                  train_valid;
   logic                                  train_ready;
   bkw_ftq_entry_t                        train_entry;
@@ -300,11 +320,11 @@ module bkw_bpu
       .resp_o     (btb_resp),
       .wr_i       (btb_wr),
       .sweep_i    (sweep),
-      .vic_rd_i   ('0),
-      .vic_entry_o(),
-      .rec_i      ('0),
-      .epoch_i    ('0),
-      .hold_i     (1'b0),
+      .vic_rd_i   (vic_rd),
+      .vic_entry_o(vic_entry),
+      .rec_i      (pf_rec),
+      .epoch_i    (epoch),
+      .hold_i     (l2_hold),
       .busy_o     (btb_busy)
   );
 
@@ -318,6 +338,26 @@ module bkw_bpu
       .wr_i   (bim_wr),
       .sweep_i(sweep),
       .busy_o (bim_busy)
+  );
+
+  // L2 BTB
+  bkw_l2btb #(
+      .Cfg(Cfg)
+  ) u_l2btb (
+      .clk_i     (l2_clk),
+      .rst_ni    (rst_n),
+      .trig_i    (l2_trig),
+      .victim_i  (l2_vic),
+      .epoch_i   (epoch),
+      .hold_i    (l2_hold),
+      .sweep_i   (sweep),
+      .pwr_off_i (l2_pwr_off),
+      .rec_o     (pf_rec),
+      .wr_o      (l2_wr),
+      .rd_o      (l2_rd),
+      .filtered_o(l2_filtered),
+      .vic_drop_o(l2_vic_drop),
+      .busy_o    (l2_busy)
   );
 
   // LATE TABLES
@@ -404,7 +444,7 @@ module bkw_bpu
       .redirect_o     (be_redirect),
       .repair_o       (be_repair),
       .trig_o         (l2_trig),
-      .epoch_i        ('0),
+      .epoch_i        (epoch),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -416,7 +456,7 @@ module bkw_bpu
       .s1_fire_i      (s1_fire),
       .s1_blk_i       (s1_blk),
       .s1_slot_i      (btb_resp.slot),
-      .s1_pf_i        (1'b0),
+      .s1_pf_i        (btb_resp.meta.pf),
       .commit_ptr_o   (commit_ptr),
       .train_ptr_o    (train_ptr),
       .alloc_ptr_o    (alloc_ptr)
@@ -429,7 +469,7 @@ module bkw_bpu
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .vic_rd_o     (vic_rd),
-      .vic_entry_i  ('0),
+      .vic_entry_i  (vic_entry),
       .l2_vic_o     (l2_vic),
       .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
@@ -462,6 +502,7 @@ module bkw_bpu
     group_busy[GRP_TAGE] = group_busy[GRP_TAGE] || tage_busy;
     group_busy[GRP_SC]   = group_busy[GRP_SC] || sc_busy || imli_busy;
     group_busy[GRP_IND]  = group_busy[GRP_IND] || ind_busy;
+    group_busy[GRP_L2]   = group_busy[GRP_L2] || l2_busy;
   end
 
   bkw_pm #(
@@ -483,20 +524,18 @@ module bkw_bpu
       .group_busy_i  (group_busy),
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
+      .l2_pwr_off_o  (l2_pwr_off),
+      .epoch_o       (epoch),
+      .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
 
-  // The return stack belongs to no clock group. The overrides, the summary busy flag and the
-  // rule-stage writes are left for the testbench to observe.
+  // The return stack belongs to no clock group. The overrides, the summary busy flag, the
+  // rule-stage writes and the L2 counters are left for the testbench to observe.
   logic unused_nets;
 
   assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
-                        ind_wr, ras_train};
-
-  // The L2 BTB is not connected yet
-  logic unused_l2_nets;
-
-  assign unused_l2_nets = ^{l2_trig, vic_rd, l2_vic, vic_lost};
+                        ind_wr, ras_train, vic_lost, l2_wr, l2_rd, l2_filtered, l2_vic_drop};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
