@@ -1,6 +1,7 @@
 -F ../../../rtl/macros/bkw_macros.f
 ../../../rtl/bkw_pkg.sv
 ../../../rtl/bkw_sram_1rw.sv
+../../../rtl/bkw_pf_buf.sv
 ../../../rtl/bkw_btb.sv
 ../../../rtl/bkw_btb_train.sv
 ../../../rtl/bkw_pred_form.sv

@@ -1,4 +1,5 @@
-// Main BTB lookup and BTB training rule against a table model and hand-computed cases.
+// Main BTB lookup, prefetch buffer, victim reads and BTB training rule against a table model and
+// hand-computed cases.
 module tb_btb;
   import bkw_pkg::*;
 
@@ -9,6 +10,9 @@ module tb_btb;
   localparam int NumWays = BKW_CFG.btb_ways;
   localparam int NumFwd = BKW_CFG.updq_entries;
   localparam int SweepRows = NumSets / 2;
+  localparam int NumRecords = BKW_CFG.pf_records;
+  localparam int NumLanes = BKW_CFG.l2_banks;
+  localparam int NumBranches = BKW_CFG.l2_ways;
 
   // DUT
   logic clk = 1'b0;
@@ -17,16 +21,26 @@ module tb_btb;
   bkw_btb_resp_t resp;
   bkw_btb_wr_t wr;
   bkw_sweep_t sweep;
+  bkw_vic_rd_t vic_rd;
+  bkw_btb_entry_t vic_entry;
+  bkw_pf_rec_t [NumLanes-1:0] rec;
+  epoch_t epoch;
+  logic hold;
   logic busy;
 
   bkw_btb dut (
-      .clk_i  (clk),
-      .rst_ni (rst_ni),
-      .rd_i   (rd),
-      .resp_o (resp),
-      .wr_i   (wr),
-      .sweep_i(sweep),
-      .busy_o (busy)
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .rd_i       (rd),
+      .resp_o     (resp),
+      .wr_i       (wr),
+      .sweep_i    (sweep),
+      .vic_rd_i   (vic_rd),
+      .vic_entry_o(vic_entry),
+      .rec_i      (rec),
+      .epoch_i    (epoch),
+      .hold_i     (hold),
+      .busy_o     (busy)
   );
 
   bkw_ftq_entry_t train_entry;
@@ -160,9 +174,92 @@ module tb_btb;
 
   btb_model model = new();
 
+  // PREFETCH BUFFER MODEL
+  class pf_model;
+    bkw_pf_rec_t recs[NumRecords];
+    int next;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (recs[r]) recs[r] = '0;
+      next = 0;
+    endfunction
+
+    function bit empty();
+      if (next != 0) return 0;
+      foreach (recs[r]) if (recs[r].valid) return 0;
+      return 1;
+    endfunction
+
+    static function bit same_place(bkw_pf_rec_t a, bkw_pf_rec_t b);
+      return a.window == b.window && a.priv == b.priv && a.asid_hash == b.asid_hash;
+    endfunction
+
+    // Lanes in order, each first dropping its old copy
+    function void install(bkw_pf_rec_t [NumLanes-1:0] lanes);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (!lanes[lane].valid) continue;
+        foreach (recs[r]) if (recs[r].valid && same_place(recs[r], lanes[lane])) recs[r].valid = 0;
+        recs[next] = lanes[lane];
+        next = (next + 1) % NumRecords;
+      end
+    endfunction
+
+    function int find(vaddr_t pc, priv_t priv, asid_hash_t ah, epoch_t ep);
+      foreach (recs[r]) begin
+        if (recs[r].valid && recs[r].window == pc[38:5] && recs[r].priv == priv &&
+            recs[r].asid_hash == ah && recs[r].epoch == ep)
+          return r;
+      end
+      return -1;
+    endfunction
+
+    // Slots of a hit record from the start offset on, every target a 20-bit field
+    function void slots(int r, vaddr_t pc, output bkw_slot_t [1:0] slot, output logic cut);
+      int order[$];
+      int start = int'(pc[4:1]);
+      slot = '0;
+      for (int o = start; o < 16; o++) begin
+        int pick = -1;
+        for (int b = 0; b < NumBranches; b++) begin
+          if (recs[r].branch[b].valid && int'(recs[r].branch[b].off) == o) pick = b;
+        end
+        if (pick >= 0) order.push_back(pick);
+      end
+      for (int k = 0; k < 2 && k < order.size(); k++) begin
+        bkw_pf_branch_t br = recs[r].branch[order[k]];
+        slot[k].valid = 1'b1;
+        slot[k].off = br.off;
+        slot[k].br_type = br.br_type;
+        slot[k].rvc = br.rvc;
+        slot[k].way = '0;
+        slot[k].target = btb_model::rebuild({pc[38:5], br.off, 1'b0}, br.target, 20);
+      end
+      cut = order.size() > 2;
+    endfunction
+  endclass
+
+  pf_model pf = new();
+
+  // The main BTB's response, with the buffer slots when no way hits
+  function automatic bkw_btb_resp_t expect_resp(vaddr_t pc, priv_t priv, asid_hash_t ah,
+                                                epoch_t ep);
+    bkw_btb_resp_t r = model.lookup(pc, priv, ah);
+    int hit = pf.find(pc, priv, ah, ep);
+    if (r.meta.way_hit == '0 && hit >= 0) begin
+      pf.slots(hit, pc, r.slot, r.cut);
+      r.meta.pf = 1'b1;
+    end
+    return r;
+  endfunction
+
   function automatic void compare_resp(bkw_btb_resp_t exp, string what);
     bit ok = resp.valid == exp.valid && resp.cut == exp.cut &&
-             resp.meta.way_valid == exp.meta.way_valid && resp.meta.way_hit == exp.meta.way_hit;
+             resp.meta.way_valid == exp.meta.way_valid && resp.meta.way_hit == exp.meta.way_hit &&
+             resp.meta.pf == exp.meta.pf;
     for (int w = 0; w < NumWays; w++) begin
       if (exp.meta.way_valid[w] && resp.meta.way_off[w] != exp.meta.way_off[w]) ok = 0;
     end
@@ -276,29 +373,54 @@ module tb_btb;
   bkw_rd_req_t next_rd = '0;
   bkw_btb_wr_t next_wr = '0;
   bkw_sweep_t next_sweep = '0;
+  bkw_vic_rd_t next_vic = '0;
+  bkw_pf_rec_t [NumLanes-1:0] next_rec = '0;
+  epoch_t next_epoch = '0;
+  logic next_hold = 1'b0;
+  int vic_checks = 0;
+  int pf_slots_used = 0;
   bit busy_prev_read = 0;
   bit asid_second = 0;  // second cycle of a row of the ASID sweep
   vaddr_t held_pc = '0;
 
   task automatic step();
     bkw_btb_resp_t exp;
+    bkw_btb_entry_t exp_vic;
     bit sweeping;
+    bit pf_clear;
+    bit pf_install;
     @(negedge clk);
     rd = next_rd;
     wr = next_wr;
     sweep = next_sweep;
+    vic_rd = next_vic;
+    rec = next_rec;
+    epoch = next_epoch;
+    hold = next_hold;
     sweeping = sweep.active[GRP_BTB];
+    pf_clear = hold || sweeping || sweep.active[GRP_L2] || sweep.off[GRP_L2];
+    pf_install = 0;
+    foreach (rec[lane]) if (rec[lane].valid) pf_install = 1;
+    if (vic_rd.valid) exp_vic = model.mem[vic_rd.set][vic_rd.way];
     #1;
-    check(busy == (rd.valid || wr.valid || sweeping || busy_prev_read), "busy_o");
+    check(busy == (rd.valid || wr.valid || vic_rd.valid || sweeping || busy_prev_read ||
+                   pf_install || (pf_clear && !pf.empty())), "busy_o");
     // a block held in S1 sees no valid way from the first sweep cycle on
     if (sweeping) begin
       check(!resp.valid && resp.meta.way_valid == '0 && !resp.slot[0].valid,
             "no valid way while the BTB group is swept");
     end
-    if (rd.valid && !sweeping) exp = model.lookup(rd.pc, rd.priv, rd.asid_hash);
+    if (rd.valid && !sweeping) exp = expect_resp(rd.pc, rd.priv, rd.asid_hash, epoch);
     @(posedge clk);
     #1;
     busy_prev_read = rd.valid;
+    if (pf_clear) pf.clear();
+    else pf.install(rec);
+    if (vic_rd.valid) begin
+      check(vic_entry == exp_vic, $sformatf("victim read of set %0d way %0d", vic_rd.set,
+                                            vic_rd.way));
+      vic_checks++;
+    end
     if (sweeping && sweep.asid_only) begin
       if (asid_second) model.sweep_asid(int'(sweep.row), sweep.asid_hash);
     end else if (sweeping) begin
@@ -311,6 +433,7 @@ module tb_btb;
       held_exp = (rd.valid && !sweeping) ? exp : '0;
     end
     compare_resp(held_exp, "BTB response");
+    if (resp.meta.pf && resp.slot[0].valid) pf_slots_used++;
     if (rd.valid && !sweeping) held_pc = rd.pc;
     form_pc   = held_pc;
     form_slot = resp.slot;
@@ -321,6 +444,9 @@ module tb_btb;
     next_rd = '0;
     next_wr = '0;
     next_sweep = '0;
+    next_vic = '0;
+    next_rec = '0;
+    next_hold = 1'b0;
   endtask
 
   task automatic full_sweep();
@@ -670,6 +796,7 @@ module tb_btb;
     rst_ni = 1'b1;
     held_exp = '0;
     busy_prev_read = 0;
+    pf.clear();
 
     // first cycle after reset: a read meets the first sweep row and is dropped
     next_rd = '{valid: 1'b1, pc: WinB, priv: 2'd2, asid_hash: 4'hA};
@@ -779,6 +906,349 @@ module tb_btb;
     end
     check(two_slots > 100 && cuts > 20, $sformatf(
           "random lookups reached two slots (%0d) and cuts (%0d)", two_slots, cuts));
+  endtask
+
+  // PREFETCH BUFFER CASES
+  localparam vaddr_t WinP = 39'h2A_1357_9BC0;
+  localparam vaddr_t WinQ = 39'h05_0000_0400;
+
+  function automatic bkw_pf_rec_t pf_rec(vaddr_t pc, priv_t priv, asid_hash_t ah, epoch_t ep);
+    bkw_pf_rec_t r = '0;
+    r.valid = 1'b1;
+    r.window = pc[38:5];
+    r.priv = priv;
+    r.asid_hash = ah;
+    r.epoch = ep;
+    return r;
+  endfunction
+
+  function automatic bkw_pf_branch_t pf_br(int off, br_type_e kind, logic rvc, vaddr_t target);
+    return '{valid: 1'b1, off: 4'(off), br_type: kind, rvc: rvc, target: target[20:1]};
+  endfunction
+
+  // Record at WinP: duplicate offset 3 in ways 0 and 2, a far jump at 9, a return at 12
+  function automatic bkw_pf_rec_t rec_p(epoch_t ep);
+    bkw_pf_rec_t r = pf_rec(WinP, 2'd1, 4'h6, ep);
+    r.branch[0] = pf_br(3, BR_COND, 1'b0, WinP + 39'h100);
+    r.branch[1] = pf_br(9, BR_JUMP, 1'b1, slot_pc(WinP, 4'd9) + 39'h7_FFF0);
+    r.branch[2] = pf_br(3, BR_CALL, 1'b0, slot_pc(WinP, 4'd3) - 39'h8_0000);
+    r.branch[3] = pf_br(12, BR_RET, 1'b1, WinP + 39'h20);
+    return r;
+  endfunction
+
+  task automatic install(bkw_pf_rec_t r);
+    next_rec[0] = r;
+    step();
+  endtask
+
+  task automatic get_p(int start);
+    get(WinP | 39'(start << 1), 2'd1, 4'h6);
+  endtask
+
+  // Record k of a run of distinct windows
+  function automatic bkw_pf_rec_t rec_q(int k);
+    bkw_pf_rec_t r = pf_rec(WinQ + 39'(k * 32), 2'd1, 4'h6, next_epoch);
+    r.branch[1] = pf_br(k % 16, BR_JUMP, 1'b0, WinQ + 39'h1000);
+    return r;
+  endfunction
+
+  task automatic get_q(int k);
+    get(WinQ + 39'(k * 32), 2'd1, 4'h6);
+  endtask
+
+  task automatic directed_buffer();
+    bkw_pf_rec_t r;
+    full_sweep();
+    next_epoch = 2'd2;
+
+    // an install is seen from the next cycle on
+    next_rec[0] = rec_p(2'd2);
+    next_rd = '{valid: 1'b1, pc: WinP, priv: 2'd1, asid_hash: 4'h6};
+    step();
+    check(resp.valid && !resp.meta.pf && !resp.slot[0].valid, "lookup in the install cycle misses");
+    get_p(0);
+    check(
+        resp.meta.pf && resp.slot[0].off == 4'd3 && resp.slot[0].br_type == BR_CALL &&
+          resp.slot[0].way == 2'd0 && resp.slot[0].target == slot_pc(WinP, 4'd3) - 39'h8_0000 &&
+          resp.slot[1].off == 4'd9 &&
+          resp.slot[1].target == slot_pc(WinP, 4'd9) + 39'h7_FFF0 && resp.cut,
+        "buffer slots take the higher way at offset 3, then 9, cut by 12");
+
+    // slot formation from every start offset
+    for (int start = 0; start < 16; start++) get_p(start);
+    get_p(10);
+    check(resp.meta.pf && resp.slot[0].off == 4'd12 && !resp.slot[1].valid && !resp.cut,
+          "start 10 leaves the return alone");
+    get_p(13);
+    check(resp.meta.pf && !resp.slot[0].valid && !resp.cut,
+          "a hit record without a branch from 13 gives no slot");
+
+    // context and epoch
+    get(WinP, 2'd3, 4'h6);
+    check(!resp.meta.pf, "buffer privilege mismatch");
+    get(WinP, 2'd1, 4'h7);
+    check(!resp.meta.pf, "buffer ASID hash mismatch");
+    get(WinP ^ 39'h1_0000_0000, 2'd1, 4'h6);
+    check(!resp.meta.pf, "buffer window mismatch in the same BTB set");
+    next_epoch = 2'd3;
+    get_p(0);
+    check(!resp.meta.pf, "record of an old epoch misses");
+    install(rec_p(2'd3));
+    get_p(0);
+    check(resp.meta.pf, "reinstalled record of the current epoch hits");
+    next_epoch = 2'd2;
+    get_p(0);
+    check(!resp.meta.pf, "no record of the old epoch is left after a reinstall");
+    next_epoch = 2'd3;
+
+    // select against the main BTB's ways
+    put(WinP ^ 39'h1_0000_0000, 1, 5, BR_JUMP, 1'b0, WinP + 39'h40, 2'd1, 4'h6);
+    get_p(0);
+    check(
+        resp.meta.pf && resp.meta.way_valid == 4'b0010 && resp.meta.way_hit == 4'b0000 &&
+          resp.meta.way_off[1] == 4'd5 && resp.slot[0].off == 4'd3,
+        "a way of another tag leaves the buffer slots, with the ways' metadata");
+    put(WinP, 2, 1, BR_COND, 1'b0, WinP + 39'h40, 2'd1, 4'h6);
+    get_p(4);
+    check(!resp.meta.pf && resp.meta.way_hit == 4'b0100 && !resp.slot[0].valid,
+          "a way hit before the start offset keeps the buffer out");
+    get_p(0);
+    check(!resp.meta.pf && resp.slot[0].off == 4'd1 && resp.slot[0].way == 2'd2 &&
+          !resp.slot[1].valid, "a way hit gives the main BTB's slots");
+    put(WinP, 2, 1, BR_NONE, 1'b0, WinP, 2'd1, 4'h6);
+    get_p(0);
+    check(resp.meta.pf, "the buffer serves again once the way is invalid");
+
+    // FIFO replacement: rec_p sits at position 1, 31 more keep it, the 32nd evicts it
+    for (int k = 0; k < 31; k++) install(rec_q(k));
+    get_p(0);
+    check(resp.meta.pf, "31 later records keep the record");
+    get_q(0);
+    check(resp.meta.pf && resp.slot[0].off == 4'd0, "a later record hits");
+    install(rec_q(31));
+    get_p(0);
+    check(!resp.meta.pf, "the oldest record is replaced");
+    get_q(31);
+    check(resp.meta.pf, "the newest record hits");
+
+    // duplicate install drops the old copy and takes a new FIFO position
+    r = rec_q(5);
+    r.branch[1] = pf_br(7, BR_CALL, 1'b1, WinQ + 39'h2000);
+    install(r);
+    get_q(5);
+    check(resp.meta.pf && resp.slot[0].off == 4'd7 && resp.slot[0].br_type == BR_CALL,
+          "a second install of a window replaces its record");
+    for (int k = 32; k < 63; k++) install(rec_q(k));
+    get_q(5);
+    check(resp.meta.pf && resp.slot[0].off == 4'd7, "the reinstalled record moved to the back");
+    install(rec_q(63));
+    get_q(5);
+    check(!resp.meta.pf, "the reinstalled record leaves in its new turn");
+
+    // four lanes in one cycle take positions in lane order, an idle lane takes none
+    for (int lane = 0; lane < NumLanes; lane++) next_rec[lane] = rec_q(100 + lane);
+    next_rec[2].valid = 1'b0;
+    step();
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      get_q(100 + lane);
+      check(resp.meta.pf == (lane != 2), $sformatf("lane %0d install", lane));
+    end
+    for (int k = 0; k < 30; k++) install(rec_q(200 + k));
+    get_q(100);
+    check(!resp.meta.pf, "lane 0 leaves first");
+    get_q(101);
+    check(resp.meta.pf, "lane 1 stays");
+    install(rec_q(230));
+    get_q(101);
+    check(!resp.meta.pf, "lane 1 leaves next");
+    get_q(103);
+    check(resp.meta.pf, "lane 3 stays");
+  endtask
+
+  // One clear cause for a cycle; cause 4 is an install in a cycle of hold_i
+  task automatic clear_by(int cause);
+    install(rec_p(next_epoch));
+    get_p(0);
+    check(resp.meta.pf, $sformatf("record hits before clear cause %0d", cause));
+    case (cause)
+      0: next_hold = 1'b1;
+      1: begin
+        next_sweep.active[GRP_BTB] = 1'b1;
+        next_sweep.row = 9'd7;
+      end
+      2: begin
+        next_sweep.active[GRP_L2] = 1'b1;
+        next_sweep.row = 9'd7;
+      end
+      3: next_sweep.off[GRP_L2] = 1'b1;
+      default: begin
+        next_hold = 1'b1;
+        next_rec[1] = rec_q(300);
+      end
+    endcase
+    step();
+    if (cause == 1) begin
+      check(!resp.valid && !resp.meta.pf && !resp.slot[0].valid,
+            "a held block loses its buffer slots in the first BTB sweep cycle");
+    end else begin
+      check(resp.meta.pf && resp.slot[0].valid, $sformatf(
+            "a held block keeps its buffer slots over clear cause %0d", cause));
+    end
+    get_p(0);
+    check(!resp.meta.pf, $sformatf("clear cause %0d empties the buffer", cause));
+    get_q(300);
+    check(!resp.meta.pf, $sformatf("clear cause %0d keeps no install", cause));
+  endtask
+
+  task automatic directed_clear();
+    for (int cause = 0; cause < 5; cause++) clear_by(cause);
+    // the pointer restarts at 0: 32 installs after a clear keep the first
+    install(rec_q(400));
+    next_hold = 1'b1;
+    step();
+    for (int k = 0; k < NumRecords; k++) install(rec_q(500 + k));
+    get_q(500);
+    check(resp.meta.pf, "the first install after a clear takes position 0");
+    install(rec_q(532));
+    get_q(500);
+    check(!resp.meta.pf, "the 33rd install after a clear replaces position 0");
+  endtask
+
+  // VICTIM READS
+  // The S1 block read from bank b stays in place while the victim reads take b's ways
+  task automatic vic(int set, int way);
+    next_vic = '{valid: 1'b1, set: 10'(set), way: 2'(way)};
+  endtask
+
+  task automatic directed_victim();
+    int set = btb_model::set_of(WinB);
+    int other = set ^ 1;
+    int checks_before = vic_checks;
+    put_way(0, 2, BR_COND, 1'b0, WinB + 39'h40);
+    put_way(1, 6, BR_JUMP, 1'b1, WinB - 39'h80);
+    put_way(2, 9, BR_CALL, 1'b0, WinB + 39'h6_0000);
+    put_way(3, 12, BR_IND, 1'b0, WinB - 39'h7_0000);
+    put(WinB ^ 39'h20, 3, 4, BR_RET, 1'b1, WinB, 2'd0, 4'h1);
+    get_at(0);
+    check(resp.slot[0].off == 4'd2 && resp.slot[1].off == 4'd6 && resp.cut, "victim case setup");
+
+    // every way of the held block's set while S1 holds, then the other bank
+    for (int w = 0; w < NumWays; w++) begin
+      vic(set, w);
+      step();
+      check(resp.slot[0].off == 4'd2 && resp.slot[0].target == WinB + 39'h40,
+            $sformatf("S1 data stays over a victim read of way %0d", w));
+    end
+    vic(other, 3);
+    step();
+    check(vic_entry.br_type == BR_RET && vic_entry.off == 4'd4, "victim read of the other bank");
+
+    // the cycle right after the S1 read, and with a read and write of the other bank
+    get_at(0);
+    vic(set, 1);
+    step();
+    check(vic_entry.target == (20'((WinB - 39'h80) >> 1) & 20'hFFF),
+          "short way victim keeps its stored field, zero-extended");
+    vic(set, 2);
+    next_wr.valid = 1'b1;
+    next_wr.set = 10'(other);
+    next_wr.way = 2'd1;
+    step();
+    check(vic_entry.target == 20'((WinB + 39'h6_0000) >> 1), "long way victim beside a write");
+    vic(set, 3);
+    next_rd = '{valid: 1'b1, pc: WinB ^ 39'h20, priv: 2'd0, asid_hash: 4'h1};
+    step();
+    check(resp.slot[0].br_type == BR_RET && vic_entry.br_type == BR_IND,
+          "a read of the other bank beside a victim read");
+    vic(set, 0);
+    step();
+    check(resp.slot[0].br_type == BR_RET, "S1 data of the other bank stays");
+    check(vic_checks == checks_before + 9, "every victim read was checked");
+  endtask
+
+  // RANDOM BUFFER TRAFFIC
+  // Half the windows are never written to the main BTB, so their blocks take buffer slots.
+  task automatic random_buffer_traffic();
+    vaddr_t wins[8];
+    int hold_left = 0;
+    int sweep_left = 0;
+    int sweep_row = 0;
+    int installs = 0;
+    int used_before = pf_slots_used;
+    int vic_before = vic_checks;
+    foreach (wins[i]) wins[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
+    wins[5] = wins[4] ^ 39'h08_0000_0000;  // same set as a written window
+    for (int n = 0; n < RandomCycles; n++) begin
+      priv_t priv = ($urandom_range(0, 9) == 0) ? 2'd0 : 2'd1;
+      asid_hash_t ah = ($urandom_range(0, 9) == 0) ? 4'h2 : 4'h5;
+      if ($urandom_range(0, 299) == 0) next_epoch = next_epoch + 1'b1;
+      if (hold_left == 0 && $urandom_range(0, 399) == 0) hold_left = $urandom_range(1, 4);
+      if (hold_left > 0) begin
+        next_hold = 1'b1;
+        hold_left--;
+      end
+      if (sweep_left == 0 && $urandom_range(0, 999) == 0) begin
+        sweep_left = $urandom_range(2, 8);
+        sweep_row  = $urandom_range(0, SweepRows - 1);
+      end
+      if (sweep_left > 0) begin
+        next_sweep.active[GRP_BTB] = $urandom_range(0, 1);
+        next_sweep.active[GRP_L2] = !next_sweep.active[GRP_BTB] && $urandom_range(0, 1);
+        next_sweep.off[GRP_L2] = !next_sweep.active[GRP_BTB] && !next_sweep.active[GRP_L2];
+        next_sweep.row = 9'((sweep_row + sweep_left) % SweepRows);
+        sweep_left--;
+      end
+      if ($urandom_range(0, 3) != 0) begin
+        next_rd = '{valid: 1'b1, pc: wins[$urandom_range(0, 7)] | 39'($urandom_range(0, 15) << 1),
+                    priv: priv, asid_hash: ah};
+      end
+      if ($urandom_range(0, 2) == 0) begin
+        vaddr_t wpc = wins[$urandom_range(0, 3) * 2];
+        next_wr.valid = 1'b1;
+        next_wr.set = 10'(btb_model::set_of(wpc));
+        next_wr.way = 2'($urandom());
+        next_wr.entry.tag = btb_model::tag_of(wpc);
+        next_wr.entry.priv = 2'd1;
+        next_wr.entry.asid_hash = 4'h5;
+        next_wr.entry.off = 4'($urandom());
+        next_wr.entry.br_type = br_type_e'($urandom_range(0, 6));
+        next_wr.entry.rvc = 1'($urandom());
+        next_wr.entry.target = 20'($urandom());
+        if (next_wr.way < 2) next_wr.entry.target[19:12] = '0;
+        if (next_rd.valid && next_wr.set[0] == btb_model::set_of(next_rd.pc) % 2) begin
+          next_wr.valid = 1'b0;
+        end
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        int first = $urandom_range(0, 7);
+        priv_t rec_priv = ($urandom_range(0, 4) == 0) ? 2'd0 : 2'd1;
+        epoch_t rec_epoch = ($urandom_range(0, 9) == 0) ? next_epoch - 1'b1 : next_epoch;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if ($urandom_range(0, 2) == 0) continue;
+          next_rec[lane] = pf_rec(wins[(first+lane)%8], rec_priv, 4'h5, rec_epoch);
+          for (int b = 0; b < NumBranches; b++) begin
+            if ($urandom_range(0, 3) == 0) continue;
+            next_rec[lane].branch[b] = pf_br($urandom_range(0, 15),
+                                              br_type_e'($urandom_range(1, 6)), 1'($urandom()),
+                                              {$urandom(), $urandom()});
+          end
+          installs++;
+        end
+      end
+      if ($urandom_range(0, 3) == 0 && !next_sweep.active[GRP_BTB] && !next_sweep.active[GRP_L2] &&
+          !next_sweep.off[GRP_L2]) begin
+        vic($urandom_range(0, 1) ? btb_model::set_of(wins[$urandom_range(0, 7)]) :
+                                   $urandom_range(0, NumSets - 1), $urandom_range(0, 3));
+        if ((next_rd.valid && next_vic.set[0] == btb_model::set_of(next_rd.pc) % 2) ||
+            (next_wr.valid && next_vic.set[0] == next_wr.set[0])) begin
+          next_vic = '0;
+        end
+      end
+      step();
+    end
+    check(installs > 1000 && pf_slots_used - used_before > 1000 && vic_checks - vic_before > 1000,
+          $sformatf("random buffer traffic reached installs (%0d), buffer slots (%0d), victims (%0d)",
+                    installs, pf_slots_used - used_before, vic_checks - vic_before));
   endtask
 
   // TRAINING CASES
@@ -1205,7 +1675,7 @@ module tb_btb;
     if (way < 2) entry.target[19:12] = '0;
     if (in_place && known[way] && stored[way] == entry) return res;
     res.valid = 1;
-    res.wr = '{valid: 1'b1, set: 10'(set), way: 2'(way), entry: entry};
+    res.wr = '{valid: 1'b1, set: 10'(set), way: 2'(way), entry: entry, replace: res.from_victim};
     return res;
   endfunction
 
@@ -1315,8 +1785,14 @@ module tb_btb;
       train_entry = e;
       #1;
       exp   = train_model(e, train_fwd);
-      match = train_wr.valid == exp.valid && (!exp.valid || train_wr == exp.wr);
+      match = train_wr.valid == exp.valid && (!exp.valid ||
+          (train_wr.set == exp.wr.set && train_wr.way == exp.wr.way &&
+           train_wr.entry == exp.wr.entry));
       check(match, "random BTB training");
+      if (exp.valid) begin
+        check(train_wr.replace == exp.wr.replace,
+              "random BTB training marks exactly the fills over a valid way with replace");
+      end
       if (!match && failed <= MaxReports) begin
         $display("  got %p", train_wr);
         $display("  exp %p", exp.wr);
@@ -1339,6 +1815,10 @@ module tb_btb;
     rd = '0;
     wr = '0;
     sweep = '0;
+    vic_rd = '0;
+    rec = '0;
+    epoch = '0;
+    hold = 1'b0;
     train_entry = '0;
     train_fwd = '0;
     repeat (3) @(negedge clk);
@@ -1351,6 +1831,10 @@ module tb_btb;
     directed_asid_sweep();
     reset_mid_traffic();
     random_traffic();
+    directed_buffer();
+    directed_clear();
+    directed_victim();
+    random_buffer_traffic();
     check(formed_cuts > 20 && formed_clears > 20 && formed_wraps > 0, $sformatf(
           "block formation reached cut blocks (%0d), clears (%0d), cuts into the next window (%0d)",
           formed_cuts,
