@@ -1,4 +1,4 @@
-// Main BTB with slot selection and target rebuild for the S1 stage.
+// Main BTB with slot selection and target rebuild for S1, victim reads and the prefetch buffer.
 module bkw_btb
   import bkw_pkg::*;
 #(
@@ -85,7 +85,7 @@ module bkw_btb
       logic ram_write;
       logic ram_side;  // victim read of a way in this RAM
       logic ram_ce;
-      logic rd_addr;
+      logic addr_from_rd;
       row_t other_addr;
       row_t ram_addr;
       logic [WaysPerRam-1:0] lane_en;
@@ -108,10 +108,10 @@ module bkw_btb
           (vic_rd_i.way[BtbWayW-1] == 1'(ram));
       assign ram_ce = bank_read || ram_write || ram_side || (sweep_asid && !sweep_second_q);
 
-      // The S0 row passes a single mux level, the other sources are all from registers
-      assign rd_addr = !sweep_on && !bank_write && !ram_side;
+      // Only one mux level is left on the S0 row, because the other sources come from registers
+      assign addr_from_rd = !sweep_on && !bank_write && !ram_side;
       assign other_addr = sweep_on ? sweep_row : (bank_write ? wr_row : vic_row);
-      assign ram_addr = rd_addr ? rd_row : other_addr;
+      assign ram_addr = addr_from_rd ? rd_row : other_addr;
 
       always_comb begin
         lane_en = '0;
@@ -388,7 +388,7 @@ module bkw_btb
   end
 
   // RESPONSE
-  // The buffer slots are ready from the S1 register, so they cost only the final select.
+  // Buffer slots come formed from their register and pass only the final select
   logic use_pf;
 
   assign use_pf = resp_live && pf_hit && (way_hit == '0);
@@ -424,12 +424,12 @@ module bkw_btb
                        !(wr_i.valid && (wr_bank == vic_bank)))
   else $error("BTB victim read meets a read or write of its bank");
 
+  logic vic_closed;
+
+  assign vic_closed = group_closed(sweep_i, GRP_BTB) || group_closed(sweep_i, GRP_L2);
+
   a_vic_groups_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_rd_i.valid |-> !group_closed(
-      sweep_i, GRP_BTB
-  ) && !group_closed(
-      sweep_i, GRP_L2
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_rd_i.valid |-> !vic_closed)
   else $error("BTB victim read while the BTB or L2 group is closed");
 
   a_bank_split :
