@@ -411,7 +411,6 @@ module bkw_bpu
       .s1_fire_i      (s1_fire),
       .s1_blk_i       (s1_blk),
       .s1_slot_i      (btb_resp.slot),
-      .s1_pf_i        (1'b0),
       .commit_ptr_o   (commit_ptr),
       .train_ptr_o    (train_ptr),
       .alloc_ptr_o    (alloc_ptr)

@@ -34,7 +34,6 @@ module bkw_ftq
     input logic s1_fire_i,  // the S1 block enters S2
     input bkw_rd_req_t s1_blk_i,
     input bkw_slot_t [1:0] s1_slot_i,
-    input logic s1_pf_i,  // the S1 slots came from the prefetch buffer
     output ftq_ptr_t commit_ptr_o,
     output ftq_ptr_t train_ptr_o,
     output ftq_ptr_t alloc_ptr_o
@@ -548,7 +547,6 @@ module bkw_ftq
       .s1_fire_i    (s1_fire_i),
       .s1_blk_i     (s1_blk_i),
       .s1_slot_i    (s1_slot_i),
-      .s1_pf_i      (s1_pf_i),
       .write_i      (alloc_ready_o),
       .write_entry_i(wr_i.entry),
       .btb_o        (snoop_btb),

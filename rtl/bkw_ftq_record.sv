@@ -11,7 +11,6 @@ module bkw_ftq_record
     input  bkw_bim_wr_t                          bim_i,
     input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_i,
     input  bkw_block_t                           block_i,
-    input  logic                                 pf_i,           // slots from the prefetch buffer
     input  bkw_tage_meta_t                       tage_meta_i,
     // verilator lint_on UNUSEDSIGNAL
     input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_record_i,   // newest write per way
@@ -49,12 +48,12 @@ module bkw_ftq_record
 
   // A slot follows only a write that still holds its branch. Applied before
   // the way writes, it only shows when the newest write of the way does not
-  // hold the branch. A buffer slot is held in no way, and its way field is
-  // zero, so no write may match it.
+  // hold the branch. Slots of a block from the prefetch buffer may collect
+  // writes here too, and the entry patch drops them.
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
       slot_record_o[s] = slot_record_i[s];
-      if (set_match && written_hit && !pf_i && block_i.slot[s].valid &&
+      if (set_match && written_hit && block_i.slot[s].valid &&
           (btb_i.way == block_i.slot[s].way) && (btb_i.entry.off == block_i.slot[s].off) &&
           (btb_i.entry.br_type == block_i.slot[s].br_type)) begin
         slot_record_o[s] = btb_i;

@@ -20,7 +20,6 @@ module bkw_ftq_snoop
     input  bkw_rd_req_t                          s1_blk_i,
     input  bkw_slot_t      [                1:0] s1_slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 s1_pf_i,        // S1 slots from the prefetch buffer
     input  logic                                 write_i,        // the allocate entry is written
     input  bkw_ftq_entry_t                       write_entry_i,  // the S2 block
     output bkw_btb_wr_t                          btb_o,          // writes of the last cycle
@@ -165,7 +164,6 @@ module bkw_ftq_snoop
   logic advanced_q;  // a block entered S2 in the last cycle
   bkw_block_t s1_block;
   bkw_block_t s1_block_q;
-  logic s1_pf_q;
   logic btb_late_valid_q;  // writes that landed two cycles ago
   logic bim_late_valid_q;
   bkw_btb_wr_t btb_late_q;
@@ -204,7 +202,6 @@ module bkw_ftq_snoop
 
   always_ff @(posedge clk_i) begin
     s1_block_q <= s1_block;
-    s1_pf_q <= s1_pf_i;
     btb_late_q <= btb_o;
     bim_late_q <= bim_o;
   end
@@ -248,7 +245,6 @@ module bkw_ftq_snoop
       .bim_i        (bim_late),
       .tage_i       ('0),
       .block_i      (s1_block_q),
-      .pf_i         (s1_pf_q),
       .tage_meta_i  ('0),
       .btb_record_i (s1_base.btb),
       .slot_record_i(s1_base.slot),
@@ -282,7 +278,6 @@ module bkw_ftq_snoop
       .bim_i        (bim_o),
       .tage_i       (tage_o),
       .block_i      (write_entry_i.block),
-      .pf_i         (write_entry_i.meta.btb.pf),
       .tage_meta_i  (write_entry_i.meta.tage),
       .btb_record_i (s2_base.btb),
       .slot_record_i(s2_base.slot),

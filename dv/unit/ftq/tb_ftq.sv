@@ -36,6 +36,8 @@ module tb_ftq;
   logic s1_fire;
   bkw_rd_req_t s1_blk;
   bkw_slot_t [1:0] s1_slot;
+  bkw_l2_trig_t trig;
+  epoch_t epoch;
 
   bkw_ftq dut (
       .clk_i          (clk),
@@ -52,6 +54,8 @@ module tb_ftq;
       .commit_i       (commit),
       .redirect_o     (redirect),
       .repair_o       (repair),
+      .trig_o         (trig),
+      .epoch_i        (epoch),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -98,6 +102,12 @@ module tb_ftq;
     ImliInc,
     Call,
     Ret,
+    TrigUnknown,
+    TrigKnownSlot,
+    TrigNotTaken,
+    TrigNone,
+    TrigCall,
+    TrigTwoPorts,
     NumScenarios
   } scenario_e;
 
@@ -113,6 +123,7 @@ module tb_ftq;
   int train_n;
   int stage_n;  // entries copied to the training stage
   bkw_hist_upd_t repair_expected;  // from the redirect of the last cycle
+  bkw_l2_trig_t trig_expected;
   bit stage_valid;
   bkw_ftq_entry_t stage_entry;
   int unsigned serial;
@@ -133,6 +144,7 @@ module tb_ftq;
     logic [1:0] commit_valid;
     bkw_commit_t commit[2];
     logic train_ready;
+    epoch_t epoch;
   } stimulus_t;
 
   function automatic void model_reset();
@@ -236,6 +248,29 @@ module tb_ftq;
     return op;
   endfunction
 
+  // Prefetch trigger of a winning mispredict, from the block before the resolve
+  function automatic bkw_l2_trig_t expect_trig(bkw_resolve_t request, epoch_t at_epoch);
+    bkw_l2_trig_t expected;
+    bkw_ftq_entry_t entry;
+    vaddr_t br_pc;
+    bit known;
+    entry = model_entry[request.ftq_idx];
+    br_pc = addr_at(entry.block.start_pc, int'(request.off));
+    known = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off) known = 1;
+    end
+    expected = '0;
+    expected.valid = request.taken && request.br_type != BR_NONE && !known;
+    expected.epoch = at_epoch;
+    expected.priv = entry.block.priv;
+    expected.asid_hash = entry.block.asid_hash;
+    expected.target = request.target;
+    expected.call = request.br_type == BR_CALL || request.br_type == BR_INDCALL;
+    expected.ret_addr = br_pc + (request.rvc ? 2 : 4);
+    return expected;
+  endfunction
+
   function automatic int age_key(resolve_effect_t effect, bkw_resolve_t request);
     return effect.pos * 16 + int'(request.off);
   endfunction
@@ -259,6 +294,8 @@ module tb_ftq;
 
     if (in_reset) begin
       repair_expected = '0;
+      trig_expected = '0;
+      check(trig == '0, "trig_o not cleared in reset");
       check(!repair.valid, "repair_o.valid high in reset");
       check(!fetch_valid, "fetch_valid_o high in reset");
       check(!train_valid, "train_valid_o high in reset");
@@ -296,6 +333,12 @@ module tb_ftq;
       check(repair.op == repair_expected.op, "repair_o.op");
     end
 
+    // Prefetch trigger, one cycle after its redirect
+    check(trig.valid == trig_expected.valid, "trig_o.valid");
+    if (trig.valid && trig_expected.valid) begin
+      check(trig == trig_expected, "trig_o");
+    end
+
     // Redirect
     effect[0] = classify_resolve(stimulus.resolve_valid[0], stimulus.resolve[0], 0);
     effect[1] = classify_resolve(stimulus.resolve_valid[1], stimulus.resolve[1], 0);
@@ -309,7 +352,9 @@ module tb_ftq;
       check(redirect.op == expect_op(stimulus.resolve[win]), "redirect_o.op");
     end
     repair_expected = '0;
+    trig_expected = '0;
     if (win >= 0) begin
+      trig_expected = expect_trig(stimulus.resolve[win], epoch);
       entry = model_entry[stimulus.resolve[win].ftq_idx];
       repair_expected = '{
           valid: 1'b1,
@@ -382,6 +427,17 @@ module tb_ftq;
       if (op.imli_inc) seen[ImliInc]++;
       if (op.call) seen[Call]++;
       if (op.ret) seen[Ret]++;
+      begin
+        bkw_l2_trig_t raised;
+        raised = expect_trig(request, epoch);
+        if (raised.valid) seen[TrigUnknown]++;
+        if (raised.valid && raised.call) seen[TrigCall]++;
+        if (effect[win].slot >= 0 && request.taken && request.br_type != BR_NONE)
+          seen[TrigKnownSlot]++;
+        if (!request.taken && request.br_type != BR_NONE) seen[TrigNotTaken]++;
+        if (request.br_type == BR_NONE && request.taken) seen[TrigNone]++;
+        if (effect[0].mispredict && effect[1].mispredict) seen[TrigTwoPorts]++;
+      end
       if (fetch_fire) seen[RedirectWithFetch]++;
       if (stimulus.wr.valid) seen[WriteDuringRedirect]++;
 
@@ -598,6 +654,7 @@ module tb_ftq;
     stimulus.wr.entry = rand_entry();
     if (stimulus.wr.valid) serial++;
     stimulus.fetch_ready   = chance(fetch_percent);
+    stimulus.epoch         = epoch_t'($urandom());
     stimulus.train_ready   = chance(train_percent);
 
     stimulus.resolve_valid = '0;
@@ -633,6 +690,7 @@ module tb_ftq;
     commit[0] = stimulus.commit[0];
     commit[1] = stimulus.commit[1];
     train_ready = stimulus.train_ready;
+    epoch = stimulus.epoch;
   endtask
 
   // One cycle: drive after the falling edge, check, then advance the model
@@ -1149,6 +1207,50 @@ module tb_ftq;
     landed_finish(expected, "BTB eviction and refill");
   endtask
 
+  // Blocks whose slots came from the prefetch buffer. Their slots name way 0, which means
+  // nothing, so writes of way 0 that hit a slot's offset and type leave the slot alone. The
+  // way metadata still follows every write. The writes land while the blocks are in S1 and
+  // S2, in the cycle after the first is written, and after both are written.
+  task automatic landed_buffer_slots();
+    bkw_ftq_entry_t first;
+    bkw_ftq_entry_t second;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    first = patch_entry();
+    first.meta.btb.pf = 1'b1;
+    set_slot(first, 0, 0, 6, BR_IND, 1'b0, 20'h00345);
+    set_slot(first, 1, 0, 11, BR_CALL, 1'b0, 20'h00abc);
+    first.block.slot[0].target = 39'h00_0765_4320;
+    first.block.slot[1].target = 39'h00_1234_5670;
+    second = first;
+    second.ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    view = first;
+
+    patch_cycle();
+    btb_wr = patch_btb(0, 6, BR_IND, 1'b1, 20'h6789a);
+    patch_cycle();
+    btb_wr = patch_btb(0, 11, BR_CALL, 1'b1, 20'h0dcba);
+    patch_cycle();
+    patch_write(first);
+    patch_cycle();
+    btb_wr = patch_btb(2, 6, BR_IND, 1'b1, 20'h13579);
+    patch_cycle();
+    patch_write(second);
+    patch_cycle();
+    btb_wr = patch_btb(0, 6, BR_IND, 1'b1, 20'h11111);
+    repeat (3) patch_cycle();
+
+    for (int i = 0; i < 2; i++) begin
+      bkw_ftq_entry_t entry;
+      entry = i == 0 ? first : second;
+      set_way(entry, 0, 6);
+      set_way(entry, 2, 6);
+      expected.push_back(entry);
+    end
+    landed_finish(expected, "prefetch buffer slots");
+  endtask
+
   // Tagged writes apply through their low columns only, and only to entries
   // that read the tagged tables.
   task automatic landed_tage_columns();
@@ -1451,9 +1553,164 @@ module tb_ftq;
     landed_finish(expected, "blocks held in S1 and S2");
   endtask
 
+  // PREFETCH TRIGGER CASES
+  // Blocks in one window with a conditional slot at offset 5 and a call slot at offset 9.
+  // The expected triggers are worked out by hand from the prefetch trigger rule.
+  localparam vaddr_t TrigPc = 39'h00_4000_1204;
+
+  int trig_alloc;  // entries written since the last reset
+
+  function automatic bkw_ftq_entry_t trig_entry(priv_t priv, asid_hash_t asid);
+    bkw_ftq_entry_t entry;
+    entry = '0;
+    entry.block.start_pc = TrigPc;
+    entry.block.end_off = 4'd15;
+    entry.block.target = next_window(TrigPc);
+    entry.block.priv = priv;
+    entry.block.asid_hash = asid;
+    entry.block.slot[0] = '{valid: 1'b1, off: 4'd5, br_type: BR_COND, rvc: 1'b0, way: 2'd1,
+                            target: 39'h00_4000_1100};
+    entry.block.slot[1] = '{valid: 1'b1, off: 4'd9, br_type: BR_CALL, rvc: 1'b1, way: 2'd2,
+                            target: 39'h00_4001_0000};
+    return entry;
+  endfunction
+
+  function automatic bkw_resolve_t trig_resolve(int idx, int off, br_type_e br_type, logic rvc,
+                                                logic taken, vaddr_t target);
+    return '{ftq_idx: ftq_idx_t'(idx), off: off_t'(off), br_type: br_type, rvc: rvc,
+             taken: taken, target: target, mispredict: 1'b1};
+  endfunction
+
+  task automatic trig_write(bkw_ftq_entry_t entry, output int idx);
+    patch_cycle();
+    patch_write(entry);
+    idx = trig_alloc % Depth;
+    trig_alloc++;
+  endtask
+
+  // The resolves apply in this cycle with epoch at_epoch, and the trigger shows in the next,
+  // while the epoch input has moved on
+  task automatic trig_check(bkw_resolve_t first, logic second_valid, bkw_resolve_t second,
+                            epoch_t at_epoch, bkw_l2_trig_t expected, string name);
+    patch_cycle();
+    resolve_valid = {second_valid, 1'b1};
+    resolve[0] = first;
+    resolve[1] = second;
+    epoch = at_epoch;
+    #2;
+    check(redirect.valid, $sformatf("%s: redirect", name));
+    patch_cycle();
+    epoch = ~at_epoch;
+    #2;
+    check(trig.valid == expected.valid, $sformatf("%s: trig_o.valid", name));
+    if (expected.valid) begin
+      check(trig == expected, $sformatf("%s: trig_o", name));
+      if (trig != expected) $display("  seen %p\n  expected %p", trig, expected);
+    end
+    patch_cycle();
+    #2;
+    check(!trig.valid, $sformatf("%s: trig_o.valid drops", name));
+    // The redirect leaves the resolved entry last, so the next write follows it
+    trig_alloc = int'(first.ftq_idx) + 1;
+    if (second_valid && int'(second.ftq_idx) == trig_alloc % Depth) trig_alloc++;
+  endtask
+
+  function automatic bkw_l2_trig_t trig_value(epoch_t at_epoch, priv_t priv, asid_hash_t asid,
+                                              vaddr_t target, logic call, vaddr_t ret_addr);
+    return '{valid: 1'b1, epoch: at_epoch, priv: priv, asid_hash: asid, target: target,
+             call: call, ret_addr: ret_addr};
+  endfunction
+
+  task automatic trigger_cases();
+    int idx;
+    int older;
+    bkw_resolve_t none;
+    none = '0;
+    landed_begin();
+    trig_alloc = 0;
+
+    // Taken jump at offset 7, which no slot holds
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 7, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 2'd2,
+               trig_value(2'd2, 2'd2, 4'hA, 39'h00_5000_0000, 1'b0, 39'h00_4000_1212),
+               "unknown jump");
+
+    // Taken conditional at the slot of offset 5
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 1'b0, none, 2'd1,
+               '0, "known slot");
+
+    // A call at the slot of offset 9 is known too
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 2'd1,
+               '0, "known call slot");
+
+    // Not-taken conditional at offset 7
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 7, BR_COND, 1'b0, 1'b0, 39'h00_4000_1212), 1'b0, none, 2'd1,
+               '0, "not taken");
+
+    // Non-branch redirect at offset 7, with the taken flag set
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 7, BR_NONE, 1'b0, 1'b1, 39'h00_0000_8000), 1'b0, none, 2'd1,
+               '0, "BR_NONE");
+
+    // Calls at offset 11, compressed and not, and an indirect call
+    trig_write(trig_entry(2'd3, 4'h5), idx);
+    trig_check(trig_resolve(idx, 11, BR_CALL, 1'b1, 1'b1, 39'h00_0ABC_0000), 1'b0, none, 2'd3,
+               trig_value(2'd3, 2'd3, 4'h5, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_1218),
+               "compressed call");
+    trig_write(trig_entry(2'd3, 4'h5), idx);
+    trig_check(trig_resolve(idx, 11, BR_CALL, 1'b0, 1'b1, 39'h00_0ABC_0000), 1'b0, none, 2'd0,
+               trig_value(2'd0, 2'd3, 4'h5, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_121A),
+               "full call");
+    trig_write(trig_entry(2'd1, 4'h0), idx);
+    trig_check(trig_resolve(idx, 11, BR_INDCALL, 1'b0, 1'b1, 39'h7F_FFFF_FFF0), 1'b0, none,
+               2'd1, trig_value(2'd1, 2'd1, 4'h0, 39'h7F_FFFF_FFF0, 1'b1, 39'h00_4000_121A),
+               "indirect call");
+
+    // Return at offset 7, no slot
+    trig_write(trig_entry(2'd1, 4'h9), idx);
+    trig_check(trig_resolve(idx, 7, BR_RET, 1'b1, 1'b1, 39'h00_0000_4444), 1'b0, none, 2'd2,
+               trig_value(2'd2, 2'd1, 4'h9, 39'h00_0000_4444, 1'b0, 39'h00_4000_1210),
+               "return");
+
+    // Two resolves of one entry, the older at a known slot wins
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 11, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b1,
+               trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 2'd1, '0,
+               "two resolves, older known");
+
+    // Two resolves of one entry, the older is unknown and wins on port 1
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b1,
+               trig_resolve(idx, 7, BR_JUMP, 1'b1, 1'b1, 39'h00_6000_0000), 2'd3,
+               trig_value(2'd3, 2'd2, 4'hA, 39'h00_6000_0000, 1'b0, 39'h00_4000_1210),
+               "two resolves, older unknown");
+
+    // Two entries, the older one on port 1 gives its own context
+    trig_write(trig_entry(2'd1, 4'h6), older);
+    trig_write(trig_entry(2'd3, 4'hC), idx);
+    trig_check(trig_resolve(idx, 7, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b1,
+               trig_resolve(older, 11, BR_CALL, 1'b0, 1'b1, 39'h00_0ABC_0000), 2'd2,
+               trig_value(2'd2, 2'd1, 4'h6, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_121A),
+               "two entries, older wins");
+    trig_alloc = older + 1;
+
+    // A truncated entry keeps its slots, so a later resolve before the end still sees them
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 12, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 2'd1,
+               trig_value(2'd1, 2'd2, 4'hA, 39'h00_5000_0000, 1'b0, 39'h00_4000_121C),
+               "truncating jump");
+    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 2'd1,
+               '0, "known call slot after truncation");
+    patch_cycle();
+  endtask
+
   task automatic landed_cases();
     landed_consecutive();
     landed_evict_refill();
+    landed_buffer_slots();
     landed_tage_columns();
     landed_stage_cycle();
     landed_sweep_edges();
@@ -1486,10 +1743,12 @@ module tb_ftq;
     s1_fire = 1'b0;
     s1_blk = '0;
     s1_slot = '0;
+    epoch = '0;
 
     foreach (Seeds[i]) run_round(Seeds[i]);
     patch_case();
     landed_cases();
+    trigger_cases();
 
     for (int i = 0; i < NumScenarios; i++) begin
       scenario_e item;
