@@ -43,6 +43,7 @@ module bkw_btb_train
     wr_o.entry.br_type = entry_i.block.slot[0].br_type;
     wr_o.entry.rvc = entry_i.block.slot[0].rvc;
     wr_o.entry.target = entry_i.outcome.slot[0].target[BtbLongW:1];
+    wr_o.replace = entry_i.block.slot[1].rvc;
   end
 
   logic unused_fields;  // most of the entry has no part in the stand-in

@@ -34,10 +34,18 @@ module tb_update;
   tage_use_alt_t                  use_alt;
   logic           [NumGroups-1:0] group_busy;
   logic                           busy;
+  bkw_vic_rd_t                    vic_rd;
+  bkw_btb_entry_t                 vic_entry;
+  bkw_l2_victim_t                 l2_vic;
+  logic                           vic_lost;
 
   bkw_update dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .vic_rd_o     (vic_rd),
+      .vic_entry_i  (vic_entry),
+      .l2_vic_o     (l2_vic),
+      .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
       .train_entry_i(train_entry),
       .train_ready_o(train_ready),
@@ -66,6 +74,7 @@ module tb_update;
     bit               btb_pending;
     bit               bim_pending;
     bit [NumTage-1:0] tage_pending;
+    bit               read;  // victim read made
     int               formed;
   } record_t;
 
@@ -94,10 +103,38 @@ module tb_update;
 
   int latency_hist[Bound+1];
 
+  // Victim reads
+  bit vic_due;  // a read was made in the last cycle, so its entry is on vic_entry
+  bkw_btb_entry_t vic_held;  // entry taken from the side port
+  int vic_reads;
+  int vic_offers;
+  int vic_invalid;
+  int vic_lost_count;
+  int vic_closed;  // replace writes while the L2 group is closed
+  int vic_waits;  // replace writes held with the bank free
+
   function automatic void model_reset();
     queue.delete();
     tage_counter = '0;
     restart = 0;
+    vic_due = 0;
+  endfunction
+
+  // Victim entry of a replace write, as offered to the L2
+  function automatic bkw_l2_victim_t expect_victim(bkw_btb_wr_t wr, bkw_btb_entry_t entry);
+    bkw_l2_victim_t victim = '0;
+    victim.valid = 1'b1;
+    victim.set = wr.set;
+    victim.entry.tag = entry.tag;
+    victim.entry.priv = entry.priv;
+    victim.entry.asid_hash = entry.asid_hash;
+    victim.entry.off = entry.off;
+    victim.entry.br_type = entry.br_type;
+    victim.entry.rvc = entry.rvc;
+    victim.entry.long_form = wr.way[1];
+    victim.entry.target = entry.target;
+    if (!wr.way[1]) victim.entry.target[BtbLongW-1:12] = '0;
+    return victim;
   endfunction
 
   // A record can be written once it has reached slot 0
@@ -157,6 +194,7 @@ module tb_update;
     wr.entry.br_type = entry.block.slot[0].br_type;
     wr.entry.rvc = entry.block.slot[0].rvc;
     wr.entry.target = entry.outcome.slot[0].target[BtbLongW:1];
+    wr.replace = entry.block.slot[1].rvc;
     return wr;
   endfunction
 
@@ -246,6 +284,12 @@ module tb_update;
     bit                        bim_keep;
     bit                        accept;
     bit                        push;
+    bit                        victim_open = !btb_swept && !group_closed(sweep, GRP_L2);
+    bit                        wait_victim = 0;
+    bit                        read = 0;
+    bit                        offer_victim = 0;
+    bit                        lost = 0;
+    bkw_btb_entry_t            vic_now = vic_due ? vic_entry : vic_held;
 
     // Training stage
     expect_ready = !(tail_pending(0) && !btb_swept) && !(tail_pending(1) && !bim_swept) &&
@@ -277,7 +321,16 @@ module tb_update;
       check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
       btb_forced  = restart ? (age == Bound) : (age >= DueAge);
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
-      btb_issue   = !btb_swept && (btb_forced || !btb_collide);
+      wait_victim = queue[btb_index].btb.replace && victim_open && !queue[btb_index].read;
+      read        = wait_victim && !btb_collide && !btb_forced;
+      btb_issue   = !btb_swept && (btb_forced || (!btb_collide && !wait_victim));
+      offer_victim = btb_issue && queue[btb_index].read && victim_open &&
+                     vic_now.br_type != BR_NONE;
+      lost        = btb_issue && queue[btb_index].btb.replace && victim_open &&
+                    !queue[btb_index].read;
+      if (btb_issue && queue[btb_index].read && victim_open && !offer_victim) vic_invalid++;
+      if (btb_issue && queue[btb_index].btb.replace && !victim_open) vic_closed++;
+      if (wait_victim && !btb_collide && age > RecordDelay) vic_waits++;
       if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
     end
     if (bim_index >= 0) begin
@@ -288,6 +341,20 @@ module tb_update;
       bim_issue   = !bim_swept && (bim_forced || !bim_collide);
       if (restart && !bim_swept && bim_collide && age >= DueAge && age < Bound) restart_held++;
     end
+
+    check(vic_rd.valid == read, "victim read valid");
+    if (read && vic_rd.valid) begin
+      check(vic_rd.set == queue[btb_index].btb.set && vic_rd.way == queue[btb_index].btb.way,
+            "victim read way");
+    end
+    check(l2_vic.valid == offer_victim, "victim offer valid");
+    if (offer_victim && l2_vic.valid) begin
+      check(l2_vic == expect_victim(queue[btb_index].btb, vic_now), "victim offer payload");
+    end
+    check(vic_lost == lost, "victim lost");
+    if (read) vic_reads++;
+    if (offer_victim) vic_offers++;
+    if (lost) vic_lost_count++;
 
     check(btb_wr.valid == btb_issue, "BTB write valid");
     if (btb_issue && btb_wr.valid) begin
@@ -325,8 +392,15 @@ module tb_update;
     if (expect_late) late_stalls++;
     tage_writes += $countones(tage_issue);
 
-    check(busy == (btb_issue || bim_issue || tage_issue != '0), "busy");
-    check(group_busy == NumGroups'({tage_issue != '0, bim_issue, btb_issue}), "group busy");
+    check(busy == (btb_issue || read || bim_issue || tage_issue != '0 || offer_victim), "busy");
+    begin
+      logic [NumGroups-1:0] expect_busy = '0;
+      expect_busy[GRP_BTB] = btb_issue || read;
+      expect_busy[GRP_BIM] = bim_issue;
+      expect_busy[GRP_TAGE] = tage_issue != '0;
+      expect_busy[GRP_L2] = offer_victim;
+      check(group_busy == expect_busy, "group busy");
+    end
     if (expect_stall) forced_stalls++;
     if (expect_stall && restart) restart_stalls++;
     if ((btb_issue && btb_forced && !btb_collide) ||
@@ -335,6 +409,12 @@ module tb_update;
     end
 
     // State at the edge
+    if (read) queue[btb_index].read = 1;
+    if (vic_due) vic_held = vic_entry;
+    vic_due = read;
+    if (!victim_open) begin
+      foreach (queue[i]) queue[i].read = 0;
+    end
     if (btb_issue) begin
       queue[btb_index].btb_pending = 0;
       latency_hist[cycle-queue[btb_index].formed]++;
@@ -380,6 +460,7 @@ module tb_update;
       rec.tage = tage_rule;
       for (int t = 0; t < NumTage; t++) rec.tage[t].valid = tage_keep[t];
       rec.tage_pending = tage_keep;
+      rec.read = 0;
       rec.formed = cycle;
       queue.push_back(rec);
       pushes++;
@@ -407,7 +488,8 @@ module tb_update;
   int             write_percent;
   int             redirect_percent;
   int             sweep_left;
-  logic     [2:0] sweep_groups;
+  logic     [3:0] sweep_groups;
+  int             replace_percent;
 
   function automatic vaddr_t random_pc();
     return vaddr_t'({$urandom(), $urandom()}) & ~vaddr_t'(1);
@@ -422,6 +504,7 @@ module tb_update;
     entry.block.slot[0].br_type = br_type_e'($urandom_range(1, 6));
     entry.block.slot[0].rvc = 1'($urandom());
     entry.block.slot[1].off = off_t'($urandom());
+    entry.block.slot[1].rvc = ($urandom_range(0, 99) < replace_percent);
     entry.outcome.slot[0].valid = ($urandom_range(0, 99) < write_percent);
     entry.outcome.slot[0].target = random_pc();
     entry.outcome.slot[1].valid = ($urandom_range(0, 99) < write_percent);
@@ -487,13 +570,14 @@ module tb_update;
 
     if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
       sweep_left   = $urandom_range(1, 40);
-      sweep_groups = 3'($urandom_range(1, 7));
+      sweep_groups = 4'($urandom_range(1, 15));
     end
     sweep.active = '0;
     if (sweep_left > 0) begin
       sweep.active[GRP_BTB] = sweep_groups[0];
       sweep.active[GRP_BIM] = sweep_groups[1];
       sweep.active[GRP_TAGE] = sweep_groups[2];
+      sweep.active[GRP_L2] = sweep_groups[3];
       sweep.row = sweep.row + 1'b1;
       sweep_left--;
     end
@@ -1101,6 +1185,8 @@ module tb_update;
     sweep = '0;
     be_redirect = 1'b0;
     redirect_percent = 0;
+    replace_percent = 0;
+    vic_entry = '0;
     cycle = 0;
     sweep_left = 0;
     sweep_groups = '0;
@@ -1124,6 +1210,7 @@ module tb_update;
         train_percent = $urandom_range(20, 100);
         write_percent = $urandom_range(10, 100);
         redirect_percent = $urandom_range(0, 3) * 10;
+        replace_percent = $urandom_range(0, 4) * 20;
         if (n % 4000 == 0) begin
           foreach (pool[i]) pool[i] = random_pc();
         end
@@ -1157,6 +1244,12 @@ module tb_update;
           ));
     check(tail_hits > 10, $sformatf("%0d forwarded from the oldest record seen", tail_hits));
     check(beyond_hits > 10, $sformatf("%0d matches one record too old", beyond_hits));
+    check(vic_reads > 1000, $sformatf("%0d victim reads", vic_reads));
+    check(vic_offers > 500, $sformatf("%0d victims offered", vic_offers));
+    check(vic_invalid > 10, $sformatf("%0d invalid victims not offered", vic_invalid));
+    check(vic_lost_count > 10, $sformatf("%0d victims lost", vic_lost_count));
+    check(vic_closed > 10, $sformatf("%0d replace writes with the L2 closed", vic_closed));
+    check(vic_waits > 100, $sformatf("%0d writes held for their victim", vic_waits));
     for (int age = RecordDelay; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
     end
@@ -1165,6 +1258,8 @@ module tb_update;
         pushes, evictions, forced_stalls, late_stalls, sweep_drops, fwd_hits);
     $display("writes held back for a restarted block %0d, restarts stalled at the bound %0d",
              restart_held, restart_stalls);
+    $display("victim reads %0d, offered %0d, invalid %0d, lost %0d, with the L2 closed %0d",
+             vic_reads, vic_offers, vic_invalid, vic_lost_count, vic_closed);
     $display("forwarded from the cycle before %0d, from the oldest record %0d, one too old %0d",
              prev_hits, tail_hits, beyond_hits);
 
@@ -1173,6 +1268,28 @@ module tb_update;
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
+  end
+
+  // SIDE PORT
+  // The BTB returns the way read in the last cycle. Other cycles show a different entry, so
+  // data taken in the wrong cycle shows. Every fifth entry is invalid.
+  int side_serial = 0;
+
+  function automatic bkw_btb_entry_t side_entry(int n);
+    bkw_btb_entry_t entry;
+    entry.tag = BtbTagW'(n * 37);
+    entry.priv = priv_t'(n);
+    entry.asid_hash = asid_hash_t'(n * 3);
+    entry.off = off_t'(n * 5);
+    entry.br_type = (n % 5 == 0) ? BR_NONE : br_type_e'(1 + n % 6);
+    entry.rvc = 1'(n >> 1);
+    entry.target = BtbLongW'(n * 7919);
+    return entry;
+  endfunction
+
+  always @(negedge clk) begin
+    side_serial <= side_serial + 1;
+    vic_entry <= vic_due ? side_entry(side_serial) : side_entry(side_serial + 1) ^ '1;
   end
 
   // WATCHDOG
