@@ -1174,6 +1174,112 @@ module tb_update;
           "every TAGE write under pressure lands at the bound");
   endtask
 
+  // VICTIM CASES
+  // BTB-only records in set 0. Steps count cycles from the handshake, so a record can be
+  // written from step 2 and is forced at step 6. Each mask has a bit per step.
+  typedef logic [Bound:0] steps_t;
+
+  steps_t vic_rd_seen;
+  steps_t vic_wr_seen;
+  steps_t vic_offer_seen;
+  steps_t vic_lost_seen;
+  steps_t vic_stall_seen;
+  bkw_l2_victim_t vic_log[$];
+
+  function automatic bkw_ftq_entry_t victim_entry(int way, bit replace);
+    bkw_ftq_entry_t entry = case_entry(HomePc, way, 1'b1, 4'b0000, HomeIndex, 4'b0000);
+    entry.block.slot[1].rvc = replace;
+    return entry;
+  endfunction
+
+  // Entries offered at the steps that offer_at gives, S0 on their bank at the steps of press,
+  // and the L2 group swept at the steps of closed
+  task automatic victim_run(bkw_ftq_entry_t entry, steps_t offer_at, steps_t press, steps_t closed);
+    case_start();
+    vic_log.delete();
+    vic_rd_seen = '0;
+    vic_wr_seen = '0;
+    vic_offer_seen = '0;
+    vic_lost_seen = '0;
+    vic_stall_seen = '0;
+    for (int step = 0; step <= Bound; step++) begin
+      @(negedge clk);
+      train_valid = offer_at[step];
+      train_entry = entry;
+      be_redirect = 1'b0;
+      sweep.active = '0;
+      sweep.active[GRP_L2] = closed[step];
+      s1_blk = '0;
+      tage_bank = '0;
+      s0_blk = press[step] ? pressing_blk(entry) : '0;
+      #4;
+      vic_rd_seen[step] = vic_rd.valid;
+      vic_wr_seen[step] = btb_wr.valid;
+      vic_offer_seen[step] = l2_vic.valid;
+      vic_lost_seen[step] = vic_lost;
+      vic_stall_seen[step] = stall_early;
+      if (l2_vic.valid) vic_log.push_back(l2_vic);
+      model_step();
+      cycle++;
+    end
+    idle(2);
+  endtask
+
+  function automatic void expect_steps(steps_t rd, steps_t wr, steps_t offered, steps_t lost,
+                                       steps_t stall, string what);
+    check(vic_rd_seen == rd, $sformatf("%s: reads at %b, expected %b", what, vic_rd_seen, rd));
+    check(vic_wr_seen == wr, $sformatf("%s: writes at %b, expected %b", what, vic_wr_seen, wr));
+    check(vic_offer_seen == offered, $sformatf(
+          "%s: offers at %b, expected %b", what, vic_offer_seen, offered));
+    check(vic_lost_seen == lost, $sformatf(
+          "%s: lost at %b, expected %b", what, vic_lost_seen, lost));
+    check(vic_stall_seen == stall, $sformatf(
+          "%s: stalls at %b, expected %b", what, vic_stall_seen, stall));
+  endfunction
+
+  task automatic directed_victims();
+    side_all_valid = 1;
+    // Read in the first cycle with a free bank, write in the next
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b0_0000_0100, '0);
+    expect_steps(9'b0_0000_1000, 9'b0_0001_0000, 9'b0_0001_0000, '0, '0, "read after a busy cycle");
+    check(vic_log.size() == 1 && vic_log[0].set == btb_set(HomePc) && vic_log[0].entry.long_form,
+          "a victim of way 2 is offered with its set and the long flag");
+
+    // Free banks: the fill lands one cycle later than without a victim
+    victim_run(victim_entry(1, 1), 9'b0_0000_0001, '0, '0);
+    expect_steps(9'b0_0000_0100, 9'b0_0000_1000, 9'b0_0000_1000, '0, '0, "free banks");
+    check(vic_log.size() == 1 && !vic_log[0].entry.long_form &&
+          vic_log[0].entry.target[BtbLongW-1:12] == '0,
+          "a victim of way 1 is offered with its short target field");
+
+    // Read at once, then the bank stays busy and the write is forced with its victim
+    victim_run(victim_entry(3, 1), 9'b0_0000_0001, 9'b1_1111_1000, '0);
+    expect_steps(9'b0_0000_0100, 9'b0_0100_0000, 9'b0_0100_0000, '0, 9'b0_0100_0000,
+                 "forced after the read");
+
+    // No free cycle before the bound: the forced write loses its victim
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b1_1111_1100, '0);
+    expect_steps('0, 9'b0_0100_0000, '0, 9'b0_0100_0000, 9'b0_0100_0000, "forced without a read");
+
+    // L2 group closed: no read, no loss, the write goes at once
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, '1);
+    expect_steps('0, 9'b0_0000_0100, '0, '0, '0, "L2 group closed");
+
+    // L2 group closed after the read: the write goes on, with nothing offered or lost
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, 9'b1_1111_1000);
+    expect_steps(9'b0_0000_0100, 9'b0_0000_1000, '0, '0, '0, "L2 group closed after the read");
+
+    // A write without the replace flag reads nothing
+    victim_run(victim_entry(2, 0), 9'b0_0000_0001, '0, '0);
+    expect_steps('0, 9'b0_0000_0100, '0, '0, '0, "no replace flag");
+
+    // Two replace records: the second reads only once the first has landed
+    victim_run(victim_entry(2, 1), 9'b0_0000_0011, '0, '0);
+    expect_steps(9'b0_0001_0100, 9'b0_0010_1000, 9'b0_0010_1000, '0, '0,
+                 "two replace records in a row");
+    side_all_valid = 0;
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -1202,6 +1308,7 @@ module tb_update;
     directed_sweep_stages();
     directed_reset_rule_stage();
     directed_pressure();
+    directed_victims();
 
     reset_dut(2);
     for (int n = 0; n < RandomCycles; n++) begin
@@ -1272,8 +1379,10 @@ module tb_update;
 
   // SIDE PORT
   // The BTB returns the way read in the last cycle. Other cycles show a different entry, so
-  // data taken in the wrong cycle shows. Every fifth entry is invalid.
+  // data taken in the wrong cycle shows. Every fifth entry is invalid, except in the directed
+  // victim cases.
   int side_serial = 0;
+  bit side_all_valid = 0;
 
   function automatic bkw_btb_entry_t side_entry(int n);
     bkw_btb_entry_t entry;
@@ -1281,7 +1390,7 @@ module tb_update;
     entry.priv = priv_t'(n);
     entry.asid_hash = asid_hash_t'(n * 3);
     entry.off = off_t'(n * 5);
-    entry.br_type = (n % 5 == 0) ? BR_NONE : br_type_e'(1 + n % 6);
+    entry.br_type = (n % 5 == 0 && !side_all_valid) ? BR_NONE : br_type_e'(1 + n % 6);
     entry.rvc = 1'(n >> 1);
     entry.target = BtbLongW'(n * 7919);
     return entry;
