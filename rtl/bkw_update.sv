@@ -10,32 +10,32 @@ module bkw_update
     parameter type bim_wr_t = bkw_bim_wr_t,
     parameter type tage_wr_t = bkw_tage_wr_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    output bkw_vic_rd_t                         vic_rd_o,       // BTB way read on the side port
-    input  bkw_btb_entry_t                      vic_entry_i,    // way read in the last cycle
-    output bkw_l2_victim_t                      l2_vic_o,       // victim of the landing BTB write
-    output logic                                vic_lost_o,     // replace lands without its read
-    input  logic                                train_valid_i,
-    input  entry_t                              train_entry_i,
-    output logic                                train_ready_o,
-    input  rd_req_t                             s0_blk_i,
-    input  rd_req_t                             s1_blk_i,
-    input  bkw_bank_use_t [Cfg.tage_tables-1:0] tage_bank_i,
-    input  sweep_t                              sweep_i,
-    input  logic                                be_redirect_i,
-    output logic                                stall_early_o,
-    output logic                                stall_late_o,
-    output btb_wr_t                             btb_wr_o,
-    output bim_wr_t                             bim_wr_o,
-    output tage_wr_t      [Cfg.tage_tables-1:0] tage_wr_o,
-    output tage_use_alt_t                       use_alt_o,
-    output entry_t                              rule_entry_o,
-    output logic                                rule_valid_o,
-    output logic                                sc_train_o,
-    output logic                                ind_train_o,
-    output logic          [      NumGroups-1:0] group_busy_o,
-    output logic                                busy_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    output bkw_vic_rd_t                          vic_rd_o,       // BTB way read on the side port
+    input  bkw_btb_entry_t                       vic_entry_i,    // way read in the last cycle
+    output bkw_l2_victim_t                       l2_vic_o,       // victim of the landing BTB write
+    output logic                                 vic_lost_o,     // replace lands without its read
+    input  logic                                 train_valid_i,
+    input  entry_t                               train_entry_i,
+    output logic                                 train_ready_o,
+    input  rd_req_t                              s0_blk_i,
+    input  rd_req_t                              s1_blk_i,
+    input  bkw_bank_use_t  [Cfg.tage_tables-1:0] tage_bank_i,
+    input  sweep_t                               sweep_i,
+    input  logic                                 be_redirect_i,
+    output logic                                 stall_early_o,
+    output logic                                 stall_late_o,
+    output btb_wr_t                              btb_wr_o,
+    output bim_wr_t                              bim_wr_o,
+    output tage_wr_t       [Cfg.tage_tables-1:0] tage_wr_o,
+    output tage_use_alt_t                        use_alt_o,
+    output entry_t                               rule_entry_o,
+    output logic                                 rule_valid_o,
+    output logic                                 sc_train_o,
+    output logic                                 ind_train_o,
+    output logic           [      NumGroups-1:0] group_busy_o,
+    output logic                                 busy_o
 );
 
   localparam int unsigned NumTage = Cfg.tage_tables;
@@ -188,11 +188,11 @@ module bkw_update
       .entry_t (entry_t),
       .wr_req_t(btb_wr_t)
   ) u_btb_train (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .entry_i (rule_entry_q),
-      .fwd_i   (btb_fwd),
-      .wr_o    (btb_rule_wr)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .entry_i(rule_entry_q),
+      .fwd_i  (btb_fwd),
+      .wr_o   (btb_rule_wr)
   );
 
   bkw_bim_train #(
@@ -362,13 +362,13 @@ module bkw_update
   // other write off the set between the read and the fill. The read takes a cycle in which
   // neither S0 nor a write uses the bank, and the fill follows at the next cycle that steering
   // allows. A fill at its bound goes without the read and its victim is lost.
-  logic                        victim_open;  // BTB and L2 groups both open
-  logic           [Slots-1:0]  btb_read_q;   // victim read made for the slot's record
-  logic                        read_fresh_q; // the read data is on vic_entry_i
-  bkw_btb_entry_t              vic_entry_q;
-  bkw_btb_entry_t              vic_entry;
-  logic                        head_read;
-  logic                        vic_read;
+  logic                       victim_open;  // BTB and L2 groups both open
+  logic           [Slots-1:0] btb_read_q;  // victim read made for the slot's record
+  logic                       read_fresh_q;  // the read data is on vic_entry_i
+  bkw_btb_entry_t             vic_entry_q;
+  bkw_btb_entry_t             vic_entry;
+  logic                       head_read;
+  logic                       vic_read;
 
   assign victim_open = !btb_swept && !group_closed(sweep_i, GRP_L2);
 

@@ -74,7 +74,7 @@ module tb_update;
     bit               btb_pending;
     bit               bim_pending;
     bit [NumTage-1:0] tage_pending;
-    bit               read;  // victim read made
+    bit               read;          // victim read made
     int               formed;
   } record_t;
 
@@ -257,39 +257,39 @@ module tb_update;
 
   // One cycle of the model, checked against the outputs before the edge
   function automatic void model_step();
-    bit                        btb_swept = sweep.active[GRP_BTB];
-    bit                        bim_swept = sweep.active[GRP_BIM];
-    bit                        tage_swept = sweep.active[GRP_TAGE];
-    int                        tage_index                          [NumTage];
-    bit          [NumTage-1:0] tage_issue = '0;
-    bit          [NumTage-1:0] tage_forced = '0;
-    bit          [NumTage-1:0] tage_collide = '0;
-    bit          [NumTage-1:0] tage_keep;
-    tage_set_t                 tage_rule;
-    bit                        expect_late;
-    bit                        any_keep;
-    bit                        expect_ready;
-    int                        btb_index = oldest_btb();
-    int                        bim_index = oldest_bim();
-    bit                        btb_issue = 0;
-    bit                        bim_issue = 0;
-    bit                        btb_forced = 0;
-    bit                        bim_forced = 0;
-    bit                        btb_collide = 0;
-    bit                        bim_collide = 0;
-    bit                        expect_stall;
-    bkw_btb_wr_t               btb_rule;
-    bkw_bim_wr_t               bim_rule;
-    bit                        btb_keep;
-    bit                        bim_keep;
-    bit                        accept;
-    bit                        push;
-    bit                        victim_open = !btb_swept && !group_closed(sweep, GRP_L2);
-    bit                        wait_victim = 0;
-    bit                        read = 0;
-    bit                        offer_victim = 0;
-    bit                        lost = 0;
-    bkw_btb_entry_t            vic_now = vic_due ? vic_entry : vic_held;
+    bit btb_swept = sweep.active[GRP_BTB];
+    bit bim_swept = sweep.active[GRP_BIM];
+    bit tage_swept = sweep.active[GRP_TAGE];
+    int tage_index[NumTage];
+    bit [NumTage-1:0] tage_issue = '0;
+    bit [NumTage-1:0] tage_forced = '0;
+    bit [NumTage-1:0] tage_collide = '0;
+    bit [NumTage-1:0] tage_keep;
+    tage_set_t tage_rule;
+    bit expect_late;
+    bit any_keep;
+    bit expect_ready;
+    int btb_index = oldest_btb();
+    int bim_index = oldest_bim();
+    bit btb_issue = 0;
+    bit bim_issue = 0;
+    bit btb_forced = 0;
+    bit bim_forced = 0;
+    bit btb_collide = 0;
+    bit bim_collide = 0;
+    bit expect_stall;
+    bkw_btb_wr_t btb_rule;
+    bkw_bim_wr_t bim_rule;
+    bit btb_keep;
+    bit bim_keep;
+    bit accept;
+    bit push;
+    bit victim_open = !btb_swept && !group_closed(sweep, GRP_L2);
+    bit wait_victim = 0;
+    bit read = 0;
+    bit offer_victim = 0;
+    bit lost = 0;
+    bkw_btb_entry_t vic_now = vic_due ? vic_entry : vic_held;
 
     // Training stage
     expect_ready = !(tail_pending(0) && !btb_swept) && !(tail_pending(1) && !bim_swept) &&
@@ -319,15 +319,14 @@ module tb_update;
     if (btb_index >= 0) begin
       int age = cycle - queue[btb_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
-      btb_forced  = restart ? (age == Bound) : (age >= DueAge);
+      btb_forced = restart ? (age == Bound) : (age >= DueAge);
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
       wait_victim = queue[btb_index].btb.replace && victim_open && !queue[btb_index].read;
-      read        = wait_victim && !btb_collide && !btb_forced;
-      btb_issue   = !btb_swept && (btb_forced || (!btb_collide && !wait_victim));
+      read = wait_victim && !btb_collide && !btb_forced;
+      btb_issue = !btb_swept && (btb_forced || (!btb_collide && !wait_victim));
       offer_victim = btb_issue && queue[btb_index].read && victim_open &&
                      vic_now.br_type != BR_NONE;
-      lost        = btb_issue && queue[btb_index].btb.replace && victim_open &&
-                    !queue[btb_index].read;
+      lost = btb_issue && queue[btb_index].btb.replace && victim_open && !queue[btb_index].read;
       if (btb_issue && queue[btb_index].read && victim_open && !offer_victim) vic_invalid++;
       if (btb_issue && queue[btb_index].btb.replace && !victim_open) vic_closed++;
       if (wait_victim && !btb_collide && age > RecordDelay) vic_waits++;
@@ -395,10 +394,10 @@ module tb_update;
     check(busy == (btb_issue || read || bim_issue || tage_issue != '0 || offer_victim), "busy");
     begin
       logic [NumGroups-1:0] expect_busy = '0;
-      expect_busy[GRP_BTB] = btb_issue || read;
-      expect_busy[GRP_BIM] = bim_issue;
+      expect_busy[GRP_BTB]  = btb_issue || read;
+      expect_busy[GRP_BIM]  = bim_issue;
       expect_busy[GRP_TAGE] = tage_issue != '0;
-      expect_busy[GRP_L2] = offer_victim;
+      expect_busy[GRP_L2]   = offer_victim;
       check(group_busy == expect_busy, "group busy");
     end
     if (expect_stall) forced_stalls++;
@@ -1110,8 +1109,7 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
           "BTB sweep at acceptance drops the BTB write only");
     if (btb_log.size() == 1) begin
-      check(btb_log[0].entry.tag == HomeTag,
-            "entry accepted in a BTB sweep forwards nothing");
+      check(btb_log[0].entry.tag == HomeTag, "entry accepted in a BTB sweep forwards nothing");
     end
 
     // Sweep starts with one entry in the rule stage and another accepted
@@ -1231,8 +1229,8 @@ module tb_update;
     check(vic_wr_seen == wr, $sformatf("%s: writes at %b, expected %b", what, vic_wr_seen, wr));
     check(vic_offer_seen == offered, $sformatf(
           "%s: offers at %b, expected %b", what, vic_offer_seen, offered));
-    check(vic_lost_seen == lost, $sformatf(
-          "%s: lost at %b, expected %b", what, vic_lost_seen, lost));
+    check(vic_lost_seen == lost, $sformatf("%s: lost at %b, expected %b", what, vic_lost_seen, lost
+          ));
     check(vic_stall_seen == stall, $sformatf(
           "%s: stalls at %b, expected %b", what, vic_stall_seen, stall));
   endfunction
@@ -1248,9 +1246,10 @@ module tb_update;
     // Free banks: the fill lands one cycle later than without a victim
     victim_run(victim_entry(1, 1), 9'b0_0000_0001, '0, '0);
     expect_steps(9'b0_0000_0100, 9'b0_0000_1000, 9'b0_0000_1000, '0, '0, "free banks");
-    check(vic_log.size() == 1 && !vic_log[0].entry.long_form &&
+    check(
+        vic_log.size() == 1 && !vic_log[0].entry.long_form &&
           vic_log[0].entry.target[BtbLongW-1:12] == '0,
-          "a victim of way 1 is offered with its short target field");
+        "a victim of way 1 is offered with its short target field");
 
     // Read at once, then the bank stays busy and the write is forced with its victim
     victim_run(victim_entry(3, 1), 9'b0_0000_0001, 9'b1_1111_1000, '0);
@@ -1398,7 +1397,7 @@ module tb_update;
 
   always @(negedge clk) begin
     side_serial <= side_serial + 1;
-    vic_entry <= vic_due ? side_entry(side_serial) : side_entry(side_serial + 1) ^ '1;
+    vic_entry   <= vic_due ? side_entry(side_serial) : side_entry(side_serial + 1) ^ '1;
   end
 
   // WATCHDOG

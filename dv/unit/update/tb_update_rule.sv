@@ -8,25 +8,25 @@ module tb_update_rule;
   localparam int unsigned NumWays = BKW_CFG.btb_ways;
 
   // DUT
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  train_valid;
-  bkw_ftq_entry_t                        train_entry;
-  logic                                  train_ready;
-  bkw_sweep_t                            sweep;
-  bkw_btb_wr_t                           btb_wr;
-  bkw_vic_rd_t                           vic_rd;
-  bkw_btb_entry_t                        vic_entry;
-  bkw_l2_victim_t                        l2_vic;
-  logic                                  vic_lost;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           train_valid;
+  bkw_ftq_entry_t                 train_entry;
+  logic                           train_ready;
+  bkw_sweep_t                     sweep;
+  bkw_btb_wr_t                    btb_wr;
+  bkw_vic_rd_t                    vic_rd;
+  bkw_btb_entry_t                 vic_entry;
+  bkw_l2_victim_t                 l2_vic;
+  logic                           vic_lost;
   // verilator lint_off UNUSEDSIGNAL
-  logic                                  stall_early;
-  logic                                  stall_late;
-  bkw_bim_wr_t                           bim_wr;
-  bkw_tage_wr_t   [NumTage-1:0]          tage_wr;
-  tage_use_alt_t                         use_alt;
-  logic           [NumGroups-1:0]        group_busy;
-  logic                                  busy;
+  logic                           stall_early;
+  logic                           stall_late;
+  bkw_bim_wr_t                    bim_wr;
+  bkw_tage_wr_t   [  NumTage-1:0] tage_wr;
+  tage_use_alt_t                  use_alt;
+  logic           [NumGroups-1:0] group_busy;
+  logic                           busy;
   // verilator lint_on UNUSEDSIGNAL
 
   bkw_update dut (
@@ -87,8 +87,17 @@ module tb_update_rule;
 
   function automatic bkw_btb_entry_t stored(int off, br_type_e br_type, logic [BtbTagW-1:0] tag,
                                             logic [BtbLongW-1:0] field);
-    return '{tag: tag, priv: BlockPriv, asid_hash: BlockAsid, off: off_t'(off), br_type: br_type,
-             rvc: 1'b0, target: field};
+    return
+    '{
+        tag: tag,
+        priv: BlockPriv,
+        asid_hash: BlockAsid,
+        off: off_t'(off),
+        br_type: br_type,
+        rvc: 1'b0,
+        target: field
+    }
+    ;
   endfunction
 
   // Entry taken at slot 0, offset 6, with way metadata from the ways as they were at prediction.
@@ -102,8 +111,14 @@ module tb_update_rule;
     entry.block.end_off = 4'd6;
     entry.block.taken = 1'b1;
     entry.block.target = target;
-    entry.block.slot[0] = '{valid: 1'b1, off: 4'd6, br_type: BR_JUMP, rvc: 1'b0,
-                            way: BtbWayW'(way), target: predicted};
+    entry.block.slot[0] = '{
+        valid: 1'b1,
+        off: 4'd6,
+        br_type: BR_JUMP,
+        rvc: 1'b0,
+        way: BtbWayW'(way),
+        target: predicted
+    };
     entry.outcome.slot[0] = '{valid: 1'b1, taken: 1'b1, target: target};
     entry.meta.btb.pf = buffered;
     for (int w = 0; w < NumWays; w++) begin
@@ -157,12 +172,12 @@ module tb_update_rule;
   // Two buffer blocks of one window, both taken at offset 6 and predicted before either trains.
   // The first fills the lowest free way and the second finds it through the queue.
   task automatic free_set();
-    bkw_btb_entry_t preset[NumWays];
+    bkw_btb_entry_t preset [NumWays];
     bkw_ftq_entry_t first;
     bkw_ftq_entry_t second;
     foreach (preset[w]) preset[w] = '0;
     start(preset);
-    first = taken_entry(1'b1, 0, NearTarget, NearTarget);
+    first  = taken_entry(1'b1, 0, NearTarget, NearTarget);
     second = taken_entry(1'b1, 0, NearTarget, NearTarget);
     train('{first, second});
     check(writes.size() == 1, $sformatf("free set: %0d writes, expected 1", writes.size()));
@@ -183,7 +198,7 @@ module tb_update_rule;
     old_way3 = preset[3];
     start(preset);
     train('{taken_entry(1'b1, 0, NearTarget, NearTarget),
-            taken_entry(1'b1, 0, NearTarget, NearTarget)});
+          taken_entry(1'b1, 0, NearTarget, NearTarget)});
     check(writes.size() == 1, $sformatf("full set: %0d writes, expected 1", writes.size()));
     if (writes.size() > 0) begin
       check(writes[0].way == 2'd3 && writes[0].replace, "full set: replace way 3");
@@ -191,9 +206,11 @@ module tb_update_rule;
     check(holding(6) == 1, "full set: one way holds the branch");
     check(victims.size() == 1 && lost == 0, "full set: one victim offered");
     if (victims.size() > 0) begin
-      check(victims[0].set == BlockSet && victims[0].entry.long_form &&
+      check(
+          victims[0].set == BlockSet && victims[0].entry.long_form &&
             victims[0].entry.tag == old_way3.tag && victims[0].entry.off == old_way3.off &&
-            victims[0].entry.target == old_way3.target, "full set: the old way 3 is offered");
+            victims[0].entry.target == old_way3.target,
+          "full set: the old way 3 is offered");
     end
   endtask
 
