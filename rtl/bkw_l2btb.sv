@@ -68,21 +68,28 @@ module bkw_l2btb
   assign sweep_row  = sweep_i.row[RowW-1:0];
 
   // TRIGGER INTAKE
+  // The region source is chosen before the clear, which only gates the opening, because hold and
+  // sweep arrive late.
+  logic                  trig_match;
   logic                  trig_take;
   logic                  chain_open;
   logic       [1:0]      chain_valid;
   window_t    [1:0]      chain_first;
+  logic       [1:0]      chain_valid_q;
+  window_t    [1:0]      chain_first_q;
+  bkw_l2_rd_t            chain_context_q;
   logic       [1:0]      region_valid;
   window_t    [1:0]      region_first;
   logic       [1:0][1:0] region_groups;
   bkw_l2_rd_t            region_context;
   bkw_l2_rd_t            cmp_q;
 
-  assign trig_take = trig_i.valid && (trig_i.epoch == epoch_i) && !buf_clear;
+  assign trig_match = trig_i.valid && (trig_i.epoch == epoch_i);
+  assign trig_take  = trig_match && !buf_clear;
 
   always_comb begin
     region_context = '0;
-    if (trig_take) begin
+    if (trig_match) begin
       region_valid = {trig_i.call, 1'b1};
       region_first = {trig_i.ret_addr[VaW-1:WinLsb], trig_i.target[VaW-1:WinLsb]};
       region_groups = {2'(ReturnGroups), 2'(TargetGroups)};
@@ -90,13 +97,31 @@ module bkw_l2btb
       region_context.asid_hash = trig_i.asid_hash;
       region_context.epoch = trig_i.epoch;
     end else begin
-      region_valid = chain_open ? chain_valid : '0;
-      region_first = chain_first;
-      region_groups = {2'(ChainGroups), 2'(ChainGroups)};
-      region_context.priv = cmp_q.priv;
-      region_context.asid_hash = cmp_q.asid_hash;
-      region_context.epoch = cmp_q.epoch;
-      region_context.chained = 1'b1;
+      region_valid   = chain_valid_q;
+      region_first   = chain_first_q;
+      region_groups  = {2'(ChainGroups), 2'(ChainGroups)};
+      region_context = chain_context_q;
+    end
+  end
+
+  // CHAIN REGISTER
+  // Chained regions open in the cycle after their compare, because the filter lookup does not fit
+  // behind the target rebuild. A trigger taken or a clear in either cycle drops them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q   <= '0;
+      chain_first_q   <= '0;
+      chain_context_q <= '0;
+    end else begin
+      chain_valid_q <= (chain_open && !trig_take && !buf_clear) ? chain_valid : '0;
+      if (chain_open) begin
+        chain_first_q             <= chain_first;
+        chain_context_q           <= '0;
+        chain_context_q.priv      <= cmp_q.priv;
+        chain_context_q.asid_hash <= cmp_q.asid_hash;
+        chain_context_q.epoch     <= cmp_q.epoch;
+        chain_context_q.chained   <= 1'b1;
+      end
     end
   end
 
@@ -127,7 +152,9 @@ module bkw_l2btb
   window_t [NumLanes-1:0] lane_window;
   set_t    [NumLanes-1:0] lane_set;
   bank_t   [NumLanes-1:0] lane_bank;
+  logic    [NumLanes-1:0] lane_free;
   logic    [NumLanes-1:0] lane_read;
+  logic    [NumBanks-1:0] bank_claim;
   logic    [NumBanks-1:0] bank_region;
   row_t    [NumBanks-1:0] bank_region_row;
 
@@ -142,25 +169,29 @@ module bkw_l2btb
   // A lane whose bank an earlier lane takes is skipped
   always_comb begin
     for (int k = 0; k < NumLanes; k++) begin
-      lane_read[k] = group_read;
+      lane_free[k] = 1'b1;
       for (int j = 0; j < k; j++) begin
         if (lane_bank[j] == lane_bank[k]) begin
-          lane_read[k] = 1'b0;
+          lane_free[k] = 1'b0;
         end
       end
     end
   end
 
+  assign lane_read = group_read ? lane_free : '0;
+
   always_comb begin
-    bank_region = '0;
+    bank_claim = '0;
     bank_region_row = '0;
     for (int k = 0; k < NumLanes; k++) begin
-      if (lane_read[k]) begin
-        bank_region[lane_bank[k]] = 1'b1;
+      if (head.valid && lane_free[k]) begin
+        bank_claim[lane_bank[k]] = 1'b1;
         bank_region_row[lane_bank[k]] = lane_set[k][SetW-1:BankW];
       end
     end
   end
+
+  assign bank_region = buf_clear ? '0 : bank_claim;
 
   always_comb begin
     rd_o = head;
@@ -186,7 +217,7 @@ module bkw_l2btb
   assign vic_head = vic_q[vic_head_q];
   assign vic_bank = vic_head.set[BankW-1:0];
   assign vic_row = vic_head.set[SetW-1:BankW];
-  assign vic_bank_free = !bank_region[vic_bank] && !l2_closed;
+  assign vic_bank_free = !l2_closed && (buf_clear || !bank_claim[vic_bank]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,20 +398,11 @@ module bkw_l2btb
   end
 
   // RECORD COMPARE
-  // A record keeps target[20:1] only
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [BtbLongW-1:0] record_target(
-      window_t window, off_t off, logic [BtbLongW-1:0] field, logic long_form);
-    vaddr_t target;
-    target = field_target({window, off, 1'b0}, field, long_form);
-    return target[BtbLongW:HalfW];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   logic                                      install_ok;
   window_t       [NumLanes-1:0]              cmp_window;
   bkw_l2_entry_t [NumLanes-1:0][NumWays-1:0] cmp_entry;
   logic          [NumLanes-1:0][NumWays-1:0] way_hit;
+  vaddr_t        [NumLanes-1:0][NumWays-1:0] way_target;
 
   assign install_ok = cmp_valid_q && (cmp_q.epoch == epoch_i) && !hold_i && !l2_closed;
 
@@ -407,20 +429,79 @@ module bkw_l2btb
           rec_o[k].branch[w].off = cmp_entry[k][w].off;
           rec_o[k].branch[w].br_type = cmp_entry[k][w].br_type;
           rec_o[k].branch[w].rvc = cmp_entry[k][w].rvc;
-          rec_o[k].branch[w].target = record_target(cmp_window[k], cmp_entry[k][w].off, cmp_entry[
-                                                    k][w].target, cmp_entry[k][w].long_form);
+          rec_o[k].branch[w].target = way_target[k][w][BtbLongW:HalfW];
+        end
+      end
+    end
+  end
+
+  // TARGET REBUILD
+  // The upper target bits are the branch's own, plus or minus one, chosen from the borrow and the
+  // sign of the stored displacement, so no full-width adder follows the RAM. The result equals
+  // field_target, which the assertions check.
+  localparam int unsigned ShortW = Cfg.btb_short_bits;
+  localparam int unsigned LongW = Cfg.btb_long_bits;
+  localparam int unsigned ShortUpW = VaW - ShortW - HalfW;
+  localparam int unsigned LongUpW = VaW - LongW - HalfW;
+
+  for (genvar k = 0; k < NumLanes; k++) begin : gen_rebuild_lane
+    window_t                window;
+    logic    [ShortUpW-1:0] short_up;
+    logic    [ShortUpW-1:0] short_up_inc;
+    logic    [ShortUpW-1:0] short_up_dec;
+    logic    [ LongUpW-1:0] long_up;
+    logic    [ LongUpW-1:0] long_up_inc;
+    logic    [ LongUpW-1:0] long_up_dec;
+
+    assign window = cmp_window[k];
+    assign short_up = window[WindowW-1:ShortW+HalfW-WinLsb];
+    assign short_up_inc = short_up + 1'b1;
+    assign short_up_dec = short_up - 1'b1;
+    assign long_up = window[WindowW-1:LongW+HalfW-WinLsb];
+    assign long_up_inc = long_up + 1'b1;
+    assign long_up_dec = long_up - 1'b1;
+
+    for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild_way
+      logic [LongW-1:0] field;
+      logic             long_form;
+      logic [LongW-1:0] branch_low;
+      logic [ ShortW:0] short_diff;
+      logic [  LongW:0] long_diff;
+      logic [      1:0] carry;  // {backward, below}
+
+      assign field = cmp_entry[k][w].target;
+      assign long_form = cmp_entry[k][w].long_form;
+      assign branch_low = {window[LongW-WinLsb:0], cmp_entry[k][w].off};
+      assign short_diff = {1'b0, field[ShortW-1:0]} - {1'b0, branch_low[ShortW-1:0]};
+      assign long_diff = {1'b0, field} - {1'b0, branch_low};
+      assign carry = long_form ? {long_diff[LongW-1], long_diff[LongW]} :
+          {short_diff[ShortW-1], short_diff[ShortW]};
+
+      always_comb begin
+        if (long_form) begin
+          unique case (carry)
+            2'b01:   way_target[k][w] = {long_up_inc, field, 1'b0};
+            2'b10:   way_target[k][w] = {long_up_dec, field, 1'b0};
+            default: way_target[k][w] = {long_up, field, 1'b0};
+          endcase
+        end else begin
+          unique case (carry)
+            2'b01:   way_target[k][w] = {short_up_inc, field[ShortW-1:0], 1'b0};
+            2'b10:   way_target[k][w] = {short_up_dec, field[ShortW-1:0], 1'b0};
+            default: way_target[k][w] = {short_up, field[ShortW-1:0], 1'b0};
+          endcase
         end
       end
     end
   end
 
   // CHAINED REGIONS
-  // Window order, then way order. The target adder follows the pick, so only two are built.
+  // First two jumps or calls in window order, then way order
   logic [NumCand-1:0] chain_cand;
   logic [NumCand-1:0] chain_pick0;
   logic [NumCand-1:0] chain_pick1;
 
-  assign chain_open = install_ok && !cmp_q.chained && !cmp_no_chain_q && !buf_clear;
+  assign chain_open = install_ok && !cmp_q.chained && !cmp_no_chain_q;
 
   for (genvar k = 0; k < NumLanes; k++) begin : gen_cand_lane
     for (genvar w = 0; w < NumWays; w++) begin : gen_cand_way
@@ -429,44 +510,49 @@ module bkw_l2btb
     end
   end
 
-  assign chain_pick0 = chain_cand & ~(chain_cand - 1'b1);
-  assign chain_pick1 = (chain_cand & ~chain_pick0) & ~((chain_cand & ~chain_pick0) - 1'b1);
-  assign chain_valid = {chain_pick1 != '0, chain_pick0 != '0};
-
-  for (genvar c = 0; c < 2; c++) begin : gen_chain
-    logic    [ NumCand-1:0] pick;
-    off_t                   off;
-    logic    [BtbLongW-1:0] field;
-    logic                   long_form;
-    window_t                window;
-    // The chained region starts at the target's window
-    // verilator lint_off UNUSEDSIGNAL
-    vaddr_t                 target;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign pick = (c == 0) ? chain_pick0 : chain_pick1;
-
-    always_comb begin
-      off = '0;
-      field = '0;
-      long_form = 1'b0;
-      window = '0;
-      for (int i = 0; i < NumCand; i++) begin
-        if (pick[i]) begin
-          off = cmp_entry[i/NumWays][i%NumWays].off;
-          field = cmp_entry[i/NumWays][i%NumWays].target;
-          long_form = cmp_entry[i/NumWays][i%NumWays].long_form;
-          window = cmp_window[i/NumWays];
-        end
+  always_comb begin
+    logic [1:0] seen;
+    seen = '0;
+    chain_pick0 = '0;
+    chain_pick1 = '0;
+    for (int i = 0; i < NumCand; i++) begin
+      if (chain_cand[i] && (seen == 2'd1)) begin
+        chain_pick1[i] = 1'b1;
+      end
+      if (chain_cand[i] && (seen == 2'd0)) begin
+        chain_pick0[i] = 1'b1;
+      end
+      if (chain_cand[i] && (seen != 2'd2)) begin
+        seen = seen + 1'b1;
       end
     end
-
-    assign target = field_target({window, off, 1'b0}, field, long_form);
-    assign chain_first[c] = target[VaW-1:WinLsb];
   end
 
+  assign chain_valid = {chain_pick1 != '0, chain_pick0 != '0};
+
+  // The chained region starts at the target's window
+  // verilator lint_off UNUSEDSIGNAL
+  vaddr_t [1:0] chain_target;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    chain_target = '0;
+    for (int i = 0; i < NumCand; i++) begin
+      if (chain_pick0[i]) begin
+        chain_target[0] = way_target[i/NumWays][i%NumWays];
+      end
+      if (chain_pick1[i]) begin
+        chain_target[1] = way_target[i/NumWays][i%NumWays];
+      end
+    end
+  end
+
+  assign chain_first[0] = chain_target[0][VaW-1:WinLsb];
+  assign chain_first[1] = chain_target[1][VaW-1:WinLsb];
+
   assign busy_o = trig_i.valid || victim_i.valid || (vic_count_q != '0) ||
-      (rmw_state_q != RMW_IDLE) || region_busy || cmp_valid_q || sweep_on || sweep_second_q;
+      (rmw_state_q != RMW_IDLE) || region_busy || cmp_valid_q || (chain_valid_q != '0) ||
+      sweep_on || sweep_second_q;
 
   // The sweep row is wider than the L2 bank, and valid bits travel with their queues
   logic unused_fields;
@@ -524,6 +610,19 @@ module bkw_l2btb
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         rec_o[j].valid && rec_o[k].valid |-> (rec_o[j].window != rec_o[k].window))
       else $error("L2 records of one cycle share a window");
+    end
+  end
+
+  for (genvar k = 0; k < NumLanes; k++) begin : gen_target_assert
+    for (genvar w = 0; w < NumWays; w++) begin : gen_way
+      a_target_rebuild :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit[k][w] |->
+        (way_target[k][w] == field_target(
+          {cmp_window[k], cmp_entry[k][w].off, 1'b0},
+          cmp_entry[k][w].target,
+          cmp_entry[k][w].long_form
+      )))
+      else $error("L2 target rebuild differs from field_target");
     end
   end
 

@@ -156,19 +156,35 @@ module bkw_l2btb_region
     end
   end
 
+  // Second group of a region, ahead of the room check
+  window_t [1:0] region_next;
+
+  for (genvar r = 0; r < 2; r++) begin : gen_next
+    assign region_next[r] = region_first_i[r] + WindowW'(GroupWindows);
+  end
+
   for (genvar i = 0; i < NumPending; i++) begin : gen_group
     group_idx_t slot;
     logic       take0;
     logic       take1;
-    count_t     step;
+    logic       later;  // not the first group of its region
     window_t    first;
 
-    assign slot = GroupIdxW'(i) - tail;
+    assign slot  = GroupIdxW'(i) - tail;
     assign take0 = count_t'(slot) < used0;
     assign take1 = region_open[1] && !take0 && (count_t'(slot) < pushed);
-    assign step = take0 ? count_t'(slot) : count_t'(slot) - used0;
-    assign first = (take0 ? region_first_i[0] : region_first_i[1]) +
-        WindowW'(step) * WindowW'(GroupWindows);
+    assign later = take0 ? (slot != '0) : (count_t'(slot) != used0);
+
+    always_comb begin
+      unique case ({
+        take0, later
+      })
+        2'b10:   first = region_first_i[0];
+        2'b11:   first = region_next[0];
+        2'b01:   first = region_next[1];
+        default: first = region_first_i[1];
+      endcase
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -200,6 +216,9 @@ module bkw_l2btb_region
   initial begin
     assert (NumPending == (1 << GroupIdxW) && NumFilter == (1 << FilterIdxW))
     else $fatal(1, "L2 group queue and filter depths must be powers of two");
+    assert (Cfg.pf_target_windows <= 2 * GroupWindows && Cfg.pf_return_windows <= 2 * GroupWindows &&
+            Cfg.pf_chain_windows <= 2 * GroupWindows)
+    else $fatal(1, "L2 regions must have one or two groups");
   end
 
   a_no_overflow :

@@ -101,6 +101,8 @@ module tb_l2btb;
   bit cmp_no_chain;
   bkw_pf_rec_t [NumLanes-1:0] cmp_rec;
   window_t cmp_chain[$];
+  window_t chain_reg[$];
+  bkw_l2_rd_t chain_reg_src;
 
   // EVENT COUNTS
   int n_rd = 0;
@@ -301,7 +303,8 @@ module tb_l2btb;
 
     // busy covers every pending step
     work = trig.valid || victim.valid || vic_queue.size() > 0 || pending.size() > 0 ||
-        cmp_valid || sweep.active[GRP_L2] || (clear && filter.size() > 0);
+        cmp_valid || chain_reg.size() > 0 || sweep.active[GRP_L2] ||
+        (clear && filter.size() > 0);
     check(busy || !work, "busy_o low with work pending");
 
     // trigger and chained regions
@@ -320,11 +323,17 @@ module tb_l2btb;
         open_region(trig.ret_addr[38:5], BKW_CFG.pf_return_windows / NumLanes, trig.priv,
                     trig.asid_hash, trig.epoch, 0, skipped);
       end
-    end else if (chain_ok) begin
-      foreach (chains[c]) begin
-        open_region(chains[c], BKW_CFG.pf_chain_windows / NumLanes, chain_src.priv,
-                    chain_src.asid_hash, chain_src.epoch, 1, skipped);
+    end else begin
+      foreach (chain_reg[c]) begin
+        open_region(chain_reg[c], BKW_CFG.pf_chain_windows / NumLanes, chain_reg_src.priv,
+                    chain_reg_src.asid_hash, chain_reg_src.epoch, 1, skipped);
       end
+    end
+    // chained regions open in the cycle after their compare
+    chain_reg.delete();
+    if (chain_ok && !clear && !take) begin
+      chain_reg = chains;
+      chain_reg_src = chain_src;
     end
     check(int'(filtered) == skipped, $sformatf("filtered got %0d exp %0d", filtered, skipped));
   endfunction
