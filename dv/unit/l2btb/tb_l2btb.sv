@@ -12,7 +12,7 @@ module tb_l2btb;
   localparam int PendingGroups = BKW_CFG.l2_pending_groups;
   localparam int FilterEntries = BKW_CFG.pf_filter_entries;
   localparam int BankRows = NumSets / NumLanes;
-  localparam int SweepCycles = 300;  // the pm keeps the group swept past the L2's 256 rows
+  localparam int SweepCycles = 300;  // the group stays swept past the L2's 256 rows
   localparam int DrainCycles = 64;
 
   // DUT
@@ -172,7 +172,7 @@ module tb_l2btb;
     end
   endfunction
 
-  // A region through the filter into the pending groups, false when the filter skips it
+  // A region through the filter into the pending groups
   function automatic void open_region(window_t first, int groups, priv_t priv, asid_hash_t ah,
                                       epoch_t ep, bit chained, inout int skipped);
     key_t key = '{first: first, priv: priv, asid_hash: ah};
