@@ -1,5 +1,4 @@
-// Main BTB lookup, prefetch buffer, victim reads and BTB training rule against a table model and
-// hand-computed cases.
+// Main BTB, prefetch buffer, victim reads and training rule against a model and directed cases.
 module tb_btb;
   import bkw_pkg::*;
 
@@ -926,7 +925,7 @@ module tb_btb;
     return '{valid: 1'b1, off: 4'(off), br_type: kind, rvc: rvc, target: target[20:1]};
   endfunction
 
-  // Record at WinP: duplicate offset 3 in ways 0 and 2, a far jump at 9, a return at 12
+  // Record at WinP with offset 3 in ways 0 and 2, a far jump at 9 and a return at 12
   function automatic bkw_pf_rec_t rec_p(epoch_t ep);
     bkw_pf_rec_t r = pf_rec(WinP, 2'd1, 4'h6, ep);
     r.branch[0] = pf_br(3, BR_COND, 1'b0, WinP + 39'h100);
@@ -1019,7 +1018,7 @@ module tb_btb;
     get_p(0);
     check(resp.meta.pf, "the buffer serves again once the way is invalid");
 
-    // FIFO replacement: rec_p sits at position 1, 31 more keep it, the 32nd evicts it
+    // rec_p sits at FIFO position 1, so 31 more records keep it and the 32nd replaces it
     for (int k = 0; k < 31; k++) install(rec_q(k));
     get_p(0);
     check(resp.meta.pf, "31 later records keep the record");
@@ -1065,7 +1064,7 @@ module tb_btb;
     check(resp.meta.pf, "lane 3 stays");
   endtask
 
-  // One clear cause for a cycle; cause 4 is an install in a cycle of hold_i
+  // One clear cause for a cycle. Cause 4 is hold_i with an install in the same cycle.
   task automatic clear_by(int cause);
     install(rec_p(next_epoch));
     get_p(0);
@@ -1102,7 +1101,7 @@ module tb_btb;
 
   task automatic directed_clear();
     for (int cause = 0; cause < 5; cause++) clear_by(cause);
-    // the pointer restarts at 0: 32 installs after a clear keep the first
+    // the pointer restarts at 0, so the first install after a clear outlasts 31 more
     install(rec_q(400));
     next_hold = 1'b1;
     step();
