@@ -362,12 +362,18 @@ module bkw_update
   // other write off the set between the read and the fill. The read takes a cycle in which
   // neither S0 nor a write uses the bank, and the fill follows at the next cycle that steering
   // allows. A fill at its bound goes without the read and its victim is lost.
+  //
+  // A record whose queue holds no older BTB write reads already in the rule stage, so that with
+  // free banks its fill lands as early as any other. This puts the rule's way choice on the
+  // side port address, the longest path of the stage.
   logic                       victim_open;  // BTB and L2 groups both open
   logic           [Slots-1:0] btb_read_q;  // victim read made for the slot's record
   logic                       read_fresh_q;  // the read data is on vic_entry_i
   bkw_btb_entry_t             vic_entry_q;
   bkw_btb_entry_t             vic_entry;
   logic                       head_read;
+  logic                       queue_read;
+  logic                       rule_read;  // read for the record of the rule stage
   logic                       vic_read;
 
   assign victim_open = !btb_swept && !group_closed(sweep_i, GRP_L2);
@@ -382,13 +388,16 @@ module bkw_update
   end
 
   assign btb_wait_victim = btb_found && btb_oldest.replace && victim_open && !head_read;
-  assign vic_read = btb_wait_victim && !btb_collide && !btb_forced;
+  assign queue_read = btb_wait_victim && !btb_collide && !btb_forced;
+  assign rule_read = btb_keep && btb_rule_wr.replace && victim_open && !btb_found &&
+      !(s0_blk_i.valid && (s0_btb_bank == btb_rule_wr.set[0]));
+  assign vic_read = queue_read || rule_read;
 
   always_comb begin
     vic_rd_o = '0;
     vic_rd_o.valid = vic_read;
-    vic_rd_o.set = btb_oldest.set;
-    vic_rd_o.way = btb_oldest.way;
+    vic_rd_o.set = btb_found ? btb_oldest.set : btb_rule_wr.set;
+    vic_rd_o.way = btb_found ? btb_oldest.way : btb_rule_wr.way;
   end
 
   // Victim data
@@ -552,7 +561,7 @@ module bkw_update
       end
     end
 
-    if (vic_read) begin
+    if (queue_read) begin
       btb_read_next[btb_slot] = 1'b1;
     end
     if (btb_issue) begin
@@ -645,7 +654,7 @@ module bkw_update
       bim_q[0] <= bim_rule_wr;
       bim_q[0].valid <= bim_keep;
       btb_pending_q[0] <= btb_keep;
-      btb_read_q[0] <= 1'b0;
+      btb_read_q[0] <= rule_read;
       bim_pending_q[0] <= bim_keep;
       for (int t = 0; t < NumTage; t++) begin
         tage_q[0][t] <= tage_rule_wr[t];
@@ -803,7 +812,8 @@ module bkw_update
 
   a_victim_replace :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vic_rd_o.valid |-> btb_oldest.replace && victim_open);
+                   vic_rd_o.valid |-> victim_open &&
+                   (btb_found ? btb_oldest.replace : btb_rule_wr.replace && push));
 
   a_victim_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

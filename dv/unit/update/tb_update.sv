@@ -112,6 +112,7 @@ module tb_update;
   int vic_lost_count;
   int vic_closed;  // replace writes while the L2 group is closed
   int vic_waits;  // replace writes held with the bank free
+  int rule_reads;  // reads in the rule stage
 
   function automatic void model_reset();
     queue.delete();
@@ -289,6 +290,7 @@ module tb_update;
     bit read = 0;
     bit offer_victim = 0;
     bit lost = 0;
+    int read_index = -1;
     bkw_btb_entry_t vic_now = vic_due ? vic_entry : vic_held;
 
     // Training stage
@@ -331,7 +333,20 @@ module tb_update;
       if (btb_issue && queue[btb_index].btb.replace && !victim_open) vic_closed++;
       if (wait_victim && !btb_collide && age > RecordDelay) vic_waits++;
       if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
+    end else begin
+      // With no older BTB write the record of the rule stage reads at once
+      foreach (queue[i]) begin
+        if (queue[i].formed == cycle - 1 && queue[i].btb_pending && queue[i].btb.replace &&
+            victim_open && !(s0_blk.valid && btb_set(
+                s0_blk.pc
+            ) [0] == queue[i].btb.set[0])) begin
+          read_index = i;
+          read = 1;
+          rule_reads++;
+        end
+      end
     end
+    if (btb_index >= 0 && read) read_index = btb_index;
     if (bim_index >= 0) begin
       int age = cycle - queue[bim_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("bimodal write of age %0d", age));
@@ -343,7 +358,7 @@ module tb_update;
 
     check(vic_rd.valid == read, "victim read valid");
     if (read && vic_rd.valid) begin
-      check(vic_rd.set == queue[btb_index].btb.set && vic_rd.way == queue[btb_index].btb.way,
+      check(vic_rd.set == queue[read_index].btb.set && vic_rd.way == queue[read_index].btb.way,
             "victim read way");
     end
     check(l2_vic.valid == offer_victim, "victim offer valid");
@@ -408,7 +423,7 @@ module tb_update;
     end
 
     // State at the edge
-    if (read) queue[btb_index].read = 1;
+    if (read) queue[read_index].read = 1;
     if (vic_due) vic_held = vic_entry;
     vic_due = read;
     if (!victim_open) begin
@@ -1238,26 +1253,26 @@ module tb_update;
   task automatic directed_victims();
     side_all_valid = 1;
     // Read in the first cycle with a free bank, write in the next
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b0_0000_0100, '0);
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b0_0000_0110, '0);
     expect_steps(9'b0_0000_1000, 9'b0_0001_0000, 9'b0_0001_0000, '0, '0, "read after a busy cycle");
     check(vic_log.size() == 1 && vic_log[0].set == btb_set(HomePc) && vic_log[0].entry.long_form,
           "a victim of way 2 is offered with its set and the long flag");
 
-    // Free banks: the fill lands one cycle later than without a victim
+    // Free banks: the rule stage reads and the fill lands as early as without a victim
     victim_run(victim_entry(1, 1), 9'b0_0000_0001, '0, '0);
-    expect_steps(9'b0_0000_0100, 9'b0_0000_1000, 9'b0_0000_1000, '0, '0, "free banks");
+    expect_steps(9'b0_0000_0010, 9'b0_0000_0100, 9'b0_0000_0100, '0, '0, "free banks");
     check(
         vic_log.size() == 1 && !vic_log[0].entry.long_form &&
           vic_log[0].entry.target[BtbLongW-1:12] == '0,
         "a victim of way 1 is offered with its short target field");
 
     // Read at once, then the bank stays busy and the write is forced with its victim
-    victim_run(victim_entry(3, 1), 9'b0_0000_0001, 9'b1_1111_1000, '0);
-    expect_steps(9'b0_0000_0100, 9'b0_0100_0000, 9'b0_0100_0000, '0, 9'b0_0100_0000,
+    victim_run(victim_entry(3, 1), 9'b0_0000_0001, 9'b1_1111_1100, '0);
+    expect_steps(9'b0_0000_0010, 9'b0_0100_0000, 9'b0_0100_0000, '0, 9'b0_0100_0000,
                  "forced after the read");
 
     // No free cycle before the bound: the forced write loses its victim
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b1_1111_1100, '0);
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b1_1111_1110, '0);
     expect_steps('0, 9'b0_0100_0000, '0, 9'b0_0100_0000, 9'b0_0100_0000, "forced without a read");
 
     // L2 group closed: no read, no loss, the write goes at once
@@ -1265,8 +1280,8 @@ module tb_update;
     expect_steps('0, 9'b0_0000_0100, '0, '0, '0, "L2 group closed");
 
     // L2 group closed after the read: the write goes on, with nothing offered or lost
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, 9'b1_1111_1000);
-    expect_steps(9'b0_0000_0100, 9'b0_0000_1000, '0, '0, '0, "L2 group closed after the read");
+    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, 9'b1_1111_1100);
+    expect_steps(9'b0_0000_0010, 9'b0_0000_0100, '0, '0, '0, "L2 group closed after the read");
 
     // A write without the replace flag reads nothing
     victim_run(victim_entry(2, 0), 9'b0_0000_0001, '0, '0);
@@ -1274,7 +1289,7 @@ module tb_update;
 
     // Two replace records: the second reads only once the first has landed
     victim_run(victim_entry(2, 1), 9'b0_0000_0011, '0, '0);
-    expect_steps(9'b0_0001_0100, 9'b0_0010_1000, 9'b0_0010_1000, '0, '0,
+    expect_steps(9'b0_0000_1010, 9'b0_0001_0100, 9'b0_0001_0100, '0, '0,
                  "two replace records in a row");
     side_all_valid = 0;
   endtask
@@ -1356,6 +1371,7 @@ module tb_update;
     check(vic_lost_count > 10, $sformatf("%0d victims lost", vic_lost_count));
     check(vic_closed > 10, $sformatf("%0d replace writes with the L2 closed", vic_closed));
     check(vic_waits > 100, $sformatf("%0d writes held for their victim", vic_waits));
+    check(rule_reads > 100, $sformatf("%0d victim reads in the rule stage", rule_reads));
     for (int age = RecordDelay; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
     end
