@@ -897,6 +897,16 @@ module bkw_ftq
 
   assign winner_position = commit_position(win_resolve.ftq_idx);
 
+  // The trigger follows the redirect of the last cycle only
+  a_trig_after_redirect :
+  assert property (rst_ni && trig_o.valid |-> $past(redirect_valid));
+
+  a_trig_taken_branch :
+  assert property (rst_ni && redirect_valid |=>
+                   trig_o.valid == ($past(win_resolve.taken) &&
+                                    $past(win_resolve.br_type) != BR_NONE &&
+                                    !$past(win[1] ? slot_hit[1] != 2'b00 : slot_hit[0] != 2'b00)));
+
   a_redirect_alloc :
   assert property (rst_ni && redirect_valid |=>
                    ptr_dist(alloc_q, $past(commit_q)) == $past(winner_position) + ftq_count_t'(1));
