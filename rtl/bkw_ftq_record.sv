@@ -48,7 +48,8 @@ module bkw_ftq_record
 
   // A slot follows only a write that still holds its branch. Applied before
   // the way writes, it only shows when the newest write of the way does not
-  // hold the branch.
+  // hold the branch. Slots of a block from the prefetch buffer may collect
+  // writes here too, and the entry patch drops them.
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
       slot_record_o[s] = slot_record_i[s];
