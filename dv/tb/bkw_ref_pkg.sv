@@ -70,6 +70,8 @@ package bkw_ref_pkg;
     bkw_ind_req_t ind_req;
     bit           s0_ras_known;
     vaddr_t       s0_ras_addr;  // return address S0 showed in the cycle it fired
+    bit           pf_hit;       // prefetch buffer record of the block's window
+    bkw_pf_rec_t  pf_rec;
   } read_snap_t;
 
   typedef struct {
@@ -161,6 +163,7 @@ package bkw_ref_pkg;
     bit              bim_unread;  // predicted while the bimodal group was swept
     logic [1:0]      queued_dir;  // slot directions with every queued write applied
     logic [15:0]     queued_offs;  // offsets that the BTB holds for the block, likewise
+    bit              unknown_misp;  // redirected at a branch no main-BTB way gave the block
   } ftq_slot_t;
 
   // Why the unit mispredicted a conditional branch that the immediate-training model got right
@@ -952,7 +955,288 @@ package bkw_ref_pkg;
       snap.ind_req = '0;
       snap.s0_ras_known = 1'b0;
       snap.s0_ras_addr = '0;
+      snap.pf_hit = 1'b0;
+      snap.pf_rec = '0;
       return snap;
+    endfunction
+  endclass
+
+  // L2 BTB AND PREFETCH BUFFER
+  localparam int L2Ways = BKW_CFG.l2_ways;
+  localparam int L2Banks = BKW_CFG.l2_banks;
+  localparam int PfRecords = BKW_CFG.pf_records;
+  localparam int PfFilter = BKW_CFG.pf_filter_entries;
+  localparam int PfPending = BKW_CFG.l2_pending_groups;
+  localparam int L2VictimQueue = BKW_CFG.l2_victim_entries;
+  localparam int GroupWindows = L2Banks;  // windows read per group
+
+  typedef bkw_l2_entry_t [L2Ways-1:0] l2_set_t;
+  typedef bkw_pf_rec_t [L2Banks-1:0] pf_group_t;
+
+  typedef struct {
+    window_t    window;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+  } region_key_t;
+
+  typedef struct {
+    window_t    first;
+    priv_t      priv;
+    asid_hash_t asid_hash;
+    epoch_t     epoch;
+    bit         chained;
+  } region_group_t;
+
+  function automatic bkw_l2_entry_t l2_from_btb(bkw_btb_entry_t entry, int way);
+    bkw_l2_entry_t l2;
+    l2.tag = entry.tag;
+    l2.priv = entry.priv;
+    l2.asid_hash = entry.asid_hash;
+    l2.off = entry.off;
+    l2.br_type = entry.br_type;
+    l2.rvc = entry.rvc;
+    l2.long_form = way >= 2;
+    l2.target = l2.long_form ? entry.target : BtbLongW'(entry.target[BtbShortW-1:0]);
+    return l2;
+  endfunction
+
+  function automatic bit l2_hits(bkw_l2_entry_t entry, window_t window, priv_t priv,
+                                 asid_hash_t hash);
+    return entry.br_type != BR_NONE && entry.tag == btb_tag(window_pc(window)) &&
+        entry.priv == priv && entry.asid_hash == hash;
+  endfunction
+
+  function automatic int l2_bank(window_t window);
+    logic [BtbSetW-1:0] set = btb_set(window_pc(window));
+    return int'(set[L2BankW-1:0]);
+  endfunction
+
+  // Way that a victim takes: the same branch, else the lowest invalid way, else by offset
+  function automatic int l2_victim_rule(l2_set_t set, bkw_l2_entry_t victim);
+    for (int w = 0; w < L2Ways; w++)
+    if (set[w].br_type != BR_NONE && set[w].tag == victim.tag && set[w].priv == victim.priv &&
+        set[w].asid_hash == victim.asid_hash && set[w].off == victim.off)
+      return w;
+    for (int w = 0; w < L2Ways; w++) if (set[w].br_type == BR_NONE) return w;
+    return int'(l2_victim_way(victim.off));
+  endfunction
+
+  // Record of one window, invalid when no way hits
+  function automatic bkw_pf_rec_t l2_record(l2_set_t set, window_t window, priv_t priv,
+                                            asid_hash_t hash, epoch_t epoch);
+    bkw_pf_rec_t rec = '0;
+    rec.window = window;
+    rec.priv = priv;
+    rec.asid_hash = hash;
+    rec.epoch = epoch;
+    for (int w = 0; w < L2Ways; w++) begin
+      bkw_l2_entry_t entry = set[w];
+      vaddr_t br_pc = {window, entry.off, 1'b0};
+      if (!l2_hits(entry, window, priv, hash)) continue;
+      rec.valid = 1'b1;
+      rec.branch[w].valid = 1'b1;
+      rec.branch[w].off = entry.off;
+      rec.branch[w].br_type = entry.br_type;
+      rec.branch[w].rvc = entry.rvc;
+      if (entry.long_form) rec.branch[w].target = entry.target;
+      else rec.branch[w].target = target_field(field_target(br_pc, entry.target, 1'b0), 1'b1);
+    end
+    return rec;
+  endfunction
+
+  // Buffer slots by the main BTB's slot rule, targets rebuilt as a long way's
+  function automatic bkw_btb_resp_t pf_slots(bkw_pf_rec_t rec, vaddr_t pc);
+    bkw_btb_resp_t resp = '0;
+    int way_at[16];
+    int count = 0;
+    foreach (way_at[o]) way_at[o] = -1;
+    for (int w = 0; w < L2Ways; w++)
+    if (rec.branch[w].valid && rec.branch[w].off >= pc[WinLsb-1:1]) way_at[rec.branch[w].off] = w;
+    for (int o = 0; o < 16; o++) begin
+      if (way_at[o] < 0) continue;
+      if (count < 2) begin
+        bkw_pf_branch_t branch = rec.branch[way_at[o]];
+        resp.slot[count].valid = 1'b1;
+        resp.slot[count].off = off_t'(o);
+        resp.slot[count].br_type = branch.br_type;
+        resp.slot[count].rvc = branch.rvc;
+        resp.slot[count].way = BtbWayW'(way_at[o]);
+        resp.slot[count].target = rebuild_target(slot_pc(pc, off_t'(o)), branch.target, 1'b1);
+      end else begin
+        resp.cut = 1'b1;
+      end
+      count++;
+    end
+    return resp;
+  endfunction
+
+  // Own L2, queues and prefetch buffer. The testbench replays the unit's events on it, and the
+  // baseline steps it once per block.
+  class bkw_ref_l2;
+    l2_set_t l2[BKW_CFG.l2_sets];
+    bkw_l2_victim_t victims[$];
+    region_key_t filter[$];
+    region_group_t pending[$];
+    bkw_pf_rec_t buffer[PfRecords];
+    int fifo_ptr;
+    epoch_t epoch;
+    int filtered_now;  // regions skipped in this cycle or step
+
+    // Counts
+    longint unsigned triggers_taken;
+    longint unsigned regions_opened;
+    longint unsigned regions_filtered;
+    longint unsigned groups_read;
+    longint unsigned victims_written;
+    longint unsigned records_installed;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      init();
+      victims.delete();
+      clear_regions();
+      clear_buffer();
+      epoch = '0;
+      filtered_now = 0;
+      triggers_taken = 0;
+      regions_opened = 0;
+      regions_filtered = 0;
+      groups_read = 0;
+      victims_written = 0;
+      records_installed = 0;
+    endfunction
+
+    function void init();
+      foreach (l2[s]) l2[s] = '0;
+    endfunction
+
+    function void flush_asid(asid_hash_t hash);
+      foreach (l2[s])
+      for (int w = 0; w < L2Ways; w++)
+      if (l2[s][w].asid_hash == hash) l2[s][w].br_type = BR_NONE;
+    endfunction
+
+    function void clear_regions();
+      filter.delete();
+      pending.delete();
+    endfunction
+
+    function void clear_buffer();
+      foreach (buffer[i]) buffer[i] = '0;
+      fifo_ptr = 0;
+    endfunction
+
+    // VICTIMS
+    function int victim_way(bkw_l2_victim_t victim);
+      return l2_victim_rule(l2[victim.set], victim.entry);
+    endfunction
+
+    function void write(int set, int way, bkw_l2_entry_t entry);
+      l2[set][way] = entry;
+      victims_written++;
+    endfunction
+
+    // Victim written at once, as the baseline does
+    function void write_victim(bkw_l2_victim_t victim);
+      write(victim.set, victim_way(victim), victim.entry);
+    endfunction
+
+    // BUFFER
+    function bit lookup(vaddr_t pc, priv_t priv, asid_hash_t hash, output bkw_pf_rec_t rec);
+      rec = '0;
+      foreach (buffer[i])
+      if (buffer[i].valid && buffer[i].window == pc[VaW-1:WinLsb] && buffer[i].priv == priv &&
+          buffer[i].asid_hash == hash && buffer[i].epoch == epoch) begin
+        rec = buffer[i];
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void install(bkw_pf_rec_t rec);
+      foreach (buffer[i])
+      if (buffer[i].valid && buffer[i].window == rec.window && buffer[i].priv == rec.priv &&
+          buffer[i].asid_hash == rec.asid_hash)
+        buffer[i].valid = 1'b0;
+      buffer[fifo_ptr] = rec;
+      fifo_ptr = (fifo_ptr + 1) % PfRecords;
+      records_installed++;
+    endfunction
+
+    // REGIONS
+    // A region joins the pending queue only with room for all its groups, and enters the
+    // filter only when it is opened.
+    function void open_region(window_t first, int windows, priv_t priv, asid_hash_t hash,
+                              bit chained);
+      int groups = (windows + GroupWindows - 1) / GroupWindows;
+      foreach (filter[i])
+      if (filter[i].window == first && filter[i].priv == priv && filter[i].asid_hash == hash) begin
+        filtered_now++;
+        regions_filtered++;
+        return;
+      end
+      if (pending.size() + groups > PfPending) return;
+      filter.push_back('{window: first, priv: priv, asid_hash: hash});
+      if (filter.size() > PfFilter) void'(filter.pop_front());
+      for (int g = 0; g < groups; g++)
+      pending.push_back('{first: first + window_t'(g * GroupWindows), priv: priv,
+                          asid_hash: hash, epoch: epoch, chained: chained});
+      regions_opened++;
+    endfunction
+
+    function void take_trigger(bkw_l2_trig_t trig);
+      triggers_taken++;
+      pending.delete();
+      open_region(trig.target[VaW-1:WinLsb], BKW_CFG.pf_target_windows, trig.priv, trig.asid_hash,
+                  1'b0);
+      if (trig.call)
+        open_region(trig.ret_addr[VaW-1:WinLsb], BKW_CFG.pf_return_windows, trig.priv,
+                    trig.asid_hash, 1'b0);
+    endfunction
+
+    // Lanes read by a group, a bank taken by an earlier lane is skipped
+    function logic [L2Banks-1:0] lanes(window_t first);
+      logic [L2Banks-1:0] taken = '0;
+      logic [L2Banks-1:0] valid = '0;
+      for (int k = 0; k < L2Banks; k++) begin
+        int bank = l2_bank(first + window_t'(k));
+        if (!taken[bank]) valid[k] = 1'b1;
+        taken[bank] = 1'b1;
+      end
+      return valid;
+    endfunction
+
+    function pf_group_t read_group(region_group_t group);
+      pf_group_t recs = '0;
+      logic [L2Banks-1:0] valid = lanes(group.first);
+      groups_read++;
+      for (int k = 0; k < L2Banks; k++) begin
+        window_t window = group.first + window_t'(k);
+        if (valid[k])
+          recs[k] = l2_record(l2[btb_set(window_pc(window))], window, group.priv,
+                              group.asid_hash, group.epoch);
+      end
+      return recs;
+    endfunction
+
+    // Jumps and calls of a trigger's region open chained regions at their targets
+    function void chain(pf_group_t recs, bit chained);
+      int opened = 0;
+      if (chained) return;
+      for (int k = 0; k < L2Banks; k++)
+      for (int w = 0; w < L2Ways; w++) begin
+        bkw_pf_branch_t branch = recs[k].branch[w];
+        vaddr_t target;
+        if (opened >= BKW_CFG.pf_chains || !recs[k].valid || !branch.valid) continue;
+        if (branch.br_type != BR_JUMP && branch.br_type != BR_CALL) continue;
+        target = rebuild_target({recs[k].window, branch.off, 1'b0}, branch.target, 1'b1);
+        open_region(target[VaW-1:WinLsb], BKW_CFG.pf_chain_windows, recs[k].priv,
+                    recs[k].asid_hash, 1'b1);
+        opened++;
+      end
     endfunction
   endclass
 
@@ -1146,6 +1430,31 @@ package bkw_ref_pkg;
     int unsigned ind_sweeps;
     int unsigned s1_fire_late;  // S1 held a block longer than the cycle-by-cycle view showed
 
+    // L2 BTB and prefetch buffer
+    bkw_ref_l2 l2;
+    bit l2_on = 1'b0;  // the design has the L2 and shows its nets
+    bit l2_baseline = 1'b1;  // the baseline keeps an L2 and a prefetch buffer
+    bkw_l2_victim_t l2_vic_now;  // victim offered with this cycle's btb_wr
+    bit vic_lost_now;
+    bit vic_checked_now;  // this cycle's btb_wr accounted for the victim nets
+    bit trig_due;
+    longint trig_cycle;
+    bkw_l2_trig_t trig_expected;
+    bit read_due;  // a group read in the cycle before compares now
+    region_group_t read_group_prev;
+    pf_group_t read_recs;
+    bit epoch_step_due;
+    longint unsigned l2_triggers_seen;
+    longint unsigned l2_filtered_seen;
+    longint unsigned l2_reads_seen;
+    longint unsigned l2_writes_seen;
+    longint unsigned l2_victims_seen;
+    longint unsigned l2_lost_seen;
+    longint unsigned l2_dropped_seen;
+    longint unsigned pf_records_seen;
+    longint unsigned pf_used;
+    longint unsigned unknown_misp;  // committed, or in the baseline mispredicted
+
     function new();
       tables = new();
       targets = new();
@@ -1156,6 +1465,17 @@ package bkw_ref_pkg;
       unseen_writes = 0;
       hist = new();
       hist.targets = targets;
+      l2 = new();
+      l2_triggers_seen = 0;
+      l2_filtered_seen = 0;
+      l2_reads_seen = 0;
+      l2_writes_seen = 0;
+      l2_victims_seen = 0;
+      l2_lost_seen = 0;
+      l2_dropped_seen = 0;
+      pf_records_seen = 0;
+      pf_used = 0;
+      unknown_misp = 0;
       ret_slots = 0;
       ret_slots_spec = 0;
       ret_slots_late = 0;
@@ -1234,7 +1554,7 @@ package bkw_ref_pkg;
       hist.reset();
       foreach (ftq[i])
       ftq[i] = '{entry: '0, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 0}, bim_unread: 0,
-                 queued_dir: '0, queued_offs: '0};
+                 queued_dir: '0, queued_offs: '0, unknown_misp: 1'b0};
       landed.delete();
       alloc_n = 0;
       issue_n = 0;
@@ -1261,6 +1581,13 @@ package bkw_ref_pkg;
       s2_redirect_now = 1'b0;
       tgt_rule_valid = 1'b0;
       ras_check_pending = 1'b0;
+      if (l2 != null) l2.reset();
+      l2_vic_now = '0;
+      vic_lost_now = 1'b0;
+      vic_checked_now = 1'b0;
+      trig_due = 1'b0;
+      read_due = 1'b0;
+      epoch_step_due = 1'b0;
       reset_maint_state();
     endfunction
 
@@ -1359,7 +1686,7 @@ package bkw_ref_pkg;
 
     // COMPARISONS
     function void compare_block(string where, int idx, bkw_block_t expected, bkw_block_t seen,
-                                bit with_slot_index);
+                                bit with_slot_index, bit with_way = 1'b1);
       vaddr_t pc = expected.start_pc;
       check({where, ".start_pc"}, idx, pc, expected.start_pc, seen.start_pc);
       check({where, ".end_off"}, idx, pc, expected.end_off, seen.end_off);
@@ -1375,7 +1702,7 @@ package bkw_ref_pkg;
           check({name, ".off"}, idx, pc, expected.slot[i].off, seen.slot[i].off);
           check({name, ".br_type"}, idx, pc, expected.slot[i].br_type, seen.slot[i].br_type);
           check({name, ".rvc"}, idx, pc, expected.slot[i].rvc, seen.slot[i].rvc);
-          check({name, ".way"}, idx, pc, expected.slot[i].way, seen.slot[i].way);
+          if (with_way) check({name, ".way"}, idx, pc, expected.slot[i].way, seen.slot[i].way);
           check({name, ".target"}, idx, pc, expected.slot[i].target, seen.slot[i].target);
         end
       end
@@ -1387,6 +1714,7 @@ package bkw_ref_pkg;
                                bkw_meta_t seen, logic [1:0] cond);
       check({where, ".btb.way_valid"}, idx, pc, expected.btb.way_valid, seen.btb.way_valid);
       check({where, ".btb.way_hit"}, idx, pc, expected.btb.way_hit, seen.btb.way_hit);
+      check({where, ".btb.pf"}, idx, pc, expected.btb.pf, seen.btb.pf);
       for (int way = 0; way < BKW_CFG.btb_ways; way++)
       if (expected.btb.way_valid[way])
         check($sformatf("%s.btb.way_off[%0d]", where, way), idx, pc, expected.btb.way_off[way],
@@ -1489,7 +1817,7 @@ package bkw_ref_pkg;
       bit ind_read;
       bkw_slot_t [1:0] btb_slots;
       entry = '0;
-      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
+      resp = s1_resp(snap);
       tage_read = tage_on && snap.late && !snap.late_swept && has_cond(resp);
       ind_read = tgt_on && (immediate || snap.ind_read);
       entry.ckpt = hist.ckpt(full || tage_read || ind_read);
@@ -1522,6 +1850,19 @@ package bkw_ref_pkg;
         op.vec_idx[i] = imli_vec_index(snap.rd.pc, slot.off[3:1]);
         op.vec_bit[i] = entry.meta.sc.slot[i].oh_j;
       end
+    endfunction
+
+    // S1 takes the buffer slots when no way hits the window
+    function bkw_btb_resp_t s1_resp(read_snap_t snap);
+      bkw_btb_resp_t resp;
+      bkw_btb_resp_t buffered;
+      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
+      if (snap.btb_swept || !snap.pf_hit || resp.meta.way_hit != '0) return resp;
+      buffered = pf_slots(snap.pf_rec, snap.rd.pc);
+      resp.slot = buffered.slot;
+      resp.cut = buffered.cut;
+      resp.meta.pf = 1'b1;
+      return resp;
     endfunction
 
     // CORRECTOR
@@ -1633,6 +1974,7 @@ package bkw_ref_pkg;
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
       snap.sc_read = sc_on && !closed_now[GRP_SC];
+      if (l2_on) snap.pf_hit = l2.lookup(rd.pc, rd.priv, rd.asid_hash, snap.pf_rec);
       if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
       snap.op_cycle = cycle;
       inflight.push_back(snap);
@@ -1711,13 +2053,7 @@ package bkw_ref_pkg;
       inflight[last].late_cycle = cycle;
       inflight[last].late_swept = sweep_now[GRP_TAGE];
       inflight[last].sc_thr = sc_thr;
-      resp = btb_lookup(
-          inflight[last].rd.pc,
-          inflight[last].rd.priv,
-          inflight[last].rd.asid_hash,
-          inflight[last].btb,
-          inflight[last].btb_swept
-      );
+      resp = s1_resp(inflight[last]);
       tage_reads++;
       if (!has_cond(resp)) tage_reads_no_cond++;
     endfunction
@@ -1808,7 +2144,7 @@ package bkw_ref_pkg;
       // A block written while its BTB or bimodal group is swept saves no values of that group
       if (sweep_now[GRP_BTB]) entry.meta.btb = '0;
       if (sweep_now[GRP_BIM]) entry.meta.bim = bim_row_init();
-      compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
+      compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1, !entry.meta.btb.pf);
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
       compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
@@ -1820,6 +2156,7 @@ package bkw_ref_pkg;
       ftq[idx].entry = entry;
       ftq[idx].alloc_cycle = cycle;
       ftq[idx].bim_unread = snap.bim_swept;
+      ftq[idx].unknown_misp = 1'b0;
       if (branch_report) begin
         for (int s = 0; s < 2; s++) ftq[idx].queued_dir[s] = repredict(entry, s).dir;
         ftq[idx].queued_offs = btb_offsets(entry);
@@ -1953,6 +2290,7 @@ package bkw_ref_pkg;
         bkw_spec_op_t op;
         int idx = win.ftq_idx;
         vaddr_t pc = ftq[idx].entry.block.start_pc;
+        prefetch_trigger(ftq[idx], win);
         truncate(win, position[winner], op);
         expected.valid = 1'b1;
         expected.target = win.target;
@@ -2000,9 +2338,38 @@ package bkw_ref_pkg;
       return winner >= 0;
     endfunction
 
+    // Trigger of an applied mispredict at a branch that no valid slot gave the block
+    function void prefetch_trigger(ftq_slot_t slot, bkw_resolve_t win);
+      bkw_block_t block = slot.entry.block;
+      bit known = 1'b0;
+      bit main_way = 1'b0;
+      for (int i = 0; i < 2; i++)
+      if (block.slot[i].valid && block.slot[i].off == win.off) begin
+        known = 1'b1;
+        main_way = !slot.entry.meta.btb.pf;
+      end
+      ftq[win.ftq_idx].unknown_misp = !main_way;
+      if (!l2_on || known || !win.taken || win.br_type == BR_NONE) return;
+      trig_due = 1'b1;
+      trig_cycle = cycle;
+      trig_expected = '0;
+      trig_expected.valid = 1'b1;
+      trig_expected.epoch = l2.epoch;
+      trig_expected.priv = block.priv;
+      trig_expected.asid_hash = block.asid_hash;
+      trig_expected.target = win.target;
+      trig_expected.call = is_call(win.br_type);
+      if (trig_expected.call)
+        trig_expected.ret_addr = after_insn(slot_pc(block.start_pc, win.off), win.rvc);
+    endfunction
+
     function void commit(bit [1:0] valid, bkw_commit_t [1:0] req);
       for (int p = 0; p < 2; p++)
       if (valid[p] && alloc_n != commit_n && req[p].ftq_idx == slot_of(commit_n)) begin
+        bkw_ftq_entry_t entry = ftq[slot_of(commit_n)].entry;
+        if (entry.meta.btb.pf && (entry.block.slot[0].valid || entry.block.slot[1].valid))
+          pf_used++;
+        if (ftq[slot_of(commit_n)].unknown_misp) unknown_misp++;
         ftq[slot_of(commit_n)].commit_seq = commit_n;
         commit_n++;
       end
@@ -2105,6 +2472,11 @@ package bkw_ref_pkg;
         GRP_BIM: tables.init_bim();
         GRP_TAGE: tables.sweep_tage(cycle);
         GRP_SC: tables.init_sc(cycle);
+        GRP_L2: begin
+          if (by_asid) l2.flush_asid(asid_hash(maint_req.asid));
+          else l2.init();
+          l2.victims.delete();
+        end
         default: ;
       endcase
     endfunction
@@ -2220,7 +2592,7 @@ package bkw_ref_pkg;
       entry.meta.btb.way_off[way] = valid ? wr.entry.off : '0;
       for (int i = 0; i < 2; i++) begin
         bkw_slot_t slot = entry.block.slot[i];
-        if (!slot.valid || slot.way != way || !hit) continue;
+        if (!slot.valid || slot.way != way || !hit || entry.meta.btb.pf) continue;
         if (wr.entry.off != slot.off || wr.entry.br_type != slot.br_type) continue;
         entry.block.slot[i].rvc = wr.entry.rvc;
         if (way < 2) entry.block.slot[i].target[BtbShortW:1] = wr.entry.target[BtbShortW-1:0];
@@ -2295,7 +2667,7 @@ package bkw_ref_pkg;
       view.entry = '0;
       for (int i = 0; i < 2; i++) begin
         bkw_slot_t slot = entry.block.slot[i];
-        if (slot.valid && slot.way == way) begin
+        if (slot.valid && slot.way == way && !entry.meta.btb.pf) begin
           view.known = 1'b1;
           view.entry.off = slot.off;
           view.entry.br_type = slot.br_type;
@@ -2385,7 +2757,7 @@ package bkw_ref_pkg;
       next.rvc = rvc;
 
       // Rule 1, the slot's own way
-      if (is_slot) begin
+      if (is_slot && !entry.meta.btb.pf) begin
         int w = block.slot[slot_idx].way;
         if (view[w].hit && view[w].off == off && fits_way(br_type, br_pc, target, w)) way = w;
       end
@@ -2410,6 +2782,7 @@ package bkw_ref_pkg;
           logic [1:0] r = off[1:0] ^ off[3:2];
           btb_replacements++;
           way = short_fit ? int'(r) : int'({1'b1, r[0]});
+          wr.replace = 1'b1;
         end
         next.target = target_field(target, way >= 2);
       end
@@ -2810,7 +3183,7 @@ package bkw_ref_pkg;
       slot.entry  = patched(slot, train_shown - 1);
       train_shown = -1;
       compare_block("train.block", idx, slot.entry.block, seen.block,
-                    !slot.entry.outcome.truncated);
+                    !slot.entry.outcome.truncated, !slot.entry.meta.btb.pf);
       compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta, cond_slots(slot.entry.block));
       compare_sc_meta("train.meta", idx, slot.entry.block, slot.entry.meta.sc, seen.meta.sc);
       compare_ckpt("train", idx, pc, slot.entry.ckpt, seen.ckpt, slot.entry.leave, seen.leave);
@@ -3108,8 +3481,7 @@ package bkw_ref_pkg;
 
     function bit reads_late(read_snap_t snap);
       if (!tage_on || closed_now[GRP_TAGE]) return 1'b0;
-      return has_cond(btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb,
-                                 snap.btb_swept));
+      return has_cond(s1_resp(snap));
     endfunction
 
     // Cycle in which S1 fired a block written now. A block without a tagged read moves on in
@@ -3494,7 +3866,8 @@ package bkw_ref_pkg;
     function bit way_known(bkw_ftq_entry_t entry, int way);
       logic [BtbSetW-1:0] set = btb_set(entry.block.start_pc);
       for (int i = 0; i < 2; i++)
-      if (entry.block.slot[i].valid && entry.block.slot[i].way == way) return 1'b1;
+      if (entry.block.slot[i].valid && entry.block.slot[i].way == way && !entry.meta.btb.pf)
+        return 1'b1;
       foreach (queue[q])
       if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way == way) return 1'b1;
       return 1'b0;
@@ -3559,7 +3932,11 @@ package bkw_ref_pkg;
         else
           check("btb_wr.target", expected.ftq_idx, expected.start_pc, expected.wr.entry.target,
                 seen.entry.target);
+        if (l2_on)
+          check("btb_wr.replace", expected.ftq_idx, expected.start_pc, expected.wr.replace,
+                seen.replace);
       end
+      if (l2_on) victim_check(seen, expected.ftq_idx, expected.start_pc);
       if (!tables.btb_write_changes(seen))
         unchanged_write("btb_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
       note_landed(GRP_BTB, 0, seen, '0, '0);
@@ -3567,6 +3944,46 @@ package bkw_ref_pkg;
       tables.write_btb(seen);
       if (no_btb_duplicates && tables.btb_duplicates != duplicates)
         mismatch("btb_wr fills a second way for a branch the set holds", -1, '0, 0, seen);
+      else if (l2_on && tables.btb_duplicates != duplicates && !shadowed(seen))
+        mismatch("btb_wr leaves one branch in two valid ways", expected.ftq_idx,
+                 expected.start_pc, 0, seen);
+    endfunction
+
+    // A long fill over a branch whose short way cannot hold the target leaves that way
+    // shadowed. Every other duplicate is an error.
+    function bit shadowed(bkw_btb_wr_t wr);
+      if (wr.way < 2) return 1'b0;
+      for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
+        bkw_btb_entry_t other = tables.btb[wr.set][way];
+        if (way == int'(wr.way) || !btb_entry_valid(other)) continue;
+        if (other.tag == wr.entry.tag && other.priv == wr.entry.priv &&
+            other.asid_hash == wr.entry.asid_hash && other.off == wr.entry.off && way >= 2)
+          return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // The victim of a replacing fill, from the way as it was before the write
+    function void victim_check(bkw_btb_wr_t seen, int ftq_idx, vaddr_t pc);
+      bit open = !closed_now[GRP_BTB] && !closed_now[GRP_L2];
+      bkw_btb_entry_t old = tables.btb[seen.set][seen.way];
+      bit old_valid = btb_entry_valid(old);
+      if (l2_vic_now.valid || vic_lost_now) vic_checked_now = 1'b1;
+      if (l2_vic_now.valid && vic_lost_now)
+        mismatch("l2_vic and vic_lost for one fill", ftq_idx, pc, 0, 1);
+      if ((l2_vic_now.valid || vic_lost_now) && !seen.replace)
+        mismatch("l2_vic or vic_lost for a btb_wr without replace", ftq_idx, pc, 0, 1);
+      if ((l2_vic_now.valid || vic_lost_now) && !open)
+        mismatch("l2_vic or vic_lost while the BTB or L2 group is closed", ftq_idx, pc, 0, 1);
+      if (seen.replace && open && old_valid && !l2_vic_now.valid && !vic_lost_now)
+        mismatch("btb_wr with replace gives neither l2_vic nor vic_lost", ftq_idx, pc, 1, 0);
+      if (!l2_vic_now.valid) return;
+      if (!old_valid) begin
+        mismatch("l2_vic offers an invalid way", ftq_idx, pc, 0, l2_vic_now);
+        return;
+      end
+      check("l2_vic.set", ftq_idx, pc, seen.set, l2_vic_now.set);
+      check("l2_vic.entry", ftq_idx, pc, l2_from_btb(old, seen.way), l2_vic_now.entry);
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
@@ -3678,6 +4095,142 @@ package bkw_ref_pkg;
         );
     endfunction
 
+    // L2 REPLAY
+    // Epoch and hold of this cycle, after the transfer and before the done pulse are applied
+    function void l2_hold_check(epoch_t epoch, logic hold, bit transfer);
+      if (!l2_on) return;
+      if (epoch_step_due) l2.epoch++;
+      epoch_step_due = transfer;
+      check("epoch", -1, '0, l2.epoch, epoch);
+      check("l2_hold", -1, '0, maint_pending, hold);
+    endfunction
+
+    function bit records_differ(bkw_pf_rec_t expected, bkw_pf_rec_t seen);
+      if (expected.window != seen.window || expected.priv != seen.priv ||
+          expected.asid_hash != seen.asid_hash || expected.epoch != seen.epoch)
+        return 1'b1;
+      for (int w = 0; w < L2Ways; w++) begin
+        if (expected.branch[w].valid != seen.branch[w].valid) return 1'b1;
+        if (expected.branch[w].valid && expected.branch[w] != seen.branch[w]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void l2_step(logic hold, bkw_l2_trig_t trig, bkw_vic_rd_t vic_rd,
+                          bkw_l2_victim_t vic, logic vic_lost, bkw_l2_wr_t wr, logic vic_drop,
+                          bkw_l2_rd_t rd, logic [1:0] filtered, bkw_pf_rec_t [3:0] rec);
+      bit closed = closed_now[GRP_L2];
+      int queued = l2.victims.size();
+      bit clear = hold || sweep_now[GRP_BTB] || closed;
+      bit compare = read_due;
+      region_group_t compared = read_group_prev;
+      pf_group_t compared_recs = read_recs;
+      if (!l2_on) return;
+      l2.filtered_now = 0;
+
+      if (trig.valid) l2_triggers_seen++;
+      l2_filtered_seen += filtered;
+      if (rd.valid) l2_reads_seen++;
+      if (wr.valid) l2_writes_seen++;
+      if (vic.valid) l2_victims_seen++;
+      if (vic_lost) l2_lost_seen++;
+      if (vic_drop) l2_dropped_seen++;
+      for (int k = 0; k < L2Banks; k++) if (rec[k].valid) pf_records_seen++;
+
+      // Victims
+      if (vic_rd.valid && (closed || closed_now[GRP_BTB]))
+        mismatch("vic_rd while the BTB or L2 group is closed", -1, '0, 0, vic_rd);
+      if ((vic.valid || vic_lost) && !vic_checked_now)
+        mismatch("l2_vic or vic_lost without a btb_wr", -1, '0, 0, {vic.valid, vic_lost});
+      if (vic_drop && !vic.valid) mismatch("l2_vic_drop without l2_vic", -1, '0, 0, 1);
+      if (vic_drop && queued < L2VictimQueue)
+        mismatch("l2_vic_drop with room in the victim queue", -1, '0, queued, L2VictimQueue);
+      if (wr.valid) begin
+        if (closed) mismatch("l2_wr while the L2 group is closed", -1, '0, 0, wr);
+        if (l2.victims.size() == 0) begin
+          mismatch("l2_wr without a queued victim", -1, '0, 0, wr);
+        end else begin
+          bkw_l2_victim_t oldest = l2.victims.pop_front();
+          int way = l2.victim_way(oldest);
+          check("l2_wr.set", -1, '0, oldest.set, wr.set);
+          check("l2_wr.way", -1, '0, way, wr.way);
+          check("l2_wr.entry", -1, '0, oldest.entry, wr.entry);
+          l2.write(oldest.set, way, oldest.entry);
+        end
+      end
+      if (vic.valid && !vic_drop) l2.victims.push_back(vic);
+      if (l2.victims.size() > L2VictimQueue + 1)
+        mismatch("victim queue overflows without l2_vic_drop", -1, '0, L2VictimQueue + 1,
+                 l2.victims.size());
+
+      // Region read of this cycle, from the groups pending at its start
+      read_due = 1'b0;
+      if (rd.valid) begin
+        if (l2.pending.size() == 0) begin
+          mismatch("l2_rd without a pending group", -1, window_pc(rd.first), 0, rd);
+        end else begin
+          region_group_t head = l2.pending.pop_front();
+          check("l2_rd.first", -1, window_pc(head.first), window_pc(head.first),
+                window_pc(rd.first));
+          check("l2_rd.priv", -1, window_pc(head.first), head.priv, rd.priv);
+          check("l2_rd.asid_hash", -1, window_pc(head.first), head.asid_hash, rd.asid_hash);
+          check("l2_rd.epoch", -1, window_pc(head.first), head.epoch, rd.epoch);
+          check("l2_rd.chained", -1, window_pc(head.first), head.chained, rd.chained);
+          check("l2_rd.win_valid", -1, window_pc(head.first), l2.lanes(head.first), rd.win_valid);
+          read_due = 1'b1;
+          read_group_prev = head;
+          read_recs = l2.read_group(head);
+        end
+      end else if (l2.pending.size() > 0 && !closed && !hold) begin
+        mismatch("pending group not read", -1, window_pc(l2.pending[0].first), 1, 0);
+      end
+
+      // Records of the group read in the cycle before
+      for (int k = 0; k < L2Banks; k++) begin
+        bit install = compare && compared_recs[k].valid && compared.epoch == l2.epoch && !hold &&
+            !closed;
+        vaddr_t pc = window_pc(compare ? compared.first + window_t'(k) : rec[k].window);
+        check($sformatf("pf_rec[%0d].valid", k), -1, pc, install, rec[k].valid);
+        if (install && rec[k].valid && records_differ(compared_recs[k], rec[k]))
+          mismatch($sformatf("pf_rec[%0d]", k), -1, pc, compared_recs[k], rec[k]);
+        if (rec[k].valid && rec[k].epoch != l2.epoch)
+          mismatch($sformatf("pf_rec[%0d].epoch is not the current epoch", k), -1, pc, l2.epoch,
+                   rec[k].epoch);
+        if (install) l2.install(compared_recs[k]);
+      end
+      if (compare) l2.chain(compared_recs, compared.chained);
+
+      // Trigger of the redirect in the cycle before
+      if (trig_due && trig_cycle == cycle - 1) begin
+        trig_due = 1'b0;
+        check("l2_trig.valid", -1, trig_expected.target, 1, trig.valid);
+        if (trig.valid) begin
+          check("l2_trig.epoch", -1, trig_expected.target, trig_expected.epoch, trig.epoch);
+          check("l2_trig.priv", -1, trig_expected.target, trig_expected.priv, trig.priv);
+          check("l2_trig.asid_hash", -1, trig_expected.target, trig_expected.asid_hash,
+                trig.asid_hash);
+          check("l2_trig.target", -1, trig_expected.target, trig_expected.target, trig.target);
+          check("l2_trig.call", -1, trig_expected.target, trig_expected.call, trig.call);
+          if (trig_expected.call)
+            check("l2_trig.ret_addr", -1, trig_expected.target, trig_expected.ret_addr,
+                  trig.ret_addr);
+        end
+        if (trig_expected.epoch == l2.epoch && !hold && !closed) l2.take_trigger(trig_expected);
+      end else begin
+        trig_due = 1'b0;
+        if (trig.valid) mismatch("l2_trig without a redirect", -1, trig.target, 0, 1);
+      end
+      check("l2_filtered", -1, '0, l2.filtered_now, filtered);
+
+      // Clears
+      if (clear) begin
+        l2.clear_buffer();
+        l2.clear_regions();
+      end
+      if (closed) l2.victims.delete();
+      vic_checked_now = 1'b0;
+    endfunction
+
     // IMMEDIATE TRAINING
     function bit in_block(vaddr_t insn_pc, vaddr_t start_pc, off_t end_off);
       return window_base(insn_pc) == window_base(start_pc) && insn_pc[WinLsb-1:1] <= end_off;
@@ -3698,8 +4251,15 @@ package bkw_ref_pkg;
       bit tage_was_on = tage_on;
       bit sc_was_on = sc_on;
       bit tgt_was_on = tgt_on;
+      bit l2_was_on = l2_on;
+      bit trigger_due = 1'b0;
+      bkw_l2_trig_t trigger = '0;
+      region_group_t groups_read[$];  // one per step, installed two steps later
+      bit groups_valid[$];
 
       reset();
+      l2_on = l2_baseline;
+      unknown_misp = 0;
       tage_state.lfsr = AllocSeeds[alloc_variant];
       tage_on = 1'b1;
       sc_on = 1'b1;
@@ -3734,6 +4294,28 @@ package bkw_ref_pkg;
         if (trace[next].pc < pc) begin
           pc = trace[next].pc;
           continue;
+        end
+
+        // L2 step: records of the group read two steps back, then the trigger or one read
+        if (l2_on) begin
+          if (groups_read.size() >= 2) begin
+            region_group_t group = groups_read.pop_front();
+            if (groups_valid.pop_front()) begin
+              pf_group_t recs = l2.read_group(group);
+              for (int k = 0; k < L2Banks; k++) if (recs[k].valid) l2.install(recs[k]);
+              l2.chain(recs, group.chained);
+            end
+          end
+          groups_valid.push_back(1'b0);
+          groups_read.push_back('{first: '0, priv: '0, asid_hash: '0, epoch: '0, chained: 1'b0});
+          if (trigger_due) begin
+            trigger_due = 1'b0;
+            l2.take_trigger(trigger);
+          end else if (l2.pending.size() > 0) begin
+            groups_read[groups_read.size()-1] = l2.pending.pop_front();
+            groups_valid[groups_valid.size()-1] = 1'b1;
+          end
+          snap.pf_hit = l2.lookup(pc, '0, '0, snap.pf_rec);
         end
 
         snap.late = 1'b1;
@@ -3777,6 +4359,16 @@ package bkw_ref_pkg;
                 taken: rec.taken,
                 target: rec.target
             };
+          end
+
+          if (wrong && (slot_idx < 0 || entry.meta.btb.pf)) unknown_misp++;
+          if (wrong && l2_on && slot_idx < 0 && rec.taken && rec.br_type != BR_NONE) begin
+            trigger_due = 1'b1;
+            trigger = '0;
+            trigger.valid = 1'b1;
+            trigger.target = rec.target;
+            trigger.call = is_call(rec.br_type);
+            trigger.ret_addr = after_insn(rec.pc, rec.rvc);
           end
 
           if (wrong) begin
@@ -3830,6 +4422,13 @@ package bkw_ref_pkg;
             if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
           end
           tage_state = next_state;
+          if (l2_on && btb_wr.valid && btb_wr.replace &&
+              btb_entry_valid(tables.btb[btb_wr.set][btb_wr.way]))
+            l2.write_victim('{
+                valid: 1'b1,
+                set: btb_wr.set,
+                entry: l2_from_btb(tables.btb[btb_wr.set][btb_wr.way], btb_wr.way)
+            });
           if (btb_wr.valid) tables.write_btb(btb_wr);
           if (bim_wr.valid) tables.write_bim(bim_wr);
           train_sc(entry, sc_wr, imli_wr);
@@ -3841,6 +4440,7 @@ package bkw_ref_pkg;
       tage_on = tage_was_on;
       sc_on = sc_was_on;
       tgt_on = tgt_was_on;
+      l2_on = l2_was_on;
       immediate = 1'b0;
       return result;
     endfunction

@@ -50,6 +50,17 @@ module bkw_tb_monitor
     input  logic                 train_ready_i,
     input  bkw_ftq_entry_t       train_entry_i,
     input  bkw_sweep_t           sweep_i,
+    input  epoch_t               epoch_i,
+    input  logic                 l2_hold_i,
+    input  bkw_l2_trig_t         l2_trig_i,
+    input  bkw_vic_rd_t          vic_rd_i,
+    input  bkw_l2_victim_t       l2_vic_i,
+    input  logic                 vic_lost_i,
+    input  bkw_l2_wr_t           l2_wr_i,
+    input  logic                 l2_vic_drop_i,
+    input  bkw_l2_rd_t           l2_rd_i,
+    input  logic           [1:0] l2_filtered_i,
+    input  bkw_pf_rec_t    [3:0] pf_rec_i,
     output int unsigned          mismatches_o
 );
   import bkw_ref_pkg::*;
@@ -111,12 +122,14 @@ module bkw_tb_monitor
         model.tage_on = $test$plusargs("tage") || !$isunknown(tage_valid());
         model.sc_on   = $test$plusargs("sc") || !$isunknown(sc_wr_i);
         model.tgt_on  = $test$plusargs("tgt") || !$isunknown(ras_train_i.valid);
+        model.l2_on   = $test$plusargs("l2") || !$isunknown(l2_rd_i.valid);
       end
 
       // SWEEPS AND MAINTENANCE
       model.sweep(sweep_i);
       model.tgt_sweep(sweep_i);
       if (maint_valid_i && maint_ready_i) model.maint_accept(maint_i);
+      model.l2_hold_check(epoch_i, l2_hold_i, maint_valid_i && maint_ready_i);
       if (maint_done_i) model.maint_done();
 
       // FETCH PORT
@@ -142,6 +155,8 @@ module bkw_tb_monitor
                                ras_s0_addr_i));
 
       // TABLE WRITES
+      model.l2_vic_now = l2_vic_i;
+      model.vic_lost_now = vic_lost_i;
       if (btb_wr_i.valid) model.btb_write(btb_wr_i);
       if (bim_wr_i.valid) model.bim_write(bim_wr_i);
       if (model.tage_on)
@@ -149,6 +164,10 @@ module bkw_tb_monitor
         if (tage_wr_i[t].valid === 1'b1) model.tage_write(t, tage_wr_i[t]);
       if (model.sc_on) model.sc_rule_stage(sc_wr_i, imli_wr_i);
       if (model.tgt_on) model.tgt_rule_stage(rule_valid_i, ind_wr_i, ras_train_i);
+
+      // L2 AND PREFETCH BUFFER
+      model.l2_step(l2_hold_i, l2_trig_i, vic_rd_i, l2_vic_i, vic_lost_i, l2_wr_i, l2_vic_drop_i,
+                    l2_rd_i, l2_filtered_i, pf_rec_i);
 
       // RESOLVE, COMMIT AND S2 WRITE
       void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));
