@@ -7001,6 +7001,27 @@ package bkw_tb_pkg;
         check(accuracy.insns == longint'(backend.insns) - longint'(backend.carry),
               "the baseline trace does not cover the committed instructions");
         if (model != null && model.branch_report) report_branches(baseline);
+        if (trace_oracle != null) begin
+          bkw_ref_pkg::bkw_ref_model nol2 = new();
+          nol2.l2_baseline = 1'b0;
+          void'(nol2.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records));
+          if (model != null) $display("METRIC unknown_mispredicts_rtl %0d", model.unknown_misp);
+          $display("METRIC unknown_mispredicts_model %0d", baseline.unknown_misp);
+          $display("METRIC unknown_mispredicts_nol2 %0d", nol2.unknown_misp);
+        end
+      end
+
+      // L2 BTB and prefetch buffer as the unit showed them
+      if (model != null) begin
+        $display("METRIC l2_triggers %0d", model.l2_triggers_seen);
+        $display("METRIC l2_filtered %0d", model.l2_filtered_seen);
+        $display("METRIC l2_reads %0d", model.l2_reads_seen);
+        $display("METRIC l2_writes %0d", model.l2_writes_seen);
+        $display("METRIC l2_victims %0d", model.l2_victims_seen);
+        $display("METRIC l2_victims_lost %0d", model.l2_lost_seen);
+        $display("METRIC l2_victims_dropped %0d", model.l2_dropped_seen);
+        $display("METRIC pf_records %0d", model.pf_records_seen);
+        $display("METRIC pf_used %0d", model.pf_used);
       end
 
       // Baseline with other allocation choices, for the spread of the trace programs
