@@ -1738,6 +1738,207 @@ module tb_ref_model;
     expect_eq("stable indirect learns at once", result.ind_misp, 1);
   endtask
 
+  // L2 BTB AND PREFETCH BUFFER
+  function automatic bkw_l2_entry_t l2_entry(vaddr_t pc, off_t off, br_type_e br_type,
+                                             bit long_form, logic [BtbLongW-1:0] target);
+    bkw_l2_entry_t entry = '0;
+    entry.tag = btb_tag(pc);
+    entry.priv = 2'd1;
+    entry.asid_hash = 4'h3;
+    entry.off = off;
+    entry.br_type = br_type;
+    entry.long_form = long_form;
+    entry.target = target;
+    return entry;
+  endfunction
+
+  task automatic test_l2_victims();
+    l2_set_t set = '0;
+    bkw_l2_entry_t victim = l2_entry(39'h4_0000, 4'd5, BR_JUMP, 1'b0, 20'h0_0123);
+    bkw_btb_entry_t way;
+
+    expect_eq("victim into an empty set", l2_victim_rule(set, victim), 0);
+    set[0] = l2_entry(39'h8_0000, 4'd4, BR_COND, 1'b0, '0);
+    expect_eq("victim into the lowest invalid way", l2_victim_rule(set, victim), 1);
+    for (int w = 1; w < 4; w++) set[w] = l2_entry(39'h8_0000, off_t'(w), BR_COND, 1'b0, '0);
+    expect_eq("victim at offset 5 in a full set", l2_victim_rule(set, victim), 0);
+    victim.off = 4'd6;
+    expect_eq("victim at offset 6 in a full set", l2_victim_rule(set, victim), 3);
+    set[2] = victim;
+    set[2].target = 20'h0_0456;
+    expect_eq("victim over its own branch", l2_victim_rule(set, victim), 2);
+    set[2].priv = 2'd0;
+    expect_eq("another privilege is another branch", l2_victim_rule(set, victim), 3);
+
+    // A short way keeps its 12-bit field, zero-extended
+    way = way_entry(39'h4_0000, 4'd5, BR_COND, 1'b1, 39'h4_0100, 1);
+    way.target = 20'hf_f080;
+    victim = l2_from_btb(way, 1);
+    expect_eq("short victim form", victim.long_form, 0);
+    expect_eq("short victim field", victim.target, 20'h0_0080);
+    victim = l2_from_btb(way, 3);
+    expect_eq("long victim form", victim.long_form, 1);
+    expect_eq("long victim field", victim.target, 20'hf_f080);
+  endtask
+
+  task automatic test_pf_records();
+    l2_set_t set = '0;
+    vaddr_t pc = 39'h12_3440;
+    window_t window = pc[38:5];
+    bkw_pf_rec_t rec;
+    vaddr_t short_target = 39'h12_3000;  // backward from offset 3
+
+    rec = l2_record(set, window, 2'd1, 4'h3, 2'd2);
+    expect_eq("record of an empty set", rec.valid, 0);
+    set[1] = l2_entry(pc, 4'd3, BR_COND, 1'b0, target_field(short_target, 1'b0));
+    set[2] = l2_entry(pc, 4'd9, BR_CALL, 1'b1, target_field(39'h13_0000, 1'b1));
+    set[3] = l2_entry(pc, 4'd1, BR_JUMP, 1'b1, '0);
+    set[3].asid_hash = 4'h4;
+    rec = l2_record(set, window, 2'd1, 4'h3, 2'd2);
+    expect_eq("record valid", rec.valid, 1);
+    expect_eq("record window", rec.window, window);
+    expect_eq("record epoch", rec.epoch, 2);
+    expect_eq("record ways", {rec.branch[3].valid, rec.branch[2].valid, rec.branch[1].valid,
+                              rec.branch[0].valid}, 4'b0110);
+    expect_eq("short field rebuilt", rec.branch[1].target, short_target[20:1]);
+    expect_eq("long field kept", rec.branch[2].target, target_field(39'h13_0000, 1'b1));
+    expect_eq("record of another context", l2_record(set, window, 2'd0, 4'h3, 2'd2).valid, 0);
+  endtask
+
+  task automatic test_pf_slots();
+    bkw_pf_rec_t rec = '0;
+    bkw_btb_resp_t resp;
+    vaddr_t pc = 39'h12_3440;
+    rec.valid = 1'b1;
+    rec.window = pc[38:5];
+    rec.branch[0] = '{valid: 1, off: 4'd2, br_type: BR_COND, rvc: 0, target: 20'h0_0001};
+    rec.branch[1] = '{valid: 1, off: 4'd9, br_type: BR_COND, rvc: 0, target: 20'h0_0002};
+    rec.branch[3] = '{valid: 1, off: 4'd9, br_type: BR_JUMP, rvc: 1, target: 20'h0_0003};
+    rec.branch[2] = '{valid: 1, off: 4'd12, br_type: BR_RET, rvc: 0, target: '0};
+
+    resp = pf_slots(rec, pc);
+    expect_eq("buffer slot 0 off", resp.slot[0].off, 2);
+    expect_eq("buffer slot 1 off", resp.slot[1].off, 9);
+    expect_eq("buffer slot 1 from the higher way", resp.slot[1].br_type, BR_JUMP);
+    expect_eq("buffer slot 1 rvc", resp.slot[1].rvc, 1);
+    expect_eq("buffer block cut", resp.cut, 1);
+    expect_eq("buffer target as a long way", resp.slot[0].target,
+              rebuild_target(slot_pc(pc, 4'd2), 20'h0_0001, 1'b1));
+
+    resp = pf_slots(rec, pc + 39'd6);  // start offset 3
+    expect_eq("buffer slots from the start offset", {resp.slot[1].off, resp.slot[0].off},
+              {4'd12, 4'd9});
+    expect_eq("buffer block not cut", resp.cut, 0);
+  endtask
+
+  task automatic test_pf_buffer();
+    bkw_ref_l2 l2 = new();
+    bkw_pf_rec_t rec = '0;
+    bkw_pf_rec_t found;
+    bkw_l2_trig_t trig = '0;
+    vaddr_t pc = 39'h12_3440;
+
+    rec.valid = 1'b1;
+    rec.window = pc[38:5];
+    rec.branch[0] = '{valid: 1, off: 4'd2, br_type: BR_COND, rvc: 0, target: 20'h0_0001};
+    l2.install(rec);
+    rec.branch[0].off = 4'd4;
+    l2.install(rec);
+    expect_eq("buffer hit", l2.lookup(pc, '0, '0, found), 1);
+    expect_eq("newer record replaces the older", found.branch[0].off, 4);
+    expect_eq("other context misses", l2.lookup(pc, 2'd1, '0, found), 0);
+    l2.epoch = 2'd1;
+    expect_eq("other epoch misses", l2.lookup(pc, '0, '0, found), 0);
+    l2.epoch = 2'd0;
+    for (int i = 1; i < PfRecords; i++) begin
+      rec.window = pc[38:5] + window_t'(i);
+      l2.install(rec);
+    end
+    expect_eq("full buffer keeps the newest records", l2.lookup(pc, '0, '0, found), 1);
+    rec.window = pc[38:5] + window_t'(PfRecords);
+    l2.install(rec);
+    expect_eq("the oldest record leaves", l2.lookup(pc, '0, '0, found), 0);
+    l2.clear_buffer();
+
+    // Regions of a call trigger, then the filter
+    trig.valid = 1'b1;
+    trig.target = 39'h20_0000;
+    trig.call = 1'b1;
+    trig.ret_addr = 39'h12_3446;
+    l2.take_trigger(trig);
+    expect_eq("groups of a call", l2.pending.size(), 3);
+    expect_eq("second target group", l2.pending[1].first, trig.target[38:5] + 4);
+    expect_eq("return group", l2.pending[2].first, trig.ret_addr[38:5]);
+    l2.filtered_now = 0;
+    l2.take_trigger(trig);
+    expect_eq("repeated regions filtered", l2.filtered_now, 2);
+    expect_eq("trigger cancels pending groups", l2.pending.size(), 0);
+
+    // A group across a multiple of 1,024 windows leaves a bank out
+    expect_eq("lanes of an aligned group", l2.lanes(window_t'(0)), 4'b1111);
+    expect_eq("lanes across 1,024 windows", l2.lanes(window_t'(1021)), 4'b0111);
+  endtask
+
+  // A buffer slot trains by rule 2 or 3, never in place in its own way
+  task automatic test_pf_training();
+    bkw_ftq_entry_t entry = '0;
+    bkw_btb_wr_t wr;
+    vaddr_t pc = 39'h5_0000;
+
+    model.reset();
+    entry.block.start_pc = pc;
+    entry.block.slot[0] = make_slot(4'd5, BR_JUMP, 3, 39'h5_0100);
+    entry.block.taken = 1'b1;
+    entry.block.end_off = 5;
+    entry.block.target = 39'h5_0100;
+    entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h5_0100};
+    entry.meta.btb.pf = 1'b1;
+    wr = model.train_btb(entry, 0);
+    expect_eq("buffer slot fills", wr.valid, 1);
+    expect_eq("buffer slot fills the lowest invalid way", wr.way, 0);
+    expect_eq("fill over an invalid way", wr.replace, 0);
+
+    entry.meta.btb.way_valid = 4'b0010;
+    entry.meta.btb.way_hit = 4'b0010;
+    entry.meta.btb.way_off[1] = 4'd5;
+    wr = model.train_btb(entry, 0);
+    expect_eq("buffer slot updates a hitting way", wr.way, 1);
+
+    entry.meta.btb.way_valid = 4'b1111;
+    entry.meta.btb.way_hit = 4'b0000;
+    wr = model.train_btb(entry, 0);
+    expect_eq("buffer slot replaces by offset", wr.way, 0);
+    expect_eq("replacing fill", wr.replace, 1);
+  endtask
+
+  // The baseline's L2 takes the victims of a set that holds more branches than ways
+  task automatic test_l2_trace();
+    bkw_trace_rec_t trace[$];
+    bkw_accuracy_t result;
+    bkw_ref_model nol2 = new();
+    longint unsigned with_l2;
+
+    for (int lap = 0; lap < 20; lap++)
+    for (int i = 0; i < 6; i++) begin
+      vaddr_t region = 39'h1000 + (vaddr_t'(i) << 25);
+      vaddr_t next = 39'h1000 + (vaddr_t'((i + 1) % 6) << 25);
+      trace.push_back('{pc: region, rvc: 0, br_type: BR_JUMP, taken: 1, target: region + 39'h40,
+                        insns: 1});
+      trace.push_back('{pc: region + 39'h40, rvc: 0, br_type: BR_IND, taken: 1, target: next,
+                        insns: 1});
+    end
+    result = model.run_trace(trace, 39'h1000);
+    with_l2 = model.unknown_misp;
+    expect_eq("baseline victims written", model.l2.victims_written > 0, 1);
+    expect_eq("baseline triggers taken", model.l2.triggers_taken > 0, 1);
+    nol2.l2_baseline = 1'b0;
+    result = nol2.run_trace(trace, 39'h1000);
+    expect_eq("no L2 activity without the option", nol2.l2.victims_written, 0);
+    $display("unknown-branch mispredicts: %0d with the L2, %0d without", with_l2,
+             nol2.unknown_misp);
+    expect_eq("the L2 costs no unknown-branch mispredicts", with_l2 <= nol2.unknown_misp, 1);
+  endtask
+
   initial begin
     model = new();
     test_targets();
@@ -1768,6 +1969,12 @@ module tb_ref_model;
     test_ind_training();
     test_ind_predict();
     test_target_trace();
+    test_l2_victims();
+    test_pf_records();
+    test_pf_slots();
+    test_pf_buffer();
+    test_pf_training();
+    test_l2_trace();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model self-test failed");
     $finish;
