@@ -58,6 +58,7 @@ module bkw_bimodal
     row_t ram_addr;
     logic [BimLanes-1:0] lane_en;
     bkw_bim_row_t wdata;
+    bkw_bim_row_t unused_side_rdata;
 
     assign bank_read = read_en && (rd_bank == 1'(bank));
     assign bank_write = (sweep_on && sweep_row_ok) || (write_en && (wr_bank == 1'(bank)));
@@ -71,15 +72,17 @@ module bkw_bimodal
         .Lanes(BimLanes),
         .LaneW(BimLaneW)
     ) u_sram (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .ce_i     (ram_ce),
-        .we_i     (bank_write),
-        .addr_i   (ram_addr),
-        .lane_en_i(lane_en),
-        .wdata_i  (wdata),
-        .rdata_o  (bank_rdata[bank]),
-        .pwr_off_i(1'b0)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ce_i        (ram_ce),
+        .we_i        (bank_write),
+        .side_i      (1'b0),
+        .addr_i      (ram_addr),
+        .lane_en_i   (lane_en),
+        .wdata_i     (wdata),
+        .rdata_o     (bank_rdata[bank]),
+        .side_rdata_o(unused_side_rdata),
+        .pwr_off_i   (1'b0)
     );
   end
 
