@@ -1453,6 +1453,7 @@ package bkw_ref_pkg;
     longint unsigned l2_dropped_seen;
     longint unsigned pf_records_seen;
     longint unsigned pf_used;
+    longint unsigned pf_blocks;  // blocks written with buffer slots
     longint unsigned unknown_misp;  // committed, or in the baseline mispredicted
 
     function new();
@@ -1475,6 +1476,7 @@ package bkw_ref_pkg;
       l2_dropped_seen = 0;
       pf_records_seen = 0;
       pf_used = 0;
+      pf_blocks = 0;
       unknown_misp = 0;
       ret_slots = 0;
       ret_slots_spec = 0;
@@ -1645,6 +1647,10 @@ package bkw_ref_pkg;
                r7_fills_checked, r7_entries);
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
+      if (l2_on)
+        $display("ref: %0d triggers taken, %0d regions opened, %0d groups read, %0d records, %0d blocks with buffer slots",
+                 l2.triggers_taken, l2.regions_opened, l2.groups_read, l2.records_installed,
+                 pf_blocks);
       $display("ref: %0d bimodal reads while the BTB group alone was swept, %0d of their blocks written",
                bim_only_reads, bim_only_writes);
       $display(
@@ -2151,6 +2157,7 @@ package bkw_ref_pkg;
       tgt_check_write(snap, entry, wr, idx);
 
       if (entry.block.cut) cut_blocks++;
+      if (entry.meta.btb.pf) pf_blocks++;
       if (snap.bim_only) bim_only_writes++;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
@@ -2400,7 +2407,7 @@ package bkw_ref_pkg;
     function bit maint_covers(table_grp_e group);
       if (!maint_pending) return 1'b0;
       if (maint_req.op == MAINT_FLUSH_ALL) return group != GRP_RAS;
-      return group == GRP_BTB || group == GRP_IND;
+      return group == GRP_BTB || group == GRP_IND || group == GRP_L2;
     endfunction
 
     function bit group_closed_now(table_grp_e group);
