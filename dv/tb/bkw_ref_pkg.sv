@@ -1444,6 +1444,10 @@ package bkw_ref_pkg;
     region_group_t read_group_prev;
     pf_group_t read_recs;
     bit epoch_step_due;
+    bit chain_late;  // chained regions open in the cycle after the compare
+    bit chain_due;
+    pf_group_t chain_recs;
+    bit chain_chained;
     longint unsigned l2_triggers_seen;
     longint unsigned l2_filtered_seen;
     longint unsigned l2_reads_seen;
@@ -1454,6 +1458,7 @@ package bkw_ref_pkg;
     longint unsigned pf_records_seen;
     longint unsigned pf_used;
     longint unsigned pf_blocks;  // blocks written with buffer slots
+    longint unsigned unknown_applied;  // redirects at unknown branches, wrong path included
     longint unsigned unknown_misp;  // committed, or in the baseline mispredicted
 
     function new();
@@ -1467,6 +1472,7 @@ package bkw_ref_pkg;
       hist = new();
       hist.targets = targets;
       l2 = new();
+      chain_late = $test$plusargs("l2_chain_late");
       l2_triggers_seen = 0;
       l2_filtered_seen = 0;
       l2_reads_seen = 0;
@@ -1477,6 +1483,7 @@ package bkw_ref_pkg;
       pf_records_seen = 0;
       pf_used = 0;
       pf_blocks = 0;
+      unknown_applied = 0;
       unknown_misp = 0;
       ret_slots = 0;
       ret_slots_spec = 0;
@@ -1590,6 +1597,7 @@ package bkw_ref_pkg;
       trig_due = 1'b0;
       read_due = 1'b0;
       epoch_step_due = 1'b0;
+      chain_due = 1'b0;
       reset_maint_state();
     endfunction
 
@@ -1651,6 +1659,8 @@ package bkw_ref_pkg;
         $display("ref: %0d triggers taken, %0d regions opened, %0d groups read, %0d records, %0d blocks with buffer slots",
                  l2.triggers_taken, l2.regions_opened, l2.groups_read, l2.records_installed,
                  pf_blocks);
+      $display("ref: %0d redirects at branches no main-BTB way gave, %0d of their entries committed",
+               unknown_applied, unknown_misp);
       $display("ref: %0d bimodal reads while the BTB group alone was swept, %0d of their blocks written",
                bim_only_reads, bim_only_writes);
       $display(
@@ -2356,6 +2366,7 @@ package bkw_ref_pkg;
         main_way = !slot.entry.meta.btb.pf;
       end
       ftq[win.ftq_idx].unknown_misp = !main_way;
+      if (!main_way) unknown_applied++;
       if (!l2_on || known || !win.taken || win.br_type == BR_NONE) return;
       trig_due = 1'b1;
       trig_cycle = cycle;
@@ -4205,7 +4216,14 @@ package bkw_ref_pkg;
                    rec[k].epoch);
         if (install) l2.install(compared_recs[k]);
       end
-      if (compare) l2.chain(compared_recs, compared.chained);
+      if (chain_late) begin
+        if (chain_due) l2.chain(chain_recs, chain_chained);
+        chain_due = compare;
+        chain_recs = compared_recs;
+        chain_chained = compared.chained;
+      end else if (compare) begin
+        l2.chain(compared_recs, compared.chained);
+      end
 
       // Trigger of the redirect in the cycle before
       if (trig_due && trig_cycle == cycle - 1) begin
@@ -4233,6 +4251,7 @@ package bkw_ref_pkg;
       if (clear) begin
         l2.clear_buffer();
         l2.clear_regions();
+        chain_due = 1'b0;
       end
       if (closed) l2.victims.delete();
       vic_checked_now = 1'b0;
