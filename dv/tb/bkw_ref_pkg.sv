@@ -1445,6 +1445,10 @@ package bkw_ref_pkg;
     pf_group_t read_recs;
     bit epoch_step_due;
     bit chain_late;  // chained regions open in the cycle after the compare
+    longint btb_wr_cycle;  // banks that this cycle's BTB write and early read take
+    bit btb_wr_bank;
+    longint early_cycle;
+    bit early_bank;
     bit chain_due;
     pf_group_t chain_recs;
     bit chain_chained;
@@ -1598,6 +1602,8 @@ package bkw_ref_pkg;
       read_due = 1'b0;
       epoch_step_due = 1'b0;
       chain_due = 1'b0;
+      btb_wr_cycle = -1;
+      early_cycle = -1;
       reset_maint_state();
     endfunction
 
@@ -1991,6 +1997,8 @@ package bkw_ref_pkg;
       snap.cycle = cycle;
       snap.sc_read = sc_on && !closed_now[GRP_SC];
       if (l2_on) snap.pf_hit = l2.lookup(rd.pc, rd.priv, rd.asid_hash, snap.pf_rec);
+      early_cycle = cycle;
+      early_bank = btb_set(rd.pc) & 1'b1;
       if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
       snap.op_cycle = cycle;
       inflight.push_back(snap);
@@ -3919,6 +3927,8 @@ package bkw_ref_pkg;
       int unsigned duplicates;
       if (sweep_now[GRP_BTB]) return;
       writes++;
+      btb_wr_cycle = cycle;
+      btb_wr_bank = seen.set[0];
       kept_way[seen.set][seen.way] = 1'b0;
       if (r7_armed) begin
         r7_fills_checked++;
@@ -4158,6 +4168,18 @@ package bkw_ref_pkg;
       // Victims
       if (vic_rd.valid && (closed || closed_now[GRP_BTB]))
         mismatch("vic_rd while the BTB or L2 group is closed", -1, '0, 0, vic_rd);
+      if (vic_rd.valid) begin
+        if (btb_expected.size() == 0 || !btb_expected[0].wr.replace ||
+            btb_expected[0].wr.set != vic_rd.set || btb_expected[0].wr.way != vic_rd.way ||
+            btb_expected[0].cycle >= cycle)
+          mismatch("vic_rd is not for the oldest queued BTB write, a replacing fill", -1, '0,
+                   btb_expected.size() > 0 ? {btb_expected[0].wr.set, btb_expected[0].wr.way} : 0,
+                   {vic_rd.set, vic_rd.way});
+        if (btb_wr_cycle == cycle && btb_wr_bank == vic_rd.set[0])
+          mismatch("vic_rd and btb_wr on one bank", -1, '0, 0, vic_rd);
+        if (early_cycle == cycle && early_bank == vic_rd.set[0])
+          mismatch("vic_rd on the bank of S0's read", -1, '0, 0, vic_rd);
+      end
       if ((vic.valid || vic_lost) && !vic_checked_now)
         mismatch("l2_vic or vic_lost without a btb_wr", -1, '0, 0, {vic.valid, vic_lost});
       if (vic_drop && !vic.valid) mismatch("l2_vic_drop without l2_vic", -1, '0, 0, 1);
