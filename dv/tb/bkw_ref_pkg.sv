@@ -1445,6 +1445,8 @@ package bkw_ref_pkg;
     pf_group_t read_recs;
     bit epoch_step_due;
     bit chain_late;  // chained regions open in the cycle after the compare
+    bit vic_read_seen;  // the oldest queued replacing fill has had its victim read
+    longint vic_read_record;  // formation cycle of that fill's record
     longint btb_wr_cycle;  // banks that this cycle's BTB write and early read take
     bit btb_wr_bank;
     longint early_cycle;
@@ -1604,6 +1606,7 @@ package bkw_ref_pkg;
       chain_due = 1'b0;
       btb_wr_cycle = -1;
       early_cycle = -1;
+      vic_read_seen = 1'b0;
       reset_maint_state();
     endfunction
 
@@ -3964,7 +3967,9 @@ package bkw_ref_pkg;
           check("btb_wr.replace", expected.ftq_idx, expected.start_pc, expected.wr.replace,
                 seen.replace);
       end
-      if (l2_on) victim_check(seen, expected.ftq_idx, expected.start_pc);
+      if (l2_on) victim_check(seen, expected.ftq_idx, expected.start_pc,
+                              vic_read_seen && vic_read_record == expected.cycle);
+      vic_read_seen = 1'b0;
       if (!tables.btb_write_changes(seen))
         unchanged_write("btb_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
       note_landed(GRP_BTB, 0, seen, '0, '0);
@@ -3992,7 +3997,7 @@ package bkw_ref_pkg;
     endfunction
 
     // The victim of a replacing fill, from the way as it was before the write
-    function void victim_check(bkw_btb_wr_t seen, int ftq_idx, vaddr_t pc);
+    function void victim_check(bkw_btb_wr_t seen, int ftq_idx, vaddr_t pc, bit read_done);
       bit open = !closed_now[GRP_BTB] && !closed_now[GRP_L2];
       bkw_btb_entry_t old = tables.btb[seen.set][seen.way];
       bit old_valid = btb_entry_valid(old);
@@ -4005,6 +4010,10 @@ package bkw_ref_pkg;
         mismatch("l2_vic or vic_lost while the BTB or L2 group is closed", ftq_idx, pc, 0, 1);
       if (seen.replace && open && old_valid && !l2_vic_now.valid && !vic_lost_now)
         mismatch("btb_wr with replace gives neither l2_vic nor vic_lost", ftq_idx, pc, 1, 0);
+      if (seen.replace && open && read_done && vic_lost_now)
+        mismatch("vic_lost after the victim was read", ftq_idx, pc, 0, 1);
+      if (seen.replace && open && !read_done && l2_vic_now.valid)
+        mismatch("l2_vic without a victim read", ftq_idx, pc, 0, 1);
       if (!l2_vic_now.valid) return;
       if (!old_valid) begin
         mismatch("l2_vic offers an invalid way", ftq_idx, pc, 0, l2_vic_now);
@@ -4179,6 +4188,10 @@ package bkw_ref_pkg;
           mismatch("vic_rd and btb_wr on one bank", -1, '0, 0, vic_rd);
         if (early_cycle == cycle && early_bank == vic_rd.set[0])
           mismatch("vic_rd on the bank of S0's read", -1, '0, 0, vic_rd);
+        if (btb_expected.size() > 0) begin
+          vic_read_seen = 1'b1;
+          vic_read_record = btb_expected[0].cycle;
+        end
       end
       if ((vic.valid || vic_lost) && !vic_checked_now)
         mismatch("l2_vic or vic_lost without a btb_wr", -1, '0, 0, {vic.valid, vic_lost});
