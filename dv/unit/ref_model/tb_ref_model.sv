@@ -474,7 +474,8 @@ module tb_ref_model;
                               valid: 1'b1,
                               set: btb_set(pc),
                               way: 2'd1,
-                              entry: way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0, 39'h5_0000, 1)
+                              entry: way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0, 39'h5_0000, 1),
+                              replace: 1'b0
                           },
                           bim: '0, tage: '0});
     wr = model.train_btb(entry, 1);
@@ -774,7 +775,8 @@ module tb_ref_model;
     model.allow_unchanged_writes = 1'b1;
     previous = model.mismatches;
     bim.lane_en = 4'b0100;
-    model.bim_expected.push_back('{wr: bim, cycle: model.cycle, ftq_idx: 0, start_pc: '0});
+    model.bim_expected.push_back('{wr: bim, blind: 1'b0, cycle: model.cycle, ftq_idx: 0,
+                                   start_pc: '0});
     model.cycle += FirstWrite;
     model.bim_write(bim);
     expect_eq("unchanged write counted", model.unchanged_writes, 1);
@@ -863,7 +865,7 @@ module tb_ref_model;
     bim.row = bim_row(pc);
     bim.lane_en = 4'b0001;
     bim.data[0] = 5'b00010;
-    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_expected.push_back('{wr: bim, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
     model.bim_write(bim);
     model.cycle++;
     btb.valid = 1'b1;
@@ -884,7 +886,7 @@ module tb_ref_model;
 
     // A bimodal write in the S2 cycle reaches the entry later
     bim.data[0] = 5'b00011;
-    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_expected.push_back('{wr: bim, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
     model.bim_write(bim);
     model.cycle++;
     entry = model.patched(model.ftq[0], model.cycle);
@@ -905,7 +907,7 @@ module tb_ref_model;
     // The port shows the writes up to two cycles before the first offer, also when
     // the handshake comes later
     bim.data[0] = 5'b00111;
-    model.bim_expected.push_back('{wr: bim, cycle: 0, ftq_idx: 0, start_pc: pc});
+    model.bim_expected.push_back('{wr: bim, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
     model.bim_write(bim);
     model.cycle++;
     model.commit_n = model.alloc_n;
@@ -933,7 +935,8 @@ module tb_ref_model;
     entry.meta.tage.slot[0].hit = 8'b0000_1000;
     entry.meta.tage.slot[1].alt = 4;
     entry.meta.tage.slot[1].alt_ctr = 3'b110;
-    slot = '{entry: entry, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 5}};
+    slot = '{entry: entry, alloc_cycle: 0, commit_seq: 0, patch_from: '{0, 0, 5}, bim_unread: 0,
+             queued_dir: '0, queued_offs: '0, unknown_misp: 1'b0};
 
     wr.valid = 1'b1;
     wr.row = 10'h44;
