@@ -553,7 +553,8 @@ module bkw_l2btb
   assign chain_first[0] = chain_target[0][VaW-1:WinLsb];
   assign chain_first[1] = chain_target[1][VaW-1:WinLsb];
 
-  assign busy_o = trig_i.valid || victim_i.valid || (vic_count_q != '0) ||
+  // A parked L2 ignores triggers and victims, so they must not open its clock
+  assign busy_o = ((trig_i.valid || victim_i.valid) && !l2_closed) || (vic_count_q != '0) ||
       (rmw_state_q != RMW_IDLE) || region_busy || cmp_valid_q || (chain_valid_q != '0) ||
       sweep_on || sweep_second_q;
 
