@@ -275,9 +275,12 @@ module bkw_ftq
         end
       end
 
+      // A slot of another type is an aliased BTB entry, so the resolve is recorded as a
+      // branch the BTB did not know and training takes the resolved type
       for (int unsigned i = 0; i < 2; i++) begin
         slot_hit[p][i] = resolve_block[p].slot[i].valid &&
-            (resolve_block[p].slot[i].off == resolve.off);
+            (resolve_block[p].slot[i].off == resolve.off) &&
+            (resolve_block[p].slot[i].br_type == resolve.br_type);
       end
 
       // Repair operation
