@@ -1444,7 +1444,7 @@ package bkw_ref_pkg;
     region_group_t read_group_prev;
     pf_group_t read_recs;
     bit epoch_step_due;
-    bit chain_late;  // chained regions open in the cycle after the compare
+    bit read_no_chain;  // the group read in the last cycle met a trigger and opens no chain
     bit vic_read_seen;  // the oldest queued replacing fill has had its victim read
     longint vic_read_record;  // formation cycle of that fill's record
     longint btb_wr_cycle;  // banks that this cycle's BTB write and early read take
@@ -1478,7 +1478,7 @@ package bkw_ref_pkg;
       hist = new();
       hist.targets = targets;
       l2 = new();
-      chain_late = $test$plusargs("l2_chain_late");
+      read_no_chain = 1'b0;
       l2_triggers_seen = 0;
       l2_filtered_seen = 0;
       l2_reads_seen = 0;
@@ -1604,6 +1604,7 @@ package bkw_ref_pkg;
       read_due = 1'b0;
       epoch_step_due = 1'b0;
       chain_due = 1'b0;
+      read_no_chain = 1'b0;
       btb_wr_cycle = -1;
       early_cycle = -1;
       vic_read_seen = 1'b0;
@@ -4251,14 +4252,12 @@ package bkw_ref_pkg;
                    rec[k].epoch);
         if (install) l2.install(compared_recs[k]);
       end
-      if (chain_late) begin
-        if (chain_due) l2.chain(chain_recs, chain_chained);
-        chain_due = compare;
-        chain_recs = compared_recs;
-        chain_chained = compared.chained;
-      end else if (compare) begin
-        l2.chain(compared_recs, compared.chained);
-      end
+      // Chained regions open in the cycle after their compare
+      if (chain_due) l2.chain(chain_recs, chain_chained);
+      chain_due = compare && !read_no_chain;
+      chain_recs = compared_recs;
+      chain_chained = compared.chained;
+      read_no_chain = 1'b0;
 
       // Trigger of the redirect in the cycle before
       if (trig_due && trig_cycle == cycle - 1) begin
@@ -4275,7 +4274,12 @@ package bkw_ref_pkg;
             check("l2_trig.ret_addr", -1, trig_expected.target, trig_expected.ret_addr,
                   trig.ret_addr);
         end
-        if (trig_expected.epoch == l2.epoch && !hold && !closed) l2.take_trigger(trig_expected);
+        // A trigger drops the chains of the groups read and compared in its cycle
+        if (trig_expected.epoch == l2.epoch && !hold && !closed) begin
+          l2.take_trigger(trig_expected);
+          chain_due = 1'b0;
+          read_no_chain = read_due;
+        end
       end else begin
         trig_due = 1'b0;
         if (trig.valid) mismatch("l2_trig without a redirect", -1, trig.target, 0, 1);

@@ -3194,7 +3194,8 @@ package bkw_tb_pkg;
   endclass
 
   // MAINTENANCE AND REDUCED-MODE PARTNERS
-  localparam logic [NumGroups-1:0] PowerGroups = (1 << GRP_TAGE) | (1 << GRP_SC) | (1 << GRP_IND);
+  localparam logic [NumGroups-1:0] PowerGroups = (1 << GRP_TAGE) | (1 << GRP_SC) | (1 << GRP_IND) |
+                                                 (1 << GRP_L2);
   localparam int MaintDoneLimit = 1100;
 
   // The indirect group is judged once the design sweeps or parks it. The indirect predictor is
