@@ -31,7 +31,7 @@ SYNTH_THREADS ?= 4
 # flattened into their units. make synth-unit builds a unit alone and keeps
 # nothing, because the names are not found below another top.
 SYNTH_UNITS ?= bkw_pred_pipe bkw_ubtb bkw_s1_dir bkw_hist bkw_ras bkw_btb bkw_bimodal \
-  bkw_tage bkw_sc bkw_imli bkw_ind bkw_ftq bkw_update bkw_pm
+  bkw_tage bkw_sc bkw_imli bkw_ind bkw_ftq bkw_update bkw_pm bkw_l2btb
 SYNTH_KEEP ?= $(SYNTH_UNITS)
 
 SYNTH_MODELS = $(basename $(shell cat $(SYNTH_MODELS_F)))
