@@ -1160,6 +1160,7 @@ package bkw_tb_pkg;
     longint mispredicts = 0;
     longint traps = 0;
     longint phantoms = 0;
+    longint alias_mispredicts = 0;  // phantoms that an aliasing window explains
     longint blocks_fetched = 0;
     longint blocks_wrong = 0;
     longint blocks_committed = 0;
@@ -1178,6 +1179,8 @@ package bkw_tb_pkg;
     longint blocks_beyond = 0;  // fetched after the last trace record, never committed
     bkw_ref_pkg::bkw_trace_rec_t trace[$];
     bit trace_wrong[$];  // per trace record, the unit mispredicted it
+    bit alias_branch[logic [BtbSetW+BtbTagW+OffW-1:0]];  // branch offsets by BTB set and tag
+    bit alias_built = 0;
     int unsigned carry = 0;
 
     function new(bkw_image program_image, bkw_oracle program_oracle, bkw_ctx_t start_ctx);
@@ -1213,6 +1216,28 @@ package bkw_tb_pkg;
       pending.push_back(item);
       block.unsent++;
       return item;
+    endfunction
+
+    // A window can hit the BTB entry of another window with the same set and tag. The map
+    // is built at the first phantom, after the directed tests have edited the image.
+    function bit aliased_branch(vaddr_t pc);
+      if (!alias_built) begin
+        foreach (image.insn[branch_pc]) begin
+          if (image.insn[branch_pc].br_type != BR_NONE)
+            alias_branch[{btb_set(branch_pc), btb_tag(branch_pc), branch_pc[4:1]}] = 1'b1;
+        end
+        alias_built = 1;
+      end
+      return alias_branch.exists({btb_set(pc), btb_tag(pc), pc[4:1]});
+    endfunction
+
+    function void count_phantom(vaddr_t slot, string message);
+      if (aliased_branch(slot)) begin
+        alias_mispredicts++;
+      end else begin
+        phantoms++;
+        check(0, message);
+      end
     endfunction
 
     // Wrong-path rest of a block
@@ -1282,14 +1307,13 @@ package bkw_tb_pkg;
         // Past the end of the block without meeting its last instruction
         if (pc[VaW-1:5] != block.fetch.start_pc[VaW-1:5] || pc[4:1] > end_off) begin
           if (!predicted_taken && pc == block.fetch.target) return;
-          phantoms++;
           block.tail = since_record;
-          check(0, $sformatf(
-                "block %h..%0d predicts a branch at %0d that the image lacks",
-                block.fetch.start_pc,
-                end_off,
-                end_off
-                ));
+          count_phantom(slot_pc(block.fetch.start_pc, end_off), $sformatf(
+                        "block %h..%0d predicts a branch at %0d that the image lacks",
+                        block.fetch.start_pc,
+                        end_off,
+                        end_off
+                        ));
           item = add_item(block, end_off, BR_NONE, 1'b0, 1'b0, pc, 1'b1, 1'b0);
           mispredict_found(block, item, pc);
           return;
@@ -1367,13 +1391,12 @@ package bkw_tb_pkg;
           item = add_item(block, off, insn.br_type, insn.rvc, taken, next, !ok, 1'b0);
           branches_seen++;
         end else if (!ok) begin
-          phantoms++;
-          check(0, $sformatf(
-                "block %h..%0d predicts a taken branch on a plain instruction at %h",
-                block.fetch.start_pc,
-                end_off,
-                pc
-                ));
+          count_phantom(pc, $sformatf(
+                        "block %h..%0d predicts a taken branch on a plain instruction at %h",
+                        block.fetch.start_pc,
+                        end_off,
+                        pc
+                        ));
           item = add_item(block, off, BR_NONE, insn.rvc, 1'b0, next, 1'b1, 1'b0);
         end
 
@@ -7032,6 +7055,7 @@ package bkw_tb_pkg;
       $display("METRIC loop_exit_mispredicts %0d", backend.loop_exit_mispredicts);
       $display("METRIC first_of_two_mispredicts %0d", backend.first_of_two_mispredicts);
       $display("METRIC phantom_branches %0d", backend.phantoms);
+      $display("METRIC alias_mispredicts %0d", backend.alias_mispredicts);
       $display("METRIC ftq_writes %0d", scoreboard.writes);
       $display("METRIC trains %0d", scoreboard.trains);
       $display("METRIC ftq_full_cycles %0d", scoreboard.full_cycles);
