@@ -1892,8 +1892,11 @@ package bkw_ref_pkg;
       if (res.br_type == BR_NONE) begin
         ftq[idx].entry.outcome.trap = 1'b1;
       end else begin
+        // A slot of another type is an aliased branch, so the resolve goes to the extra
+        // outcome and training sees the resolved type
         for (int i = 0; i < 2; i++)
-        if (ftq[idx].entry.block.slot[i].valid && ftq[idx].entry.block.slot[i].off == res.off) begin
+        if (ftq[idx].entry.block.slot[i].valid && ftq[idx].entry.block.slot[i].off == res.off &&
+            ftq[idx].entry.block.slot[i].br_type == res.br_type) begin
           at_slot = 1'b1;
           ftq[idx].entry.outcome.slot[i] = '{valid: 1'b1, taken: res.taken, target: res.target};
           ftq[idx].entry.outcome.mispredict[i] = 1'b1;
