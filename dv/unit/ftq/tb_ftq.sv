@@ -185,7 +185,9 @@ module tb_ftq;
     end
     entry = model_entry[request.ftq_idx];
     for (int i = 0; i < 2; i++) begin
-      if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off) effect.slot = i;
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off &&
+          entry.block.slot[i].br_type == request.br_type)
+        effect.slot = i;
     end
     if (request.off > entry.block.end_off) begin
       if (count) seen[BeyondEnd]++;
@@ -230,7 +232,8 @@ module tb_ftq;
       if (backward && slot.br_type == BR_COND && slot.off < request.off) begin
         op.imli_clear = 1'b1;
       end
-      if (backward && slot.off == request.off && request.br_type == BR_COND && !request.taken) begin
+      if (backward && slot.br_type == BR_COND && slot.off == request.off &&
+          request.br_type == BR_COND && !request.taken) begin
         op.imli_clear = 1'b1;
       end
     end
@@ -258,7 +261,9 @@ module tb_ftq;
     br_pc = addr_at(entry.block.start_pc, int'(request.off));
     known = 0;
     for (int i = 0; i < 2; i++) begin
-      if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off) known = 1;
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off &&
+          entry.block.slot[i].br_type == request.br_type)
+        known = 1;
     end
     expected = '0;
     expected.valid = request.taken && request.br_type != BR_NONE && !known;
