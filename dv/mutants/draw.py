@@ -65,6 +65,9 @@ UNIT_TESTS = {
     "bkw_sc": "unit-sc",
     "bkw_ind": "unit-ind",
     "bkw_ras": "unit-ras",
+    "bkw_l2btb": "unit-l2btb",
+    "bkw_l2btb_region": "unit-l2btb",
+    "bkw_pf_buf": "unit-btb",
     "bkw_imli": None,
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
@@ -129,6 +132,17 @@ def candidates(path, skip_sections=()):
     return rows
 
 
+# Lines added or changed since a revision, from git's zero-context diff
+def changed_lines(path, revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def shuffled(lines, seed):
     source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
                              "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
@@ -162,6 +176,8 @@ def main():
     parser.add_argument("--top-list", default="dv/tests/top.list")
     parser.add_argument("--skip-section", action="append", default=[],
                         help="leave out the lines under this section heading")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -184,7 +200,10 @@ def main():
 
     pool = {"control": [], "data": []}
     for path in args.files:
+        allowed = changed_lines(path, args.changed_since) if args.changed_since else None
         for row in candidates(path, args.skip_section):
+            if allowed is not None and row[1] not in allowed:
+                continue
             if (row[0], str(row[1])) not in existing:
                 pool[row[5]].append(row)
 
