@@ -6779,6 +6779,8 @@ package bkw_tb_pkg;
     endfunction
   endclass
 
+  `include "bkw_tb_l2_tests.svh"
+
   function automatic bkw_test create_test(string name);
     bkw_test test;
     case (name)
@@ -6836,6 +6838,18 @@ package bkw_tb_pkg;
       "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name, 0);
       "ubtb_veto_bound_s1": test = bkw_test_ubtb_veto_bound::new(name, 1);
       "bim_sweep_first_cycle": test = bkw_test_bim_sweep_first::new(name);
+      "l2_cold_chain": test = bkw_test_l2_cold_chain::new(name);
+      "l2_victim_chain": test = bkw_test_l2_victim_chain::new(name);
+      "l2_victim_drop": test = bkw_test_l2_victim_drop::new(name);
+      "l2_buf_train": test = bkw_test_l2_buf_train::new(name);
+      "l2_fill_collide": test = bkw_test_l2_fill_collide::new(name);
+      "l2_maint_flush_asid": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ASID);
+      "l2_maint_fence_i": test = bkw_test_l2_maint::new(name, MAINT_FENCE_I);
+      "l2_maint_flush_all": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ALL);
+      "l2_pwr": test = bkw_test_l2_pwr::new(name);
+      "l2_reset": test = bkw_test_l2_reset::new(name);
+      "l2_redirects": test = bkw_test_l2_redirects::new(name);
+      "l2_random": test = bkw_test_l2_random::new(name);
       default: test = null;
     endcase
     return test;
