@@ -5,6 +5,9 @@
     epoch_t epoch;
     int     cycle;    // installed at the end of this cycle
     bit     chained;
+    bit     old_valid;  // the record it replaced, still seen in the cycle of the install
+    epoch_t old_epoch;
+    bit     old_chained;
   } l2_record_t;
 
   typedef struct {
@@ -53,6 +56,7 @@
     int unknown_cycles = 0;
     l2_record_t records[l2_key_t];
     l2_read_t reads[$];  // early reads of the last 64 cycles
+    l2_read_t pc_reads[vaddr_t][$];  // last four reads of each start PC
     bkw_btb_entry_t btb[BKW_CFG.btb_sets][BKW_CFG.btb_ways];
     bkw_block_t blocks[FtqEntries];
     bit check_duplicates = 0;
@@ -61,6 +65,7 @@
     bit prev_clear = 1;
     bit prev_transfer = 0;
     bit prev_rst = 0;
+    bit prev_btb_sweep = 0;
     epoch_t prev_epoch = '0;
     bkw_l2_rd_t prev_rd = '0;
     bit trig_due = 0;
@@ -113,6 +118,7 @@
     function void reset_state();
       records.delete();
       reads.delete();
+      pc_reads.delete();
       foreach (btb[s, w]) btb[s][w] = '0;
       last_fill.delete();
       trig_due = 0;
@@ -121,6 +127,7 @@
       prev_clear = 1;
       prev_rd = '0;
       prev_epoch = '0;
+      prev_btb_sweep = 0;
       parked_for = 0;
     endfunction
 
@@ -129,7 +136,7 @@
       trig_taken = 0;
       installed_now = 0;
       if (!seen.rst_n || seen.since_release < 2) begin
-        reset_state();
+        if (!prev_rst) reset_state();
         prev_rst = 1;
         return;
       end
@@ -234,6 +241,12 @@
         entry.epoch = record.epoch;
         entry.cycle = cycle;
         entry.chained = prev_rd.chained;
+        entry.old_valid = 0;
+        if (records.exists(key) && records[key].cycle < cycle) begin
+          entry.old_valid = 1;
+          entry.old_epoch = records[key].epoch;
+          entry.old_chained = records[key].chained;
+        end
         records[key] = entry;
         foreach (reads[k])
         if (pc_window(reads[k].pc) == record.window && !reads[k].hit && reads[k].cycle >= cycle - 4)
@@ -254,32 +267,52 @@
       read.pc = seen.early_rd.pc;
       read.hit = 0;
       read.chained = 0;
-      if (records.exists(key) && records[key].epoch == seen.epoch && records[key].cycle < cycle)
-      begin
-        read.hit = 1;
-        read.chained = records[key].chained;
+      if (records.exists(key)) begin
+        l2_record_t entry = records[key];
+        if (entry.cycle < cycle && entry.epoch == seen.epoch) begin
+          read.hit = 1;
+          read.chained = entry.chained;
+        end else if (entry.cycle == cycle && entry.old_valid && entry.old_epoch == seen.epoch) begin
+          read.hit = 1;
+          read.chained = entry.old_chained;
+        end
       end
       reads.push_back(read);
+      pc_reads[read.pc].push_back(read);
+      if (pc_reads[read.pc].size() > 4) void'(pc_reads[read.pc].pop_front());
     endfunction
 
-    // Buffer slots need a record installed before the block's read, of the read's epoch
+    // Buffer slots need a record installed before the block's read, of the read's epoch. The
+    // block's read is the last read of its PC two or more cycles before the write, as a stalled
+    // S2 holds S0 and S1 too.
     function void check_ftq_write(bkw_sample_t seen);
       bkw_ftq_wr_t wr = seen.ftq_wr;
+      vaddr_t pc = wr.entry.block.start_pc;
       bit served = 0;
       bit chained = 0;
       if (!wr.valid || seen.be_redirect.valid) return;
       blocks[wr.idx] = wr.entry.block;
       if (!wr.entry.meta.btb.pf) return;
       pf_blocks++;
-      foreach (reads[k])
-      if (reads[k].pc == wr.entry.block.start_pc && reads[k].hit && reads[k].cycle <= cycle - 2)
-      begin
-        served  = 1;
-        chained = reads[k].chained;
-      end
+      if (pc_reads.exists(pc))
+        foreach (pc_reads[pc][k])
+        if (pc_reads[pc][k].cycle <= cycle - 2) begin
+          served  = pc_reads[pc][k].hit;
+          chained = pc_reads[pc][k].chained;
+        end
       check(served, $sformatf(
             "block %h written with buffer slots that no record of the epoch could give",
             wr.entry.block.start_pc));
+      if (!served && $test$plusargs("l2_debug")) begin
+        l2_key_t key = l2_key(pc_window(pc), wr.entry.block.priv, wr.entry.block.asid_hash);
+        if (pc_reads.exists(pc))
+          foreach (pc_reads[pc][k])
+          $display("  read cycle %0d hit %0b (now %0d)", pc_reads[pc][k].cycle, pc_reads[pc][k].hit,
+                   cycle);
+        if (records.exists(key))
+          $display("  record epoch %0d cycle %0d, epoch now %0d", records[key].epoch,
+                   records[key].cycle, seen.epoch);
+      end
       if (wr.entry.block.slot[0].valid || wr.entry.block.slot[1].valid) begin
         pf_used++;
         if (chained) pf_chained++;
@@ -289,9 +322,11 @@
 
     function void check_victims(bkw_sample_t seen);
       bkw_btb_wr_t wr = seen.btb_wr;
-      if (seen.sweep.active[GRP_BTB])
+      // No BTB write lands during a sweep, so the first cycle stands for the whole sweep
+      if (seen.sweep.active[GRP_BTB] && !prev_btb_sweep)
         foreach (btb[s, w])
         if (!seen.sweep.asid_only || btb[s][w].asid_hash == seen.sweep.asid_hash) btb[s][w] = '0;
+      prev_btb_sweep = seen.sweep.active[GRP_BTB];
 
       if (seen.vic_rd.valid) begin
         int key = int'(seen.vic_rd.set) * BKW_CFG.btb_ways + int'(seen.vic_rd.way);
@@ -350,7 +385,8 @@
       parked_for = seen.sweep.off[GRP_L2] ? parked_for + 1 : 0;
       if (parked_for == 0) return;
       check(!seen.l2_rd.valid && !seen.l2_wr.valid, "L2 macro read or written while parked");
-      check(!seen.vic_rd.valid && !seen.l2_vic.valid, "victim read or offered while the L2 is parked");
+      check(!seen.vic_rd.valid && !seen.l2_vic.valid,
+            "victim read or offered while the L2 is parked");
       for (int lane = 0; lane < 4; lane++)
       check(!seen.pf_rec[lane].valid, "record installed while parked");
     endfunction
@@ -470,6 +506,21 @@
       return top;
     endfunction
 
+    // Windows in a row, each jumping to the start of the next, the last one returning
+    function vaddr_t run_copy(bkw_program_generator generator, vaddr_t base, int windows);
+      generator.cursor = base;
+      for (int k = 0; k < windows - 1; k++) begin
+        vaddr_t next = next_window(generator.cursor);
+        generator.fill_to(4);
+        void'(generator.emit(BR_JUMP, 1'b1, next));
+        generator.fill_to(15);
+      end
+      generator.fill_to(4);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      return base;
+    endfunction
+
     // Main loop in a region of its own, one indirect call per copy
     function void calling_main(bkw_program_generator generator, vaddr_t base);
       vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
@@ -562,7 +613,8 @@
   // BACK-TO-BACK VICTIMS
   // A ring of copies whose windows each end in an indirect jump to the next. The targets fit
   // long ways only, so after two fills every fill replaces way 2 of the same set, and each
-  // victim is the entry of the fill before it.
+  // victim is the entry of the fill before it. Commits are held back so that the entries
+  // train in bursts.
   class bkw_test_l2_victim_chain extends bkw_test_l2;
     function new(string name);
       super.new(name);
@@ -593,26 +645,39 @@
   endclass
 
   // FULL VICTIM QUEUE
-  // Twelve copies in a ring keep the filter from skipping their regions, so region reads hold
-  // the L2 banks while short resolve latencies bring a replacing fill every few cycles.
-  class bkw_test_l2_victim_drop extends bkw_test_l2_victim_chain;
+  // Each copy is a run of 40 windows that jump to the next one. Every record of a run opens
+  // chained regions, so region reads hold the L2 banks while commits held back train the
+  // replacing fills of the cold copies in bursts.
+  class bkw_test_l2_victim_drop extends bkw_test_l2;
     function new(string name);
       super.new(name);
-      copies = 12;
-      cycles = 12000;
+      copies = 6;
+      cycles = 14000;
     endfunction
 
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++)
+      entries.push_back(run_copy(generator, copy_base(base, k), 40));
+      calling_main(generator, base);
+      return 1;
+    endfunction
+
+    // Wrong-path mispredicts to random targets add triggers of fresh regions
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
-      backend.latency_max = 2;
+      backend.latency_max = 6;
       backend.commit_delay_min = 30;
       backend.commit_delay_max = 60;
-      backend.wrong_resolve_pct = 10;
+      backend.two_commit_pct = 100;
+      backend.wrong_resolve_pct = 100;
+      backend.wrong_mispredict_pct = 50;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
+      check(watch.victims > 100, $sformatf("only %0d victims offered", watch.victims));
       check(watch.victim_drops > 0, "no victim was dropped at the full queue");
       check(watch.l2_writes > 0, "no victim was written into the L2");
     endfunction
@@ -745,7 +810,7 @@
     function new(string name, maint_op_e test_op);
       super.new(name);
       op = test_op;
-      cycles = 14000;
+      cycles = 16000;
       foreach (reached[k]) reached[k] = 0;
     endfunction
 
@@ -772,7 +837,7 @@
       if (cycle == planned_issue) begin
         env.maint.issue(op, env.backend.user_ctx.asid);
         planned_issue = -1;
-        next_try = cycle + 600;
+        next_try = cycle + 2000;
         return;
       end
       if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready) return;
@@ -787,7 +852,7 @@
         planned_offset = offset;
         if (issue_at == cycle) begin
           env.maint.issue(op, env.backend.user_ctx.asid);
-          next_try = cycle + 600;
+          next_try = cycle + 2000;
         end else begin
           planned_issue = issue_at;
         end
@@ -800,7 +865,10 @@
       while (trigger_cycles.size() > 0 && trigger_cycles[0] < watch.cycle - 8)
         void'(trigger_cycles.pop_front());
       if (seen.maint_valid && seen.maint_ready) accepted_at = watch.cycle;
-      if (seen.maint_done) done_seen++;
+      if (seen.maint_done) begin
+        done_seen++;
+        next_try = watch.cycle + 1200;
+      end
 
       // Offsets are judged once every trigger up to three cycles on has been seen
       if (accepted_at >= 0 && watch.cycle == accepted_at + 2) begin
@@ -915,7 +983,13 @@
     endfunction
 
     virtual function void request(bkw_sample_t seen);
-      if (reset_done || cycle < 4000 || !seen.l2_rd.valid || seen.l2_rd.chained) return;
+      if (reset_done && (!seen.rst_n || seen.since_release < 2))
+        stale_before = env.backend.stale_sent;
+      if (reset_done && seen.rst_n && seen.since_release == 2)
+        stale_first = env.backend.stale_sent - stale_before;
+      if (reset_done || cycle < 4000 || $isunknown(seen.l2_rd) || !seen.l2_rd.valid ||
+          seen.l2_rd.chained)
+        return;
       reset_request = 1;
       reset_done = 1;
       reset_cycle = cycle;
@@ -924,8 +998,6 @@
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       if (!reset_done || cycle <= reset_cycle) return;
-      if (seen.since_release == 2) stale_before = backend.stale_sent;
-      if (seen.since_release == 3) stale_first = backend.stale_sent - stale_before;
       if (seen.since_release <= 5)
         check(!seen.be_redirect.valid, "redirect before any entry is live after reset");
       if (seen.l2_trig.valid) trig_after = 1;
@@ -1020,22 +1092,22 @@
   endclass
 
   // RANDOM PROGRAMS OVER THE BTB
-  // Six random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
+  // Ten random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
   // Each main loop hands over to the next program with an indirect jump.
   class bkw_test_l2_random extends bkw_test_l2;
-    int programs = 6;
+    int programs = 10;
 
     function new(string name);
       super.new(name);
       traps = 1;
-      cycles = 16000;
+      cycles = 14000;
       void'($value$plusargs("l2_programs=%d", programs));
     endfunction
 
     virtual function void shape_program(bkw_program_generator generator);
       super.shape_program(generator);
       foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
-      generator.code_budget = 12 * 1024;
+      generator.code_budget = 6 * 1024;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
