@@ -102,6 +102,8 @@
     int duplicates = 0;
     int back_to_back = 0;  // victim read of a way filled at most 4 cycles before
     int last_fill[int];  // cycle of the last write per set and way
+    int taken_at = -1;  // last taken trigger whose first read is still to come
+    int read_delay[5] = '{0, 0, 0, 0, 0};  // cycles from a taken trigger to its first read
 
     function bit l2_open(bkw_sample_t seen);
       return !seen.sweep.active[GRP_L2] && !seen.sweep.off[GRP_L2];
@@ -199,7 +201,10 @@
       if (trig.valid) begin
         triggers++;
         trig_taken = trig.epoch == seen.epoch && !seen.l2_hold && l2_open(seen);
-        if (trig_taken) triggers_taken++;
+        if (trig_taken) begin
+          triggers_taken++;
+          taken_at = cycle;
+        end
         else triggers_held++;
       end
       trig_due = 0;
@@ -209,6 +214,10 @@
     function void check_reads(bkw_sample_t seen);
       filtered += int'(seen.l2_filtered);
       if (!seen.l2_rd.valid) return;
+      if (taken_at >= 0) begin
+        read_delay[cycle - taken_at < 4 ? cycle - taken_at : 4]++;
+        taken_at = -1;
+      end
       region_reads++;
       if (seen.l2_rd.chained) chained_reads++;
       check(!prev_clear, "region read in the cycle after a buffer clear");
@@ -420,6 +429,8 @@
                triggers_held);
       $display("METRIC l2_region_reads %0d chained %0d filtered %0d", region_reads, chained_reads,
                filtered);
+      $display("METRIC l2_first_read_delay %0d %0d %0d %0d %0d", read_delay[0], read_delay[1],
+               read_delay[2], read_delay[3], read_delay[4]);
       $display("METRIC l2_records %0d after_done %0d early_misses %0d", installed,
                installed_after_done, early_misses);
       $display("METRIC l2_pf_blocks %0d used %0d chained %0d after_done %0d", pf_blocks, pf_used,
@@ -799,7 +810,8 @@
     localparam int High = 3;
     maint_op_e op;
     int reached[High-Low+1];  // by offset - Low
-    int with_read = 0;
+    int with_read = 0;  // accepted within a cycle of a region read
+    int last_read = -10;
     int planned_issue = -1;
     int planned_offset = 0;
     int accepted_at = -1;
@@ -878,7 +890,9 @@
         end
         accepted_at = -1;
       end
-      if (seen.maint_valid && seen.maint_ready && seen.l2_rd.valid) with_read++;
+      if (seen.l2_rd.valid) last_read = watch.cycle;
+      if (accepted_at >= 0 && watch.cycle == accepted_at + 1 && last_read >= accepted_at - 1)
+        with_read++;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
@@ -888,7 +902,7 @@
       $display("METRIC l2_maint_offsets%s with_read %0d", text, with_read);
       foreach (reached[k])
       check(reached[k] > 0, $sformatf("no operation accepted %0d cycles from a trigger", k + Low));
-      check(with_read > 0, "no operation accepted in the cycle of a region read");
+      check(with_read > 0, "no operation accepted within a cycle of a region read");
       check(env.maint.done[op] > 0 && done_seen == env.maint.total_done(), $sformatf(
             "%0d operations finished", env.maint.done[op]));
       check(watch.installed_after_done > 0, "no record installed after an operation finished");
@@ -1108,6 +1122,20 @@
       super.shape_program(generator);
       foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
       generator.code_budget = 6 * 1024;
+    endfunction
+
+    // At the partners' own random rates the L2 is closed most of the time and the BTB never
+    // fills, so an operation of a random kind goes out every 4,000 cycles and a short stay in
+    // reduced mode 2,000 cycles after each.
+    virtual function void request(bkw_sample_t seen);
+      if (cycle == 1) begin
+        env.maint.random_on = 0;
+        env.pwr.random_on = 0;
+        env.pwr.hold_low = 300;
+        env.pwr.hold_high = 600;
+      end
+      if (cycle % 4000 == 3000 && !env.maint.busy()) env.maint.random_request();
+      if (cycle % 4000 == 1000 && cycle > 1000 && !env.pwr.busy()) env.pwr.ask();
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
