@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench.
+The plan was reviewed twice before design work, and its L2 BTB section once more before that feature was built, by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. The tables below keep each failing case, its severity, the fix now in the specification and what covers it. Tests named ``top_*`` are top-level tests of ``dv/tests/top.list``, and ``unit-*`` names a unit testbench.
 
 First review
 ------------
@@ -215,3 +215,48 @@ The veto of a micro-BTB hit by the S1 direction table, and the table's growth to
      - medium
      - Only the veto read loses that cycle. S1's read keeps S0's repaired state, as every early table does
      - ``unit-s1_dir``, the bubble-by-cause check of every top-level test
+
+L2 BTB review
+-------------
+
+The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faults in ordinary operation, at limits and mode changes, and against the budgets. L6 was found while the plan was turned into the specification, before any RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A cold taken branch redirects, and S0 reads the target window and the ones after it before any fill into the main BTB's ways could land, because a fill needs a probe and a write on a bank that S0 leaves free only every other cycle
+     - high
+     - Prefetched windows go into a 32-record prefetch buffer in flops, looked up from S0's PC register and taken in S1 when no main way hits. Four banks read four windows per cycle. Direct jumps and calls found in a region open their target's region, one level deep. The baseline makes records visible after the best-case latency
+     - ``top_l2_cold_chain``, ``unit-btb``, ``unit-l2btb``, ``trace_large_spread``
+   * - L2
+     - An inclusive 8K-entry L2 adds 360,448 bits, half of them copies of the main BTB
+     - high
+     - An L2 of 4,096 entries written with main-BTB victims, 176,128 bits, counted on its own line
+     - the storage table of the README
+   * - L3
+     - A prefetch fill and a queued training fill install one branch in two ways of a set and lose another
+     - medium
+     - Prefetching never writes the main BTB's ways. A buffer slot enters the ways only through its block's training fill, which treats it as a slot of no way and sees landed and queued writes
+     - ``top_l2_victim_chain``, ``top_l2_buf_train``, ``top_l2_fill_collide``, ``update_rule``, the duplicate-branch check of the scoreboard on every BTB write
+   * - L4
+     - A dropped or delayed L2 write changes which way a later victim replaces, so the model's L2 drifts from the unit's
+     - medium
+     - The model replays the L2's writes, victims and records with their cycles and checks each against its own main BTB and L2
+     - the scoreboard's replay of ``l2_vic``, ``l2_wr`` and ``pf_rec`` in every top-level test, ``top_l2_victim_drop`` (its queue-full case is not reached, see the results note)
+   * - L5
+     - A region read in the macro, or a trigger, in the cycle a flush by ASID is accepted installs its hit after the clear, and a branch of the flushed process comes back after done
+     - medium
+     - Triggers, region reads and records carry the maintenance epoch. From the transfer cycle to done the L2 takes no trigger and installs no record, and the buffer, filter and pending reads are cleared
+     - ``top_l2_maint_flush_asid``, ``top_l2_maint_fence_i``, ``top_l2_maint_flush_all``, ``unit-l2btb``, ``unit-pm``, ``pm_prove``
+   * - L6
+     - A victim read from the main BTB has only its set hash and 8-bit tag, and a short way only target bits 12:1, so its window address, the L2 set and tag of a window-indexed L2, and target bits 20:13 cannot be formed
+     - high
+     - The L2 uses the main BTB's set and tag hashes and keeps the evicted target field with a long-form flag. A region read forms each window's set and tag from its address, and a record rebuilds the target against the window. Four consecutive windows still fall in four banks unless the group crosses a multiple of 1,024 windows, where a colliding window is not read
+     - ``unit-l2btb`` (a group across a bank collision), ``trace_large_spread``
