@@ -302,7 +302,9 @@ module tb_l2btb;
     end
 
     // busy covers every pending step
-    work = trig.valid || victim.valid || vic_queue.size() > 0 || pending.size() > 0 ||
+    // A parked or swept L2 ignores triggers and victims
+    work = ((trig.valid || victim.valid) && !group_closed(sweep, GRP_L2)) ||
+        vic_queue.size() > 0 || pending.size() > 0 ||
         cmp_valid || chain_reg.size() > 0 || sweep.active[GRP_L2] ||
         (clear && filter.size() > 0);
     check(busy || !work, "busy_o low with work pending");

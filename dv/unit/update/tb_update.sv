@@ -1238,6 +1238,8 @@ module tb_update;
     idle(2);
   endtask
 
+  bit side_all_valid = 0;  // the side entries of the directed victim cases are all valid
+
   function automatic void expect_steps(steps_t rd, steps_t wr, steps_t offered, steps_t lost,
                                        steps_t stall, string what);
     check(vic_rd_seen == rd, $sformatf("%s: reads at %b, expected %b", what, vic_rd_seen, rd));
@@ -1397,7 +1399,6 @@ module tb_update;
   // data taken in the wrong cycle shows. Every fifth entry is invalid, except in the directed
   // victim cases.
   int side_serial = 0;
-  bit side_all_valid = 0;
 
   function automatic bkw_btb_entry_t side_entry(int n);
     bkw_btb_entry_t entry;
