@@ -2375,8 +2375,10 @@ package bkw_ref_pkg;
       bkw_block_t block = slot.entry.block;
       bit known = 1'b0;
       bit main_way = 1'b0;
+      // A slot of another type is an aliased entry and does not know the branch
       for (int i = 0; i < 2; i++)
-      if (block.slot[i].valid && block.slot[i].off == win.off) begin
+      if (block.slot[i].valid && block.slot[i].off == win.off &&
+          block.slot[i].br_type == win.br_type) begin
         known = 1'b1;
         main_way = !slot.entry.meta.btb.pf;
       end
@@ -4255,8 +4257,11 @@ package bkw_ref_pkg;
                    rec[k].epoch);
         if (install) l2.install(compared_recs[k]);
       end
-      // Chained regions open in the cycle after their compare
-      if (chain_due) l2.chain(chain_recs, chain_chained);
+      // Chained regions open in the cycle after their compare. A trigger of the current epoch in
+      // that cycle takes the filter's place, and the chains are dropped unseen.
+      if (chain_due && !clear &&
+          !(trig_due && trig_cycle == cycle - 1 && trig_expected.epoch == l2.epoch))
+        l2.chain(chain_recs, chain_chained);
       chain_due = compare && !read_no_chain;
       chain_recs = compared_recs;
       chain_chained = compared.chained;
@@ -4311,6 +4316,8 @@ package bkw_ref_pkg;
     // tage_on and sc_on say. Blocks that start within the first untrained records
     // are predicted and counted but train nothing, as the unit drops the training
     // of the blocks it trains during its post-reset sweep.
+    localparam vaddr_t RegionResync = 39'h100000;
+
     function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc,
                                       input int unsigned untrained = 0);
       bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0, ret_misp: 0, ind_misp: 0};
@@ -4358,8 +4365,9 @@ package bkw_ref_pkg;
         bkw_ras_train_t ras_wr;
         bit trains = next >= untrained;
 
-        // Resynchronize when the path has passed the next record
-        if (trace[next].pc < pc) begin
+        // Resynchronize when the path has passed the next record, or when the record lies in
+        // another region of the program, which the path reached without a branch record
+        if (trace[next].pc < pc || trace[next].pc - pc > RegionResync) begin
           pc = trace[next].pc;
           continue;
         end
