@@ -183,7 +183,7 @@ A resolve applies to the entry it names only when that entry is live (allocated 
 
 Any other resolve is ignored.
 
-A mispredict resolve that applies truncates its entry at the instruction. The entry's end offset becomes ``off``. Its taken flag and target become those of the resolve (a ``BR_NONE`` redirect is recorded as a trap at ``off`` and holds no taken branch). Every younger entry is discarded, the allocate and issue pointers move to the entry after it, and the next prediction starts at ``target`` in the next cycle with the speculative state restored. A resolve without ``mispredict`` records the outcome of a known slot for training. A resolve without ``mispredict`` at an offset that is neither slot is ignored.
+A mispredict resolve that applies truncates its entry at the instruction. The entry's end offset becomes ``off``. Its taken flag and target become those of the resolve (a ``BR_NONE`` redirect is recorded as a trap at ``off`` and holds no taken branch). Every younger entry is discarded, the allocate and issue pointers move to the entry after it, and the next prediction starts at ``target`` in the next cycle with the speculative state restored. A resolve without ``mispredict`` records the outcome of a known slot of the same branch type for training. A resolve without ``mispredict`` at an offset that is neither slot, or at a slot of another type (an aliased BTB entry), is ignored. A mispredict at a slot of another type truncates the entry as a branch the BTB did not know.
 
 Commit
 ~~~~~~

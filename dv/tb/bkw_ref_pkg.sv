@@ -2212,7 +2212,8 @@ package bkw_ref_pkg;
     function void record_plain(bkw_resolve_t res);
       bkw_ftq_entry_t entry = ftq[res.ftq_idx].entry;
       for (int i = 0; i < 2; i++)
-      if (entry.block.slot[i].valid && entry.block.slot[i].off == res.off) begin
+      if (entry.block.slot[i].valid && entry.block.slot[i].off == res.off &&
+          entry.block.slot[i].br_type == res.br_type) begin
         ftq[res.ftq_idx].entry.outcome.slot[i].valid  = 1'b1;
         ftq[res.ftq_idx].entry.outcome.slot[i].taken  = res.taken;
         ftq[res.ftq_idx].entry.outcome.slot[i].target = res.target;
