@@ -239,7 +239,90 @@ Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as 
 L2 BTB and prefetch buffer
 --------------------------
 
-The L2 BTB and the prefetch buffer are built after release 1.0 and have no measured figures yet. Their results, with the make target of each, go in this section and in the L2 rows of the README's results table.
+The L2 BTB and the prefetch buffer came after release 1.0. The figures below come from one ``make test`` run of the RTL with the L2. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, so that no two windows share a BTB set and tag, and trace_large_footprint runs the same code in one piece, where windows alias.
+
+.. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test``)
+   :header-rows: 1
+
+   * - trace
+     - unit
+     - model with the L2
+     - model without the L2
+     - share removed
+   * - nested_loops
+     - 0.80
+     - 0.75
+     - 0.75
+     - -0.067
+   * - outer_history
+     - 1.22
+     - 1.17
+     - 1.17
+     - -0.047
+   * - recursion
+     - 1.30
+     - 1.14
+     - 1.14
+     - -0.138
+   * - dispatch
+     - 5.03
+     - 7.28
+     - 7.28
+     - 0.309
+   * - random_branches
+     - 12.42
+     - 14.40
+     - 14.40
+     - 0.138
+   * - large_spread
+     - 156.07
+     - 150.74
+     - 157.90
+     - 0.012
+
+The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third on the large-footprint trace is missed.
+
+.. list-table:: L2 and prefetch buffer events per 1,000 instructions (``make test``)
+   :header-rows: 1
+
+   * - trace
+     - triggers
+     - filtered
+     - group reads
+     - victims written
+     - victims lost
+     - dropped
+     - records
+     - records used
+   * - dispatch
+     - 5.12
+     - 4.60
+     - 0.23
+     - 2.90
+     - 3.60
+     - 0.00
+     - 0.00
+     - 0.00
+   * - random_branches
+     - 12.57
+     - 11.82
+     - 0.15
+     - 12.85
+     - 0.78
+     - 0.00
+     - 0.02
+     - 0.00
+   * - large_spread
+     - 156.88
+     - 148.51
+     - 208.19
+     - 135.98
+     - 2.84
+     - 0.00
+     - 261.25
+     - 21.05
+
+The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. ``make synth`` met 2.5 ns by the layout estimate with 12.2 ps, with 739,512 cells and 88 macros. ``make pnr``, the netlist proofs and the gate-level tests were not run on this RTL.
 
 Known issues
 ------------
@@ -248,6 +331,10 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The L2 BTB removes 1.2% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``), and the model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
+- The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
+- top_l2_victim_drop never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. top_l2_pwr never requests reduced mode with a victim in flight, top_l2_reset sees no stale transfer in the first cycle after the reset, and top_l2_random_pm_1 and top_l2_random_pm_2 install no record that a prediction uses. The five are listed as known.
 
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,547 bursts (``make test``) and is listed as known.
@@ -296,7 +383,9 @@ Verification limits
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
 - Mutants M30 and M55 are waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
-- Two scripts summarize trace runs: ``dv/scripts/suite_metrics.py`` for ``make test`` and ``dv/scripts/trace_summary.py`` for ``make test-full``, which adds the spread over allocation seeds. One script could serve both.
+- No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
+- The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
+- Mutant M107 is proved equivalent on an FTQ of four entries, because the proof of the full FTQ did not finish. Its extra loop pass does not depend on the depth.
 
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -70,7 +70,9 @@ Software does not address the unit. It is controlled through the maintenance por
 
 | feature | state |
 |---|---|
-| L2 BTB with victim writes, region prefetch into a 32-record prefetch buffer | built |
+| 4,096-entry L2 BTB in four banks, written with the main BTB's victims through an 8-entry queue | built |
+| prefetch trigger on a taken branch the block did not know, region reads of four windows per cycle with one level of chaining and an 8-entry recent-region filter | built |
+| 32-record prefetch buffer in the main BTB, looked up in S0 and taken in S1 when no way hits, cleared by maintenance, parking and reset, guarded by the maintenance epoch | built |
 
 ## Storage
 
@@ -98,7 +100,7 @@ The L2 BTB is built from macros and the prefetch buffer from flops. The totals a
 | structure | organization | bits |
 |---|---|---|
 | L2 BTB | 4,096 entries, 4 ways, tag 8, privilege 2, ASID hash 4, offset 4, type 3, compressed 1, long flag 1, target 20 | 176,128 |
-| prefetch buffer | 32 records of window 34, privilege 2, ASID hash 4, epoch 2 and four branches of 28 bits | 5,504 flops |
+| prefetch buffer | 32 records of valid 1, window 34, privilege 2, ASID hash 4, epoch 2 and four branches of 29 bits (valid, offset, type, compressed, target bits 20:1) | 5,088 flops |
 | total of the tables with the L2 BTB | | 568,800 (69.4 KB) |
 | total with the return stack, the S1 direction table and the L2 BTB | | 585,504 (71.5 KB) |
 
@@ -129,7 +131,7 @@ Spike is not packaged for this platform, so the traces come from qemu-user, the 
 
 ## Results
 
-Figures come from the logs of one `make test` run of the final RTL of release 1.0, in a clean clone with CI's settings, except where another target is named. The trace suite is the five programs of `dv/tests/cases`, and suite figures pool them. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
+Figures come from the logs of one `make test` run of the final RTL of release 1.0, in a clean clone with CI's settings, except where another target is named. The L2 BTB came after the release, and its own table below gives what was run on it. The trace suite is the five programs of `dv/tests/cases`, and suite figures pool them. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
 
 | target (requirement) | measured | make target |
 |---|---|---|
@@ -152,4 +154,12 @@ Figures come from the logs of one `make test` run of the final RTL of release 1.
 
 ### L2 BTB
 
-The L2 BTB and the prefetch buffer have no measured figures yet. Their rows go in a table of their own here.
+These figures come from one `make test` run and one `make synth` run of the RTL with the L2 BTB. The layout, the netlist proofs and the gate-level tests were not rerun on it. The per-trace figures are in `doc/results.rst`.
+
+| target | measured | make target |
+|---|---|---|
+| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on the large-footprint trace, against the model without the L2 | missed: 156.07 MPKI of such mispredicts against 157.90 from the model without the L2, 0.012 removed on trace_large_spread (the model with the L2 gives 150.74). Known issues | `make test` |
+| other traces unchanged beyond run-to-run noise | bubbles per taken branch of the five release traces as before (0.31 to 0.72 per trace). MPKI ratios nested_loops 1.025, outer_history 0.985, recursion 1.042, random_branches 0.982 as before, dispatch 1.069 against 1.034 | `make test` |
+| L2 activity per 1,000 instructions on trace_large_spread | 156.9 triggers, 148.5 regions filtered, 208.2 group reads, 136.0 victims written, 2.8 victims lost, none dropped, 261.3 records installed, 21.1 blocks predicted from records | `make test` |
+| predictions and table writes agree with the reference model, which replays the L2's victims, writes, reads and records | 0 mismatches in every top-level test except the known ones | `make test` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.2 ps to spare, 739,512 cells, 135,348 um2, 88 macros (24 fakeram_256x64, 16 of them the L2's), with the units and the L2 BTB kept as modules | `make synth` |
