@@ -19,7 +19,9 @@ module bkw_update_formal
     input bkw_bank_use_t [  NumTage-1:0]               tage_bank_i,
     input bkw_sweep_t                                  sweep_i,
     input logic                                        be_redirect_i,
-    input logic          [NumTables-1:0]               track_i
+    input logic          [NumTables-1:0]               track_i,
+    input logic                                        replace_i,    // the BTB fill replaces a valid way
+    input bkw_btb_entry_t                              vic_entry_i   // any entry read on the side port
 );
 
   // SIZES
@@ -62,6 +64,7 @@ module bkw_update_formal
     block_t             block;
     meta_t              meta;
     logic               btb_valid;
+    logic               btb_replace;
     seq_t               btb_seq;
     logic               bim_valid;
     seq_t               bim_seq;
@@ -74,6 +77,7 @@ module bkw_update_formal
     logic [BtbSetW-1:0] set;
     logic [BtbWayW-1:0] way;
     seq_t               seq;
+    logic               replace;
   } btb_write_t;
 
   typedef struct packed {
@@ -118,11 +122,15 @@ module bkw_update_formal
   tage_use_alt_t                 use_alt;
   logic          [NumGroups-1:0] group_busy;
   logic                          busy;
+  bkw_vic_rd_t                   vic_rd;
+  bkw_l2_victim_t                l2_vic;
+  logic                          vic_lost;
 
   always_comb begin
     record.block.start_pc = pc_i;
     record.meta.tage.index = tage_index_i;
     record.btb_valid = write_valid_i[0];
+    record.btb_replace = replace_i;
     record.btb_seq = formed_q[0];
     record.bim_valid = write_valid_i[1];
     record.bim_seq = formed_q[1];
@@ -158,7 +166,11 @@ module bkw_update_formal
       .tage_wr_o    (tage_wr),
       .use_alt_o    (use_alt),
       .group_busy_o (group_busy),
-      .busy_o       (busy)
+      .busy_o       (busy),
+      .vic_rd_o     (vic_rd),
+      .vic_entry_i  (vic_entry_i),
+      .l2_vic_o     (l2_vic),
+      .vic_lost_o   (vic_lost)
   );
 
   // FTQ OBLIGATION
@@ -543,6 +555,7 @@ module bkw_update_formal
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{stall_early, stall_late, use_alt, group_busy, busy};
+  assign unused_outputs = ^{stall_early, stall_late, use_alt, group_busy, busy, vic_rd, l2_vic,
+                            vic_lost};
 
 endmodule

@@ -18,6 +18,7 @@ module bkw_btb_train
     wr_o.valid = entry_i.btb_valid;
     wr_o.set   = btb_set(entry_i.block.start_pc);
     wr_o.seq   = entry_i.btb_seq;
+    wr_o.replace = entry_i.btb_replace;
   end
 
   logic unused_inputs;
