@@ -381,11 +381,11 @@ Verification limits
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - A top-level run that fails ends on ``$fatal`` and writes no coverage data. The two known-issue runs therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
-- Mutants M30 and M55 are waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
+- Mutants M30 and M107 are waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
 - No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
-- Mutant M107 is proved equivalent on an FTQ of four entries, because the proof of the full FTQ did not finish. Its extra loop pass does not depend on the depth.
+- Mutant M107 is waived in place of M55, which is now proved in every run. Its extra pass of the trigger loop writes past the two resolve ports and is dropped, but its equivalence proof did not finish the partitioning of the FTQ (``dv/mutants/README.rst``).
 
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
