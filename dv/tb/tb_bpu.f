@@ -1,3 +1,4 @@
++incdir+.
 -F ../../rtl/macros/bkw_macros.f
 -F ../../rtl/bkw_bpu.f
 bkw_ref_pkg.sv
