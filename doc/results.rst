@@ -385,6 +385,7 @@ Verification limits
 - The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
 - No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
+- The L2 tests were each run on a copy with one matching fault (deliberate test bugs, outside the repository). top_l2_cold_chain failed with the buffer's epoch compare inverted, top_l2_redirects without the cancel of pending groups, top_l2_fill_collide without the bank check of BTB writes against S0, top_l2_victim_chain with the victim taken from the side output in the wrong cycle, and top_l2_maint_fence_i with records installed whatever the epoch and hold (top_l2_maint_flush_asid and top_l2_maint_flush_all passed that copy). top_l2_buf_train passed three copies that treat a buffer slot as a slot of way 0 (in the training rule's way choice, in its way contents and in the FTQ's landed-write patches), because no way of a block with buffer slots hits its window, so the faults stay hidden. No test is shown to catch them.
 - Mutant M107 is waived in place of M55, which is now proved in every run. Its extra pass of the trigger loop writes past the two resolve ports and is dropped, but its equivalence proof did not finish the partitioning of the FTQ (``dv/mutants/README.rst``).
 
 Implementation and layout
