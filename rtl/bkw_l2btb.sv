@@ -148,6 +148,17 @@ module bkw_l2btb
       .busy_o         (region_busy)
   );
 
+  // VICTIM WAIT
+  // A region read waits after two refused victim steps in a row, so that a queued victim is
+  // written within a bound. The count is a register to keep the wait off the read path.
+  localparam int unsigned RefusedW = 2;
+  localparam int unsigned RefusedLimit = 2;
+
+  logic [RefusedW-1:0] rmw_refused_q;
+  logic                region_wait;
+
+  assign region_wait = (rmw_refused_q == RefusedW'(RefusedLimit));
+
   // GROUP READ
   window_t [NumLanes-1:0] lane_window;
   set_t    [NumLanes-1:0] lane_set;
@@ -158,7 +169,7 @@ module bkw_l2btb
   logic    [NumBanks-1:0] bank_region;
   row_t    [NumBanks-1:0] bank_region_row;
 
-  assign group_read = head.valid && !buf_clear;
+  assign group_read = head.valid && !buf_clear && !region_wait;
 
   for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
     assign lane_window[k] = head.first + WindowW'(k);
@@ -184,7 +195,7 @@ module bkw_l2btb
     bank_claim = '0;
     bank_region_row = '0;
     for (int k = 0; k < NumLanes; k++) begin
-      if (head.valid && lane_free[k]) begin
+      if (head.valid && !region_wait && lane_free[k]) begin
         bank_claim[lane_bank[k]] = 1'b1;
         bank_region_row[lane_bank[k]] = lane_set[k][SetW-1:BankW];
       end
@@ -249,15 +260,32 @@ module bkw_l2btb
   } rmw_state_e;
 
   rmw_state_e                                rmw_state_q;
+  logic                                      rmw_step;  // read or write due
+  logic                                      rmw_refused;
   logic                                      rmw_read;
   logic                                      rmw_write;
   way_t                                      rmw_way_q;
   way_t                                      rmw_way;
   bkw_l2_entry_t [NumBanks-1:0][NumWays-1:0] bank_entry;
 
-  assign rmw_read  = (rmw_state_q == RMW_IDLE) && (vic_count_q != '0) && vic_bank_free;
+  assign rmw_step = ((rmw_state_q == RMW_IDLE) && (vic_count_q != '0)) ||
+      (rmw_state_q == RMW_WRITE);
+  assign rmw_refused = rmw_step && !l2_closed && !vic_bank_free;
+
+  assign rmw_read = (rmw_state_q == RMW_IDLE) && (vic_count_q != '0) && vic_bank_free;
   assign rmw_write = (rmw_state_q == RMW_WRITE) && vic_bank_free;
-  assign vic_pop   = rmw_write;
+  assign vic_pop = rmw_write;
+
+  // Refused steps in a row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rmw_refused_q <= '0;
+    end else if (l2_closed || !rmw_refused) begin
+      rmw_refused_q <= '0;
+    end else if (!region_wait) begin
+      rmw_refused_q <= rmw_refused_q + 1'b1;
+    end
+  end
 
   // Way choice: same branch, else lowest invalid, else by offset
   always_comb begin
