@@ -14,6 +14,7 @@ module tb_l2btb;
   localparam int BankRows = NumSets / NumLanes;
   localparam int SweepCycles = 300;  // the group stays swept past the L2's 256 rows
   localparam int DrainCycles = 64;
+  localparam int RmwCycles = 7;  // a read and a write of at most three cycles, and the compare
 
   // DUT
   logic clk = 1'b0;
@@ -91,6 +92,7 @@ module tb_l2btb;
   // L2 MODEL
   bkw_l2_entry_t mem[NumSets][NumWays];
   bkw_l2_victim_t vic_queue[$];
+  int vic_deadline[$];  // last cycle for each queued victim's write
   key_t filter[$];
   bkw_l2_rd_t pending[$];
   bit asid_second = 0;
@@ -104,12 +106,22 @@ module tb_l2btb;
   window_t chain_reg[$];
   bkw_l2_rd_t chain_reg_src;
 
+  // read-modify-write of the head victim
+  typedef enum int {
+    RMW_IDLE,
+    RMW_COMPARE,
+    RMW_WRITE
+  } rmw_state_e;
+  rmw_state_e rmw_state = RMW_IDLE;
+  int rmw_refused = 0;
+
   // EVENT COUNTS
   int n_rd = 0;
   int n_collide = 0;
   int n_rec = 0;
   int n_rec_blocked = 0;
   int n_filtered = 0;
+  int n_filtered_trig = 0;  // regions of a trigger, without chained ones
   int n_cancel = 0;
   int n_chain = 0;
   int n_chain_rd = 0;
@@ -121,6 +133,9 @@ module tb_l2btb;
   int n_drop = 0;
   int n_closed_vic = 0;
   int n_trig_drop = 0;
+  int n_wait = 0;
+  int n_refused = 0;
+  int n_at_bound = 0;
 
   function automatic int victim_way(bkw_l2_victim_t v, output int kind);
     for (int w = 0; w < NumWays; w++) begin
@@ -180,6 +195,7 @@ module tb_l2btb;
       if (filter[i] == key) begin
         skipped++;
         n_filtered++;
+        if (!chained) n_filtered_trig++;
         return;
       end
     end
@@ -215,6 +231,11 @@ module tb_l2btb;
     bkw_l2_rd_t chain_src;
     bit chain_ok;
     bit work;
+    int queued = vic_queue.size();
+    bit region_wait = rmw_refused == 2;
+    bit step_due;
+    bit step_made;
+    bit exp_wr;
 
     // records of the group read in the cycle before
     install = cmp_valid && cmp_rd.epoch == epoch && !hold && !closed;
@@ -230,7 +251,8 @@ module tb_l2btb;
     chain_ok = install && !cmp_rd.chained && !cmp_no_chain;
 
     // region read, with the L2 as it is before this cycle's writes
-    if (!clear && pending.size() > 0) begin
+    if (!clear && pending.size() > 0 && region_wait) n_wait++;
+    if (!clear && pending.size() > 0 && !region_wait) begin
       exp_rd = pending.pop_front();
       exp_rd.valid = 1'b1;
       for (int k = 0; k < NumLanes; k++) begin
@@ -257,32 +279,60 @@ module tb_l2btb;
     check(vic_drop == exp_drop, $sformatf("victim drop got %0b exp %0b", vic_drop, exp_drop));
     if (exp_drop) n_drop++;
     if (victim.valid && closed) n_closed_vic++;
-    if (wr.valid) begin
+    step_due = !closed && vic_queue.size() > 0 &&
+        ((rmw_state == RMW_IDLE) || (rmw_state == RMW_WRITE));
+    step_made = step_due && !bank_used[vic_queue[0].set%NumLanes];
+    exp_wr = step_made && rmw_state == RMW_WRITE;
+    if (step_due && !step_made) n_refused++;
+    check(wr.valid == exp_wr, $sformatf(
+          "victim write got %0b exp %0b in state %s, queue holds %0d",
+          wr.valid,
+          exp_wr,
+          rmw_state.name(),
+          vic_queue.size()
+          ));
+    if (exp_wr) begin
       int kind;
-      int way;
-      bit ok = !closed && vic_queue.size() > 0;
-      if (ok) begin
-        way = victim_way(vic_queue[0], kind);
-        ok = wr.set == vic_queue[0].set && wr.entry == vic_queue[0].entry && int'(wr.way) == way &&
-            !bank_used[wr.set%NumLanes];
+      int way = victim_way(vic_queue[0], kind);
+      bkw_l2_victim_t head = vic_queue.pop_front();
+      int deadline = vic_deadline.pop_front();
+      if (wr.valid) begin
+        check(wr.set == head.set && wr.entry == head.entry && int'(wr.way) == way, $sformatf(
+              "victim write %p, head %p way %0d", wr, head, way));
       end
-      check(ok, $sformatf(
-            "victim write %p, queue holds %0d, head %p",
-            wr,
-            vic_queue.size(),
-            vic_queue.size() > 0 ? vic_queue[0] : '0
-            ));
-      if (ok) begin
-        mem[wr.set][way] = wr.entry;
-        void'(vic_queue.pop_front());
-        n_wr++;
-        if (kind == 0) n_wr_match++;
-        else if (kind == 1) n_wr_invalid++;
-        else n_wr_replace++;
-      end
+      check(cycle <= deadline, $sformatf("victim written past its bound %0d", deadline));
+      if (cycle == deadline) n_at_bound++;
+      mem[head.set][way] = head.entry;
+      n_wr++;
+      if (kind == 0) n_wr_match++;
+      else if (kind == 1) n_wr_invalid++;
+      else n_wr_replace++;
     end
-    if (closed) vic_queue.delete();
-    else if (victim.valid && !exp_drop) vic_queue.push_back(victim);
+    if (!closed && vic_deadline.size() > 0 && vic_deadline[0] <= cycle) begin
+      check(0, $sformatf("victim not written by its bound %0d", vic_deadline[0]));
+      vic_deadline[0] = WatchdogCycles;
+    end
+
+    // refused steps in a row, and the next state
+    if (closed) begin
+      rmw_state = RMW_IDLE;
+    end else if (rmw_state == RMW_IDLE) begin
+      if (step_made) rmw_state = RMW_COMPARE;
+    end else if (rmw_state == RMW_COMPARE) begin
+      rmw_state = RMW_WRITE;
+    end else if (step_made) begin
+      rmw_state = RMW_IDLE;
+    end
+    rmw_refused = (step_due && !step_made) ? ((rmw_refused < 2) ? rmw_refused + 1 : 2) : 0;
+
+    if (closed) begin
+      vic_queue.delete();
+      vic_deadline.delete();
+    end else if (victim.valid && !exp_drop) begin
+      vic_queue.push_back(victim);
+      vic_deadline.push_back(
+          queued == 0 ? cycle + RmwCycles : cycle + RmwCycles * (queued + 1) - 1);
+    end
 
     // sweeps
     if (sweep.active[GRP_L2] && sweep.row < BankRows) begin
@@ -455,6 +505,36 @@ module tb_l2btb;
     check(n_drop > before_drop, "victims offered at a full queue are dropped");
   endtask
 
+  // DIRECTED: VICTIM BOUND
+  // A trigger every cycle keeps a region read on all four banks in every cycle but the waits.
+  // Sixteen target regions in turn keep the filter from skipping any.
+  task automatic directed_victim_bound();
+    int before_bound = n_at_bound;
+    int before_wait = n_wait;
+    int before_wr = n_wr;
+    int before_drop = n_drop;
+    for (int c = 0; c < 120; c++) begin
+      fire({base[2] + window_t'(16 * (c % 16)), 5'b0}, 1'b0, '0, 0);
+      if (c == 2 || (c >= 20 && c < 20 + 3 * VicDepth)) begin
+        window_t v = pool_window();
+        offer(v, random_entry(v, c % 2));
+      end
+      tick();
+    end
+    drain();
+    check(n_wr - before_wr == 1 + 3 * VicDepth - (n_drop - before_drop), $sformatf(
+          "%0d victims written under constant region reads, %0d dropped",
+          n_wr - before_wr,
+          n_drop - before_drop
+          ));
+    check(n_at_bound >= before_bound + 2, "victims written exactly at their bound");
+    check(n_wait > before_wait, "region reads wait for refused victims");
+    // the hold empties the filter for the next case
+    hold = 1'b1;
+    tick();
+    hold = 1'b0;
+  endtask
+
   // DIRECTED: REGIONS
   task automatic fill_pool(int count);
     for (int i = 0; i < count; i++) begin
@@ -468,7 +548,7 @@ module tb_l2btb;
 
   task automatic directed_regions();
     int before_rec = n_rec;
-    int before_filtered = n_filtered;
+    int before_filtered = n_filtered_trig;
     int before_collide = n_collide;
     int before_cancel = n_cancel;
     int before_chain = n_chain_rd;
@@ -481,16 +561,17 @@ module tb_l2btb;
     drain();
     check(n_rec > before_rec, "region reads install records");
     // the same trigger again is filtered whole
-    before_filtered = n_filtered;
+    // a chained region may meet the filter as well, so only a trigger's regions are counted
+    before_filtered = n_filtered_trig;
     fire({base[0], 5'b0}, 1'b1, {base[1] + 2, 5'h6}, 0);
     tick();
     drain();
-    check(n_filtered == before_filtered + 2, "a repeated trigger is filtered");
+    check(n_filtered_trig == before_filtered + 2, "a repeated trigger is filtered");
     // return region equal to the target region
     fire({base[2] + 5, 5'b0}, 1'b1, {base[2] + 5, 5'h10}, 1);
     tick();
     drain();
-    check(n_filtered == before_filtered + 3, "a return region equal to the target is skipped");
+    check(n_filtered_trig == before_filtered + 3, "a return region equal to the target is skipped");
 
     // a group across a multiple of 1,024 windows
     // lanes 2 and 3 fall on the banks of lanes 1 and 0 when window bits 11:10 go from 1 to 2
@@ -643,6 +724,7 @@ module tb_l2btb;
 
     l2_sweep(1'b0, '0);
     directed_victims();
+    directed_victim_bound();
     directed_regions();
     directed_epoch_hold();
     directed_sweeps();
@@ -656,6 +738,8 @@ module tb_l2btb;
         n_filtered, n_cancel, n_chain, n_nofit, n_trig_drop);
     $display("victim writes %0d (match %0d, invalid %0d, replace %0d), drops %0d, parked %0d",
              n_wr, n_wr_match, n_wr_invalid, n_wr_replace, n_drop, n_closed_vic);
+    $display("victim steps refused %0d, region waits %0d, writes at their bound %0d", n_refused,
+             n_wait, n_at_bound);
     check(n_drop > 0 && n_trig_drop > 0 && n_wr_invalid > 100 && n_wr_replace > 100,
           "random traffic reached full victim queues, dropped triggers and full sets");
     $display("%0d passed, %0d failed", passed, failed);
