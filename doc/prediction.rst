@@ -356,9 +356,9 @@ The L2 keeps offered victims in an 8-entry queue, which counts the victim in fli
 
 The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time.
 
-The read and the write are the two steps of the read-modify-write. A step is due in the idle state while the queue is not empty (the read) and in the write state (the write). A cycle in which a due step is refused because a region read takes its bank counts as a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due (the compare cycle, or an empty queue in the idle state) and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the region read waits. No group is read (``l2_rd`` stays low), the oldest group stays pending, no bank is taken and the step is made. Triggers, chained regions, the compare register and the filter behave as in a cycle without a read. The count is a register, because the wait must not depend on the region read of the same cycle.
+The read and the write are the two steps of the read-modify-write. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A cycle in which a due step is refused because a region read takes its bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due (the compare cycle, or an empty queue) and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the region read waits. No group is read (``l2_rd`` stays low), the oldest group stays pending, no bank is taken and the step is made. Triggers, chained regions, the compare register and the filter behave as in a cycle without a read. The count is a register, to keep the wait off the path from the region read to the compare register and the pending queue.
 
-Each step is therefore made at the latest in the third cycle in which it is due, and a victim is written within 7 cycles, counted from the cycle in which its read first becomes due. A victim accepted in cycle c, with n victims in the queue at the start of cycle c, is written at the latest
+Each step is therefore made at the latest in the third cycle in which it is due, and a victim is written within 7 cycles, counted from the cycle in which its read first becomes due. A victim accepted in cycle c (offered while the group is open and not dropped), with n victims in the queue at the start of cycle c, is written at the latest
 
 * in cycle c + 7n + 6 when n is at least 1,
 * in cycle c + 7 when the queue was empty,
