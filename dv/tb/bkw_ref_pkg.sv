@@ -4169,6 +4169,8 @@ package bkw_ref_pkg;
       bit compare = read_due;
       region_group_t compared = read_group_prev;
       pf_group_t compared_recs = read_recs;
+      static bit read_last = 1'b0;  // region reads of the two cycles before
+      static bit read_before_last = 1'b0;
       if (!l2_on) return;
       l2.filtered_now = 0;
 
@@ -4242,8 +4244,12 @@ package bkw_ref_pkg;
           read_recs = l2.read_group(head);
         end
       end else if (l2.pending.size() > 0 && !closed && !hold) begin
-        mismatch("pending group not read", -1, window_pc(l2.pending[0].first), 1, 0);
+        // The read waits for a victim step refused in the two cycles before, which both read
+        if (queued == 0 || !read_last || !read_before_last)
+          mismatch("pending group not read", -1, window_pc(l2.pending[0].first), 1, 0);
       end
+      read_before_last = read_last;
+      read_last = rd.valid;
 
       // Records of the group read in the cycle before
       for (int k = 0; k < L2Banks; k++) begin
