@@ -382,7 +382,7 @@ Region reads
 
 Before a region is opened its first window and context are looked up in an 8-entry recent-region filter. A region found there is skipped and counted (``l2_filtered``). Otherwise the region is written into the filter, replacing the oldest entry, and its groups join the pending queue of 8 groups. A region whose groups do not all fit is not opened, neither written into the filter nor counted. The group read in the same cycle counts as free room. The two regions of a trigger are checked in order, so a return region equal to the target region is skipped.
 
-Each cycle in which the buffer is not cleared, the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes.
+Each cycle in which the buffer is not cleared and no victim step forces a wait (Victims), the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes, except that a victim step refused twice in a row makes the next region read wait.
 
 In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and epoch and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
 

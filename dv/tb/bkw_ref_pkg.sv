@@ -1445,6 +1445,8 @@ package bkw_ref_pkg;
     pf_group_t read_recs;
     bit epoch_step_due;
     bit read_no_chain;  // the group read in the last cycle met a trigger and opens no chain
+    bit read_last;  // region reads of the two cycles before
+    bit read_before_last;
     bit vic_read_seen;  // the oldest queued replacing fill has had its victim read
     longint vic_read_record;  // formation cycle of that fill's record
     longint btb_wr_cycle;  // banks that this cycle's BTB write and early read take
@@ -1602,6 +1604,8 @@ package bkw_ref_pkg;
       vic_checked_now = 1'b0;
       trig_due = 1'b0;
       read_due = 1'b0;
+      read_last = 1'b0;
+      read_before_last = 1'b0;
       epoch_step_due = 1'b0;
       chain_due = 1'b0;
       read_no_chain = 1'b0;
@@ -4169,8 +4173,6 @@ package bkw_ref_pkg;
       bit compare = read_due;
       region_group_t compared = read_group_prev;
       pf_group_t compared_recs = read_recs;
-      static bit read_last = 1'b0;  // region reads of the two cycles before
-      static bit read_before_last = 1'b0;
       if (!l2_on) return;
       l2.filtered_now = 0;
 
