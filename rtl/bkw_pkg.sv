@@ -827,6 +827,53 @@ package bkw_pkg;
     return result;
   endfunction
 
+  // Same result as field_target with no full-width adder after the RAM. The upper bits are the
+  // branch's own, plus or minus one, picked by the borrow and the sign of the field minus the
+  // low bits of the branch.
+  function automatic vaddr_t rebuild_target(window_t window, off_t off, logic [BtbLongW-1:0] field,
+                                            logic long_form);
+    logic   [VaW-BtbShortW-HalfW-1:0] short_up;
+    logic   [VaW-BtbShortW-HalfW-1:0] short_up_inc;
+    logic   [VaW-BtbShortW-HalfW-1:0] short_up_dec;
+    logic   [ VaW-BtbLongW-HalfW-1:0] long_up;
+    logic   [ VaW-BtbLongW-HalfW-1:0] long_up_inc;
+    logic   [ VaW-BtbLongW-HalfW-1:0] long_up_dec;
+    logic   [           BtbLongW-1:0] branch_low;
+    logic   [            BtbShortW:0] short_diff;
+    logic   [             BtbLongW:0] long_diff;
+    logic   [                    1:0] carry;  // {backward, below}
+    vaddr_t                           result;
+
+    short_up = window[WindowW-1:BtbShortW+HalfW-WinLsb];
+    short_up_inc = short_up + 1'b1;
+    short_up_dec = short_up - 1'b1;
+    long_up = window[WindowW-1:BtbLongW+HalfW-WinLsb];
+    long_up_inc = long_up + 1'b1;
+    long_up_dec = long_up - 1'b1;
+
+    branch_low = {window[BtbLongW-WinLsb:0], off};
+    short_diff = {1'b0, field[BtbShortW-1:0]} - {1'b0, branch_low[BtbShortW-1:0]};
+    long_diff = {1'b0, field} - {1'b0, branch_low};
+
+    carry = long_form ? {long_diff[BtbLongW-1], long_diff[BtbLongW]} :
+        {short_diff[BtbShortW-1], short_diff[BtbShortW]};
+
+    if (long_form) begin
+      unique case (carry)
+        2'b01:   result = {long_up_inc, field, 1'b0};
+        2'b10:   result = {long_up_dec, field, 1'b0};
+        default: result = {long_up, field, 1'b0};
+      endcase
+    end else begin
+      unique case (carry)
+        2'b01:   result = {short_up_inc, field[BtbShortW-1:0], 1'b0};
+        2'b10:   result = {short_up_dec, field[BtbShortW-1:0], 1'b0};
+        default: result = {short_up, field[BtbShortW-1:0], 1'b0};
+      endcase
+    end
+    return result;
+  endfunction
+
   function automatic logic [BimIdxW-1:0] bim_row(vaddr_t pc);
     return pc[13:5] ^ pc[22:14];
   endfunction
