@@ -302,64 +302,12 @@ module bkw_btb
   end
 
   // TARGET REBUILD
-  // The upper target bits are the branch's own, plus or minus one, chosen from the borrow and the
-  // sign of the stored displacement, so no full-width adder follows the RAM.
-  localparam int unsigned ShortUpW = VaW - ShortW - HalfW;
-  localparam int unsigned LongUpW = VaW - LongW - HalfW;
-
-  logic   [ShortUpW-1:0] short_up;
-  logic   [ShortUpW-1:0] short_up_inc;
-  logic   [ShortUpW-1:0] short_up_dec;
-  logic   [ LongUpW-1:0] long_up;
-  logic   [ LongUpW-1:0] long_up_inc;
-  logic   [ LongUpW-1:0] long_up_dec;
-  vaddr_t [ NumWays-1:0] way_target;
-
-  assign short_up = pc_q[VaW-1:ShortW+HalfW];
-  assign short_up_inc = short_up + 1'b1;
-  assign short_up_dec = short_up - 1'b1;
-  assign long_up = pc_q[VaW-1:LongW+HalfW];
-  assign long_up_inc = long_up + 1'b1;
-  assign long_up_dec = long_up - 1'b1;
+  vaddr_t [NumWays-1:0] way_target;
 
   for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild
-    if (w < WaysPerRam) begin : gen_short
-      logic [ShortW-1:0] stored;
-      logic [ShortW-1:0] branch_low;
-      logic [ShortW:0] diff;
-      logic [1:0] carry;  // {backward, below}
-
-      assign stored = way_entry[w].target[ShortW-1:0];
-      assign branch_low = {pc_q[ShortW:WinLsb], way_off[w]};
-      assign diff = {1'b0, stored} - {1'b0, branch_low};
-      assign carry = {diff[ShortW-1], diff[ShortW]};
-
-      always_comb begin
-        unique case (carry)
-          2'b01:   way_target[w] = {short_up_inc, stored, 1'b0};
-          2'b10:   way_target[w] = {short_up_dec, stored, 1'b0};
-          default: way_target[w] = {short_up, stored, 1'b0};
-        endcase
-      end
-    end else begin : gen_long
-      logic [LongW-1:0] stored;
-      logic [LongW-1:0] branch_low;
-      logic [LongW:0] diff;
-      logic [1:0] carry;  // {backward, below}
-
-      assign stored = way_entry[w].target[LongW-1:0];
-      assign branch_low = {pc_q[LongW:WinLsb], way_off[w]};
-      assign diff = {1'b0, stored} - {1'b0, branch_low};
-      assign carry = {diff[LongW-1], diff[LongW]};
-
-      always_comb begin
-        unique case (carry)
-          2'b01:   way_target[w] = {long_up_inc, stored, 1'b0};
-          2'b10:   way_target[w] = {long_up_dec, stored, 1'b0};
-          default: way_target[w] = {long_up, stored, 1'b0};
-        endcase
-      end
-    end
+    assign way_target[w] = rebuild_target(
+        pc_q[VaW-1:WinLsb], way_off[w], way_entry[w].target, 1'(w >= WaysPerRam)
+    );
   end
 
   // WAY SLOTS

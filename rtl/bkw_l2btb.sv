@@ -439,62 +439,11 @@ module bkw_l2btb
   end
 
   // TARGET REBUILD
-  // The upper target bits are the branch's own, plus or minus one, chosen from the borrow and the
-  // sign of the stored displacement, so no full-width adder follows the RAM. The result equals
-  // field_target, which the assertions check.
-  localparam int unsigned ShortW = Cfg.btb_short_bits;
-  localparam int unsigned LongW = Cfg.btb_long_bits;
-  localparam int unsigned ShortUpW = VaW - ShortW - HalfW;
-  localparam int unsigned LongUpW = VaW - LongW - HalfW;
-
   for (genvar k = 0; k < NumLanes; k++) begin : gen_rebuild_lane
-    window_t                window;
-    logic    [ShortUpW-1:0] short_up;
-    logic    [ShortUpW-1:0] short_up_inc;
-    logic    [ShortUpW-1:0] short_up_dec;
-    logic    [ LongUpW-1:0] long_up;
-    logic    [ LongUpW-1:0] long_up_inc;
-    logic    [ LongUpW-1:0] long_up_dec;
-
-    assign window = cmp_window[k];
-    assign short_up = window[WindowW-1:ShortW+HalfW-WinLsb];
-    assign short_up_inc = short_up + 1'b1;
-    assign short_up_dec = short_up - 1'b1;
-    assign long_up = window[WindowW-1:LongW+HalfW-WinLsb];
-    assign long_up_inc = long_up + 1'b1;
-    assign long_up_dec = long_up - 1'b1;
-
     for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild_way
-      logic [LongW-1:0] field;
-      logic             long_form;
-      logic [LongW-1:0] branch_low;
-      logic [ ShortW:0] short_diff;
-      logic [  LongW:0] long_diff;
-      logic [      1:0] carry;  // {backward, below}
-
-      assign field = cmp_entry[k][w].target;
-      assign long_form = cmp_entry[k][w].long_form;
-      assign branch_low = {window[LongW-WinLsb:0], cmp_entry[k][w].off};
-      assign short_diff = {1'b0, field[ShortW-1:0]} - {1'b0, branch_low[ShortW-1:0]};
-      assign long_diff = {1'b0, field} - {1'b0, branch_low};
-      assign carry = long_form ? {long_diff[LongW-1], long_diff[LongW]} :
-          {short_diff[ShortW-1], short_diff[ShortW]};
-
-      always_comb begin
-        if (long_form) begin
-          unique case (carry)
-            2'b01:   way_target[k][w] = {long_up_inc, field, 1'b0};
-            2'b10:   way_target[k][w] = {long_up_dec, field, 1'b0};
-            default: way_target[k][w] = {long_up, field, 1'b0};
-          endcase
-        end else begin
-          unique case (carry)
-            2'b01:   way_target[k][w] = {short_up_inc, field[ShortW-1:0], 1'b0};
-            2'b10:   way_target[k][w] = {short_up_dec, field[ShortW-1:0], 1'b0};
-            default: way_target[k][w] = {short_up, field[ShortW-1:0], 1'b0};
-          endcase
-        end
-      end
+      assign way_target[k][w] = rebuild_target(
+          cmp_window[k], cmp_entry[k][w].off, cmp_entry[k][w].target, cmp_entry[k][w].long_form
+      );
     end
   end
 

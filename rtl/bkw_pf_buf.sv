@@ -24,8 +24,6 @@ module bkw_pf_buf
   localparam int unsigned NumLanes = Cfg.l2_banks;
   localparam int unsigned NumBranches = Cfg.l2_ways;
   localparam int unsigned IdxW = $clog2(NumRecords);
-  localparam int unsigned LongW = Cfg.btb_long_bits;
-  localparam int unsigned UpW = VaW - LongW - HalfW;
   localparam int unsigned RankW = $clog2(NumBranches);
 
   typedef logic [IdxW-1:0] idx_t;
@@ -171,34 +169,10 @@ module bkw_pf_buf
   end
 
   // TARGET REBUILD
-  // Every record target is a long field, rebuilt as in the long ways of the main BTB.
-  logic   [        UpW-1:0] up;
-  logic   [        UpW-1:0] up_inc;
-  logic   [        UpW-1:0] up_dec;
   vaddr_t [NumBranches-1:0] target;
 
-  assign up = window_i[WindowW-1:LongW+HalfW-WinLsb];
-  assign up_inc = up + 1'b1;
-  assign up_dec = up - 1'b1;
-
   for (genvar b = 0; b < NumBranches; b++) begin : gen_rebuild
-    logic [LongW-1:0] stored;
-    logic [LongW-1:0] branch_low;
-    logic [LongW:0] diff;
-    logic [1:0] carry;  // {backward, below}
-
-    assign stored = branch[b].target;
-    assign branch_low = {window_i[LongW-WinLsb:0], branch[b].off};
-    assign diff = {1'b0, stored} - {1'b0, branch_low};
-    assign carry = {diff[LongW-1], diff[LongW]};
-
-    always_comb begin
-      unique case (carry)
-        2'b01:   target[b] = {up_inc, stored, 1'b0};
-        2'b10:   target[b] = {up_dec, stored, 1'b0};
-        default: target[b] = {up, stored, 1'b0};
-      endcase
-    end
+    assign target[b] = rebuild_target(window_i, branch[b].off, branch[b].target, 1'b1);
   end
 
   bkw_slot_t [1:0] slot;
