@@ -364,6 +364,17 @@ module bkw_btb
     else $fatal(1, "BTB expects one short and one long RAM per bank");
     assert (BankRows == (1 << SweepRowW))
     else $fatal(1, "BTB bank depth must match the sweep row range");
+    assert (Cfg.btb_short_bits == BtbShortW && Cfg.btb_long_bits == BtbLongW)
+    else $fatal(1, "BTB target widths must match the package's, which the rebuild uses");
+  end
+
+  for (genvar w = 0; w < NumWays; w++) begin : gen_target_assert
+    a_target_rebuild :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) kept[w] |->
+      (way_target[w] == field_target(
+        {pc_q[VaW-1:WinLsb], way_off[w], 1'b0}, way_entry[w].target, 1'(w >= WaysPerRam)
+    )))
+    else $error("BTB target rebuild differs from field_target");
   end
 
   a_vic_bank_free :
