@@ -6818,6 +6818,7 @@ package bkw_tb_pkg;
   endclass
 
   `include "bkw_tb_l2_tests.svh"
+  `include "bkw_tb_l2_closure_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6888,7 +6889,7 @@ package bkw_tb_pkg;
       "l2_reset": test = bkw_test_l2_reset::new(name);
       "l2_redirects": test = bkw_test_l2_redirects::new(name);
       "l2_random": test = bkw_test_l2_random::new(name);
-      default: test = null;
+      default: test = create_l2_closure_test(name);
     endcase
     return test;
   endfunction
