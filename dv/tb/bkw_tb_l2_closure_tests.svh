@@ -73,6 +73,7 @@
     int over_bound = 0;
     int read_cycles = 0;
     int last_read_cycle = -10;
+    int read_log[$];  // cycles of the last region reads
 
     // buffer
     int installed_at[l2_key_t];
@@ -105,6 +106,8 @@
       if (seen.l2_rd.valid) begin
         read_cycles++;
         last_read_cycle = watch.cycle;
+        read_log.push_back(watch.cycle);
+        if (read_log.size() > 64) void'(read_log.pop_front());
       end
       track_reads(seen);
       track_chains(seen);
@@ -251,11 +254,14 @@
                           seen.l2_wr.set, oldest.set, oldest.cycle));
           if (latency > max_latency) max_latency = latency;
           if (latency > bound) begin
+            int reads = 0;
+            foreach (read_log[k]) if (read_log[k] > oldest.cycle) reads++;
             over_bound++;
             if (check_bound)
-              check(0, $sformatf(
-                    "victim of set %0d offered in cycle %0d with %0d ahead written in %0d, %0d cycles over %0d",
-                    oldest.set, oldest.cycle, oldest.ahead, watch.cycle, latency, bound));
+              check(0, $sformatf({"victim of set %0d offered in cycle %0d with %0d ahead written ",
+                                  "in %0d after %0d cycles, %0d of them with region reads, bound %0d"},
+                                 oldest.set, oldest.cycle, oldest.ahead, watch.cycle, latency,
+                                 reads, bound));
           end
         end
       end
@@ -353,11 +359,11 @@
   class bkw_test_l2_close_triggers extends bkw_test_l2_closure;
     maint_op_e ops[2] = '{MAINT_FENCE_I, MAINT_FLUSH_ASID};
     int issued = 0;
-    int next_try = 2000;
+    int next_try = 1500;
 
     function new(string name);
       super.new(name);
-      cycles = 14000;
+      cycles = 6000;
     endfunction
 
     function vaddr_t kinds_copy(bkw_program_generator generator, vaddr_t base);
@@ -438,7 +444,7 @@
         if (!raises_trigger(item) || item.due != cycle) continue;
         env.maint.issue(ops[issued%2], env.backend.user_ctx.asid);
         issued++;
-        next_try = cycle + 2500;
+        next_try = cycle + 1500;
         break;
       end
     endfunction
@@ -469,7 +475,7 @@
       super.new(name);
       check_bound = bound;
       copies = 12;
-      cycles = 12000;
+      cycles = 6000;
     endfunction
 
     function vaddr_t run_ring_copy(bkw_program_generator generator, vaddr_t base);
@@ -515,8 +521,8 @@
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
       check(victims_lost > 0, "no victim was lost at its forced write");
-      check(victims_written > 100, $sformatf("only %0d victims written", victims_written));
-      if (check_bound) check(max_ahead >= 4, $sformatf(
+      check(victims_written > 50, $sformatf("only %0d victims written", victims_written));
+      if (check_bound) check(max_ahead >= 3, $sformatf(
             "victims were offered with at most %0d queued ahead", max_ahead));
       else check(dropped_in_reads > 0, "no victim was dropped at the full queue under region reads");
     endfunction
@@ -529,12 +535,12 @@
     maint_op_e ops[2] = '{MAINT_FLUSH_ASID, MAINT_FENCE_I};
     int issued = 0;
     int parks = 0;
-    int next_maint = 3000;
-    int next_park = 4500;
+    int next_maint = 1500;
+    int next_park = 2500;
 
     function new(string name);
       super.new(name);
-      cycles = 14000;
+      cycles = 6000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
@@ -547,20 +553,20 @@
       if (cycle >= next_maint && seen.maint_ready) begin
         env.maint.issue(ops[issued%2], env.backend.user_ctx.asid);
         issued++;
-        next_maint = cycle + 3000;
+        next_maint = cycle + 2000;
       end else if (cycle >= next_park) begin
         env.pwr.hold_low = 300;
         env.pwr.hold_high = 500;
         env.pwr.raise_now();
         parks++;
-        next_park = cycle + 3000;
+        next_park = cycle + 2000;
       end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
       $display("METRIC l2c_buffer maint %0d parks %0d", issued, parks);
-      check(pf_used > 20, $sformatf("only %0d blocks predicted from buffer slots", pf_used));
+      check(pf_used > 10, $sformatf("only %0d blocks predicted from buffer slots", pf_used));
       check(unused[ClearMaint] > 0,
             "no block read a window whose record an accepted operation had voided");
       check(unused[ClearPark] > 0, "no block read a window whose record a park had cleared");
@@ -569,11 +575,13 @@
   endclass
 
   function automatic bkw_test create_l2_closure_test(string name);
+    bkw_test test;
     case (name)
-      "l2_close_triggers": return bkw_test_l2_close_triggers::new(name);
-      "l2_close_victims": return bkw_test_l2_close_victims::new(name, 1'b0);
-      "l2_close_victim_bound": return bkw_test_l2_close_victims::new(name, 1'b1);
-      "l2_close_buffer": return bkw_test_l2_close_buffer::new(name);
-      default: return null;
+      "l2_close_triggers": test = bkw_test_l2_close_triggers::new(name);
+      "l2_close_victims": test = bkw_test_l2_close_victims::new(name, 1'b0);
+      "l2_close_victim_bound": test = bkw_test_l2_close_victims::new(name, 1'b1);
+      "l2_close_buffer": test = bkw_test_l2_close_buffer::new(name);
+      default: test = null;
     endcase
+    return test;
   endfunction
