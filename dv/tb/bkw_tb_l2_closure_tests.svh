@@ -240,6 +240,7 @@
     // The queue applies victims in order. The write of the oldest comes before the offer of
     // the cycle, as the queue counts a victim until its write lands.
     function void track_victims(bkw_sample_t seen);
+      int queued = waiting.size();
       if (seen.vic_lost) victims_lost++;
       if (seen.l2_wr.valid) begin
         if (waiting.size() == 0) begin
@@ -270,8 +271,8 @@
         if (seen.l2_vic_drop) begin
           victims_dropped++;
           if (watch.cycle - last_read_cycle <= 1) dropped_in_reads++;
-          check(waiting.size() >= BKW_CFG.l2_victim_entries, $sformatf(
-                "victim dropped with %0d queued", waiting.size()));
+          check(queued >= BKW_CFG.l2_victim_entries, $sformatf(
+                "victim dropped with %0d queued", queued));
         end else begin
           l2_victim_wait_t entry;
           entry.cycle = watch.cycle;
@@ -465,17 +466,24 @@
   // VICTIMS UNDER REGION READS
   // A ring of twelve copies, more than the filter holds, handed over by indirect jumps. Each
   // copy is a run of windows that jump to the next one, so trigger groups open chained
-  // regions, and every fill of the hand-over jump replaces way 2 of a shared set. Commits are
-  // held back so that replacing fills train in bursts, and wrong-path mispredicts add
-  // triggers.
+  // regions, and every fill replaces a way of a shared set. Wrong-path mispredicts add
+  // triggers. The queue fills when commits and resolves come at once, and victims wait
+  // longest behind region reads when commits are held back.
   class bkw_test_l2_close_victims extends bkw_test_l2_closure;
     int run_windows = 12;
+    int commit_delay = 20;
+    int latency = 3;
 
     function new(string name, bit bound);
       super.new(name);
       check_bound = bound;
       copies = 12;
       cycles = 6000;
+      if (!bound) begin
+        run_windows = 24;
+        commit_delay = 0;
+        latency = 1;
+      end
     endfunction
 
     function vaddr_t run_ring_copy(bkw_program_generator generator, vaddr_t base);
@@ -510,9 +518,9 @@
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
-      backend.latency_max = 3;
-      backend.commit_delay_min = 20;
-      backend.commit_delay_max = 40;
+      backend.latency_max = latency;
+      backend.commit_delay_min = commit_delay;
+      backend.commit_delay_max = 2 * commit_delay;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
       backend.wrong_mispredict_pct = 60;
