@@ -74,6 +74,7 @@
     int read_cycles = 0;
     int last_read_cycle = -10;
     int read_log[$];  // cycles of the last region reads
+    logic [BKW_CFG.l2_banks-1:0] read_banks[$];  // banks they took
 
     // buffer
     int installed_at[l2_key_t];
@@ -104,10 +105,18 @@
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       if (seen.l2_rd.valid) begin
+        logic [BKW_CFG.l2_banks-1:0] banks = '0;
         read_cycles++;
         last_read_cycle = watch.cycle;
+        for (int lane = 0; lane < BKW_CFG.l2_banks; lane++)
+        if (seen.l2_rd.win_valid[lane])
+          banks[bkw_ref_pkg::l2_bank(window_t'(seen.l2_rd.first + lane))] = 1'b1;
         read_log.push_back(watch.cycle);
-        if (read_log.size() > 64) void'(read_log.pop_front());
+        read_banks.push_back(banks);
+        if (read_log.size() > 64) begin
+          void'(read_log.pop_front());
+          void'(read_banks.pop_front());
+        end
       end
       track_reads(seen);
       track_chains(seen);
@@ -255,14 +264,15 @@
                           seen.l2_wr.set, oldest.set, oldest.cycle));
           if (latency > max_latency) max_latency = latency;
           if (latency > bound) begin
-            int reads = 0;
-            foreach (read_log[k]) if (read_log[k] > oldest.cycle) reads++;
+            string reads = "";
+            foreach (read_log[k])
+            if (read_log[k] > oldest.cycle && read_banks[k][oldest.set%BKW_CFG.l2_banks])
+              reads = {reads, $sformatf(" %0d", read_log[k])};
             over_bound++;
             if (check_bound)
               check(0, $sformatf({"victim of set %0d offered in cycle %0d with %0d ahead written ",
-                                  "in %0d after %0d cycles, %0d of them with region reads, bound %0d"},
-                                 oldest.set, oldest.cycle, oldest.ahead, watch.cycle, latency,
-                                 reads, bound));
+                                  "in %0d, bound %0d, region reads of its bank in cycles%s"}, oldest.set,
+                                 oldest.cycle, oldest.ahead, watch.cycle, bound, reads));
           end
         end
       end
@@ -464,7 +474,7 @@
   endclass
 
   // VICTIMS UNDER REGION READS
-  // A ring of twelve copies, more than the filter holds, handed over by indirect jumps. Each
+  // A ring of eight or twelve copies handed over by indirect jumps. Each
   // copy is a run of windows that jump to the next one, so trigger groups open chained
   // regions, and every fill replaces a way of a shared set. Wrong-path mispredicts add
   // triggers. The queue fills when commits and resolves come at once, and victims wait
@@ -480,6 +490,7 @@
       copies = 12;
       cycles = 6000;
       if (!bound) begin
+        copies = 8;
         run_windows = 24;
         commit_delay = 0;
         latency = 1;
