@@ -20,6 +20,8 @@
     int reason;
   } l2_pc_read_t;
 
+  typedef logic [BtbSetW+BtbTagW+PrivW+AsidHashW+OffW-1:0] l2_branch_key_t;
+
   localparam int ClearNone = 0;
   localparam int ClearMaint = 1;
   localparam int ClearPark = 2;
@@ -83,6 +85,8 @@
     l2_pc_read_t pc_log[vaddr_t][$];
     int pf_blocks = 0;
     int pf_used = 0;
+    int pf_slots = 0;  // slots of buffer blocks, each checked against the victims written
+    bit l2_branches[l2_branch_key_t];  // every branch that a victim wrote into the L2
     int unused[4] = '{0, 0, 0, 0};
     int last_install = -10;
 
@@ -252,6 +256,8 @@
       int queued = waiting.size();
       if (seen.vic_lost) victims_lost++;
       if (seen.l2_wr.valid) begin
+        l2_branches[{seen.l2_wr.set, seen.l2_wr.entry.tag, seen.l2_wr.entry.priv,
+                     seen.l2_wr.entry.asid_hash, seen.l2_wr.entry.off}] = 1'b1;
         if (waiting.size() == 0) begin
           check(0, $sformatf("l2_wr of set %0d with no victim waiting", seen.l2_wr.set));
         end else begin
@@ -322,6 +328,14 @@
           check(wr.entry.meta.btb.way_hit == '0, $sformatf(
                 "block %h took buffer slots with a main-BTB way hit", pc));
           if (wr.entry.block.slot[0].valid || wr.entry.block.slot[1].valid) pf_used++;
+          foreach (wr.entry.block.slot[k])
+          if (wr.entry.block.slot[k].valid) begin
+            pf_slots++;
+            check(l2_branches.exists({btb_set(pc), btb_tag(pc), wr.entry.block.priv,
+                                      wr.entry.block.asid_hash, wr.entry.block.slot[k].off}),
+                  $sformatf("block %h took a buffer slot at offset %0d that no victim wrote",
+                            pc, wr.entry.block.slot[k].off));
+          end
         end
         if (pc_log.exists(pc))
           foreach (pc_log[pc][k]) if (pc_log[pc][k].cycle <= watch.cycle - 2) read = pc_log[pc][k];
@@ -355,7 +369,7 @@
                victims_offered, victims_written, victims_lost, victims_dropped, dropped_in_reads);
       $display("METRIC l2c_victim_latency max %0d ahead %0d over_bound %0d", max_latency,
                max_ahead, over_bound);
-      $display("METRIC l2c_pf blocks %0d used %0d", pf_blocks, pf_used);
+      $display("METRIC l2c_pf blocks %0d used %0d slots %0d", pf_blocks, pf_used, pf_slots);
       $display("METRIC l2c_unused maint %0d park %0d other %0d", unused[ClearMaint],
                unused[ClearPark], unused[ClearOther]);
     endfunction
