@@ -11,7 +11,7 @@
     int            cycle;
     int            set;
     bkw_l2_entry_t entry;
-    int            ahead;  // victims not yet written when it was offered, the one in flight included
+    int            ahead;  // victims unwritten at its offer, the one in flight included
   } l2_victim_wait_t;
 
   typedef struct {
@@ -277,8 +277,9 @@
             over_bound++;
             if (check_bound)
               check(0, $sformatf({"victim of set %0d offered in cycle %0d with %0d ahead written ",
-                                  "in %0d, bound %0d, region reads of its bank in cycles%s"}, oldest.set,
-                                 oldest.cycle, oldest.ahead, watch.cycle, bound, reads));
+                                  "in %0d, bound %0d, region reads of its bank in cycles%s"},
+                                 oldest.set, oldest.cycle, oldest.ahead, watch.cycle, bound,
+                                 reads));
           end
         end
       end
@@ -476,6 +477,7 @@
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
+      $display("METRIC l2c_maint_at_redirect %0d", issued);
       for (int kind = KIND_JUMP; kind <= KIND_INDCALL; kind++)
       check(triggers_read[kind] > 0, $sformatf("no %s trigger had its groups read",
                                                kind_name(kind)));
@@ -555,9 +557,10 @@
       super.final_checks(backend, scoreboard);
       check(victims_lost > 0, "no victim was lost at its forced write");
       check(victims_written > 50, $sformatf("only %0d victims written", victims_written));
-      if (check_bound) check(max_ahead >= 3, $sformatf(
-            "victims were offered with at most %0d queued ahead", max_ahead));
-      else check(dropped_in_reads > 0, "no victim was dropped at the full queue under region reads");
+      if (check_bound)
+        check(max_ahead >= 3, $sformatf("victims were offered with at most %0d queued ahead",
+                                        max_ahead));
+      else check(dropped_in_reads > 0, "no victim was dropped at the full queue in region reads");
     endfunction
   endclass
 
