@@ -36,8 +36,8 @@ module bkw_l2btb_formal
   localparam int unsigned NumLanes = Cfg.l2_banks;
   localparam int unsigned Tag = AsidHashW - 1;  // ASID hash bit that marks the tracked generation
   localparam int unsigned SeqW = $clog2(VicDepth) + 2;
-  localparam int unsigned BoundStep = 7;  // cycles per victim queued ahead, and for its own write
-  localparam int unsigned AgeW = $clog2(BoundStep * (VicDepth + 1) + 1);
+  localparam int unsigned BoundStep = 7;  // cycles from a due read to the landed write
+  localparam int unsigned AgeW = $clog2(BoundStep * VicDepth + 1);
   localparam int unsigned GroupIdxW = $clog2(PendingGroups);
   localparam int unsigned VicIdxW = $clog2(VicDepth);
 
@@ -225,7 +225,8 @@ module bkw_l2btb_formal
       track_q       <= 1'b1;
       track_seq_q   <= accepted_q;
       track_age_q   <= age_t'(1);
-      track_limit_q <= age_t'(BoundStep) * (age_t'(u_l2.vic_count_q) + age_t'(1));
+      track_limit_q <= (u_l2.vic_count_q == '0) ? age_t'(BoundStep) :
+          age_t'(BoundStep) * age_t'(u_l2.vic_count_q) + age_t'(BoundStep - 1);
     end
   end
 
@@ -261,6 +262,16 @@ module bkw_l2btb_formal
   end
 
   // INDUCTION HELPERS
+  logic [2:0] head_left;
+
+  always_comb begin
+    unique case (u_l2.rmw_state_q)
+      2'd1:    head_left = 3'd3;
+      2'd2:    head_left = 3'd2 - 3'(u_l2.rmw_refused_q);
+      default: head_left = 3'd6 - 3'(u_l2.rmw_refused_q);
+    endcase
+  end
+
   always_comb begin
     if (rst_ni && Invariants) begin
       // Held work is of the current generation, and none survives a hold cycle
@@ -306,6 +317,19 @@ module bkw_l2btb_formal
         assert (track_age_q != '0);
       end
     end
+
+    // The head victim's write lands at the latest head_left cycles after this one, and each
+    // victim behind it within 7 more, so the tracked one still meets its limit
+    if (rst_ni && Invariants && CheckBound) begin
+      assert (u_l2.rmw_refused_q <= 2'd2);
+      if ((u_l2.rmw_state_q == 2'd1) || (u_l2.vic_count_q == '0)) begin
+        assert (u_l2.rmw_refused_q == '0);
+      end
+      if (track_q) begin
+        assert (32'(track_age_q) + 32'(head_left) +
+                BoundStep * 32'(seq_t'(track_seq_q - written_q)) <= 32'(track_limit_q));
+      end
+    end
   end
 
   // REACHABILITY
@@ -314,7 +338,9 @@ module bkw_l2btb_formal
       cover (rec[0].valid && in_gen && chose_q && !start_q);
       cover (rec[1].valid && u_l2.cmp_q.chained);
       cover (wr.valid && vic_drop);
-      cover (track_q && track_written && (track_limit_q > age_t'(BoundStep)));
+      cover (track_q && track_written && (track_age_q == track_limit_q));
+      cover (track_q && track_written && (track_age_q == track_limit_q) &&
+             (track_limit_q > age_t'(BoundStep)));
     end
   end
 
