@@ -669,6 +669,129 @@ module bkw_l2btb
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(users))
     else $error("L2 region read puts two lanes on one bank");
   end
+
+  // Epoch rule
+  for (genvar k = 0; k < NumLanes; k++) begin : gen_rec_open_assert
+    a_rec_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_o[k].valid |-> !hold_i && !l2_closed)
+    else $error("L2 record installed during a hold or while the group is closed");
+  end
+
+  a_trig_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trig_take |-> !hold_i && !l2_closed && (trig_i.epoch == epoch_i))
+  else $error("L2 trigger taken during a hold, while closed or from another epoch");
+
+  a_clear_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_clear |=> !head.valid && (chain_valid_q == '0) && !cmp_valid_q)
+  else $error("L2 region work survives a clear");
+
+  // Generations count the maintenance acceptances, so a record whose trigger was taken before the
+  // latest one is caught even when the 2-bit epoch has wrapped. An epoch step counts when it
+  // follows a held cycle, as it does after every transfer cycle. Every pending group and chained
+  // region belongs to the latest trigger taken, and a group read in the cycle of a new trigger to
+  // the one before.
+  int unsigned generation;
+  int unsigned generation_q;
+  epoch_t      epoch_seen_q;
+  logic        hold_seen_q;
+  int unsigned trig_gen_q;
+  int unsigned cmp_gen_q;
+
+  assign generation = generation_q + int'(hold_seen_q && (epoch_i != epoch_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= 0;
+      epoch_seen_q <= '0;
+      hold_seen_q  <= 1'b0;
+      trig_gen_q   <= 0;
+      cmp_gen_q    <= 0;
+    end else begin
+      generation_q <= generation;
+      epoch_seen_q <= epoch_i;
+      hold_seen_q  <= hold_i;
+      if (trig_take) begin
+        trig_gen_q <= generation;
+      end
+      if (group_read) begin
+        cmp_gen_q <= trig_gen_q;
+      end
+    end
+  end
+
+  a_rec_generation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_ok && (way_hit != '0) |-> (cmp_gen_q == generation))
+  else $error("L2 record installed from a trigger taken before the latest epoch step");
+
+  // Victim order and bound
+  // A reference queue with its own pointers holds every accepted victim with its age and the
+  // cycle limit of its write. The clock runs while the queue holds a victim, so ages count cycles.
+  localparam int unsigned VicStep = 7;
+
+  victim_t     ref_vic_q  [VicDepth];
+  int unsigned ref_age_q  [VicDepth];
+  int unsigned ref_limit_q[VicDepth];
+  vic_idx_t    ref_head_q;
+  int unsigned ref_count_q;
+  vic_idx_t    ref_tail;
+  logic        ref_late;
+
+  assign ref_tail = ref_head_q + VicIdxW'(ref_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q  <= '0;
+      ref_count_q <= 0;
+    end else if (l2_closed) begin
+      ref_head_q  <= '0;
+      ref_count_q <= 0;
+    end else begin
+      for (int i = 0; i < VicDepth; i++) begin
+        ref_age_q[i] <= ref_age_q[i] + 1;
+      end
+      if (vic_in && (ref_count_q < VicDepth)) begin
+        ref_vic_q[ref_tail]   <= victim_i;
+        ref_age_q[ref_tail]   <= 1;
+        ref_limit_q[ref_tail] <= (ref_count_q == 0) ? VicStep : VicStep * ref_count_q + VicStep - 1;
+      end
+      ref_head_q  <= ref_head_q + VicIdxW'(wr_o.valid);
+      ref_count_q <= ref_count_q + int'(vic_in && (ref_count_q < VicDepth)) - int'(wr_o.valid);
+    end
+  end
+
+  always_comb begin
+    ref_late = 1'b0;
+    for (int i = 0; i < VicDepth; i++) begin
+      vic_idx_t slot;
+      slot = ref_head_q + VicIdxW'(i);
+      if ((i < ref_count_q) && (ref_age_q[slot] >= ref_limit_q[slot]) && !(i == 0 && wr_o.valid)) begin
+        ref_late = 1'b1;
+      end
+    end
+  end
+
+  a_vic_count_model :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(vic_count_q) == ref_count_q)
+  else $error("L2 victim queue holds %0d victims, the reference %0d", vic_count_q, ref_count_q);
+
+  a_vic_drop_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vic_drop_o == (victim_i.valid && !l2_closed && (ref_count_q == VicDepth)))
+  else $error("L2 victim dropped below a full queue, or accepted at a full one");
+
+  a_vic_write_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_o.valid |-> (ref_count_q != 0) && (wr_o.set == L2SetW'(ref_vic_q[ref_head_q].set)) &&
+      (wr_o.entry == ref_vic_q[ref_head_q].entry))
+  else $error("L2 victim write is not the oldest accepted victim");
+
+  a_vic_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ref_late)
+  else $error("L2 victim not written within its bound");
 `endif
 
 endmodule
