@@ -278,6 +278,46 @@ module bkw_pf_buf
   a_cut_needs_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut |-> slot[1].valid)
   else $error("prefetch cut without two slots");
+
+  // Epoch rule
+  // Each record is tagged with the number of maintenance acceptances seen at its install, so a
+  // hit on a record from before the latest acceptance is caught even when the 2-bit epoch has
+  // wrapped. An epoch step counts as an acceptance when it follows a cleared cycle, as it does
+  // after every transfer cycle. Testbenches that move the epoch on their own are not checked.
+  int unsigned generation;
+  int unsigned generation_q;
+  epoch_t      epoch_seen_q;
+  logic        clear_seen_q;
+  int unsigned rec_gen_q   [NumRecords];
+
+  assign generation = generation_q + int'(clear_seen_q && (epoch_i != epoch_seen_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      generation_q <= 0;
+      epoch_seen_q <= '0;
+      clear_seen_q <= 1'b0;
+    end else begin
+      generation_q <= generation;
+      epoch_seen_q <= epoch_i;
+      clear_seen_q <= clear_i;
+    end
+  end
+
+  for (genvar r = 0; r < NumRecords; r++) begin : gen_hit_assert
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_gen_q[r] <= 0;
+      end else if (fill[r]) begin
+        rec_gen_q[r] <= generation;
+      end
+    end
+
+    a_hit_current :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_i && hit[r] |-> (rec_gen_q[r] == generation))
+    else $error("prefetch buffer hit on a record from before the latest epoch step");
+  end
 `endif
 
 endmodule
