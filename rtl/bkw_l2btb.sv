@@ -732,9 +732,9 @@ module bkw_l2btb
   // cycle limit of its write. The clock runs while the queue holds a victim, so ages count cycles.
   localparam int unsigned VicStep = 7;
 
-  victim_t     ref_vic_q  [VicDepth];
-  int unsigned ref_age_q  [VicDepth];
-  int unsigned ref_limit_q[VicDepth];
+  victim_t     ref_vic_q   [VicDepth];
+  int unsigned ref_age_q   [VicDepth];
+  int unsigned ref_limit_q [VicDepth];
   vic_idx_t    ref_head_q;
   int unsigned ref_count_q;
   vic_idx_t    ref_tail;
@@ -754,8 +754,8 @@ module bkw_l2btb
         ref_age_q[i] <= ref_age_q[i] + 1;
       end
       if (vic_in && (ref_count_q < VicDepth)) begin
-        ref_vic_q[ref_tail]   <= victim_i;
-        ref_age_q[ref_tail]   <= 1;
+        ref_vic_q[ref_tail] <= victim_i;
+        ref_age_q[ref_tail] <= 1;
         ref_limit_q[ref_tail] <= (ref_count_q == 0) ? VicStep : VicStep * ref_count_q + VicStep - 1;
       end
       ref_head_q  <= ref_head_q + VicIdxW'(wr_o.valid);

@@ -288,7 +288,7 @@ module bkw_pf_buf
   int unsigned generation_q;
   epoch_t      epoch_seen_q;
   logic        clear_seen_q;
-  int unsigned rec_gen_q   [NumRecords];
+  int unsigned rec_gen_q    [NumRecords];
 
   assign generation = generation_q + int'(clear_seen_q && (epoch_i != epoch_seen_q));
 

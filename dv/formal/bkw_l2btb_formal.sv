@@ -11,14 +11,14 @@ module bkw_l2btb_formal
 ) (
     input logic           clk_i,
     input logic           rst_ni,
-    input logic           accept_i,  // an operation is accepted at the end of this cycle
-    input logic           done_i,    // last hold cycle of the operation
-    input logic           mark_i,    // the generation that starts now is the tracked one
+    input logic           accept_i,   // an operation is accepted at the end of this cycle
+    input logic           done_i,     // last hold cycle of the operation
+    input logic           mark_i,     // the generation that starts now is the tracked one
     input bkw_l2_trig_t   trig_i,
     input bkw_l2_victim_t victim_i,
     input bkw_sweep_t     sweep_i,
     input logic           pwr_off_i,
-    input logic           track_i    // the victim accepted now is the tracked one
+    input logic           track_i     // the victim accepted now is the tracked one
 );
 
   // SIZES
@@ -222,9 +222,9 @@ module bkw_l2btb_formal
         track_age_q <= track_age_q + age_t'(1);
       end
     end else if (vic_accept && track_i) begin
-      track_q       <= 1'b1;
-      track_seq_q   <= accepted_q;
-      track_age_q   <= age_t'(1);
+      track_q <= 1'b1;
+      track_seq_q <= accepted_q;
+      track_age_q <= age_t'(1);
       track_limit_q <= (u_l2.vic_count_q == '0) ? age_t'(BoundStep) :
           age_t'(BoundStep) * age_t'(u_l2.vic_count_q) + age_t'(BoundStep - 1);
     end

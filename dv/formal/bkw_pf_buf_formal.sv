@@ -5,19 +5,19 @@ module bkw_pf_buf_formal
     parameter int unsigned Records = BKW_CFG.pf_records,
     parameter bit Invariants = 1'b1  // induction helpers
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       accept_i,       // an operation is accepted at the end of this cycle
-    input logic                                       done_i,         // last hold cycle of the operation
-    input logic                                       mark_i,         // the generation that starts now is the tracked one
-    input logic                                       sweep_clear_i,  // a sweep or a parked L2 clears the buffer
-    input logic                                       lookup_i,
-    input window_t                                    window_i,
-    input off_t                                       start_off_i,
-    input priv_t                                      priv_i,
-    input asid_hash_t                                 asid_hash_i,
-    input bkw_pf_rec_t [BKW_CFG.l2_banks-1:0]         rec_i,
-    input logic        [BKW_CFG.l2_banks-1:0][1:0]    rec_age_i       // generations since the record was formed
+    input logic clk_i,
+    input logic rst_ni,
+    input logic accept_i,  // an operation is accepted at the end of this cycle
+    input logic done_i,  // last hold cycle of the operation
+    input logic mark_i,  // the generation that starts now is the tracked one
+    input logic sweep_clear_i,  // a sweep or a parked L2 clears the buffer
+    input logic lookup_i,
+    input window_t window_i,
+    input off_t start_off_i,
+    input priv_t priv_i,
+    input asid_hash_t asid_hash_i,
+    input bkw_pf_rec_t [BKW_CFG.l2_banks-1:0] rec_i,
+    input logic [BKW_CFG.l2_banks-1:0][1:0] rec_age_i  // generations since the record was formed
 );
 
   // SIZES
@@ -132,10 +132,10 @@ module bkw_pf_buf_formal
   end
 
   // DESIGN
-  logic                 hit;
-  bkw_slot_t    [1:0]   slot;
-  logic                 cut;
-  logic                 busy;
+  logic            hit;
+  bkw_slot_t [1:0] slot;
+  logic            cut;
+  logic            busy;
 
   bkw_pf_buf #(
       .Cfg(Cfg)
