@@ -26,7 +26,7 @@
   localparam int ClearMaint = 1;
   localparam int ClearPark = 2;
   localparam int ClearOther = 3;
-  localparam int VictimStep = 7;  // cycles per victim of the write bound
+  localparam int VictimStep = 7;  // cycles per victim queued ahead in the write bound
 
   function automatic l2_trig_kind_e trig_kind(br_type_e br_type);
     case (br_type)
@@ -263,7 +263,7 @@
         end else begin
           l2_victim_wait_t oldest = waiting.pop_front();
           int latency = watch.cycle - oldest.cycle;
-          int bound = VictimStep * (oldest.ahead + 1);
+          int bound = (oldest.ahead == 0) ? VictimStep : VictimStep * oldest.ahead + VictimStep - 1;
           victims_written++;
           check(int'(seen.l2_wr.set) == oldest.set && seen.l2_wr.entry == oldest.entry,
                 $sformatf("l2_wr of set %0d is not the oldest victim, of set %0d offered in %0d",
