@@ -219,7 +219,7 @@ The veto of a micro-BTB hit by the S1 direction table, and the table's growth to
 L2 BTB review
 -------------
 
-The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faults in ordinary operation, at limits and mode changes, and against the budgets. L6 was found while the plan was turned into the specification, before any RTL was written.
+The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faults in ordinary operation, at limits and mode changes, and against the budgets. L6 was found while the plan was turned into the specification, before any RTL was written, and L7 when the victim queue was to be proved.
 
 .. list-table::
    :header-rows: 1
@@ -249,7 +249,7 @@ The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faul
      - A dropped or delayed L2 write changes which way a later victim replaces, so the model's L2 drifts from the unit's
      - medium
      - The model replays the L2's writes, victims and records with their cycles and checks each against its own main BTB and L2
-     - the scoreboard's replay of ``l2_vic``, ``l2_wr`` and ``pf_rec`` in every top-level test, ``top_l2_victim_drop`` (its queue-full case is not reached, see the results note)
+     - the scoreboard's replay of ``l2_vic``, ``l2_wr`` and ``pf_rec`` in every top-level test, ``top_l2_victim_drop``, ``top_l2_close_victims`` (a full queue with drops), ``l2btb_prove``
    * - L5
      - A region read in the macro, or a trigger, in the cycle a flush by ASID is accepted installs its hit after the clear, and a branch of the flushed process comes back after done
      - medium
@@ -260,3 +260,8 @@ The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faul
      - high
      - The L2 uses the main BTB's set and tag hashes and keeps the evicted target field with a long-form flag. A region read forms each window's set and tag from its address, and a record rebuilds the target against the window. Four consecutive windows still fall in four banks unless the group crosses a multiple of 1,024 windows, where a colliding window is not read
      - ``unit-l2btb`` (a group across a bank collision), ``trace_large_spread``
+   * - L7
+     - Region reads take the L2 banks before the victim queue without limit, so back-to-back triggers keep the head victim from its bank and no bound on its write can be given
+     - medium
+     - After two cycles in a row in which a region read refuses a victim step, the next region read waits one cycle. A victim accepted with n queued is written within 7n + 6 cycles (7 with an empty queue) unless the L2 group closes
+     - ``l2btb_bound``, ``a_vic_bound``, ``top_l2_close_victim_bound``, ``unit-l2btb``
