@@ -14,6 +14,7 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 SLANG = os.environ.get("SLANG", "slang")
 EQY = os.environ.get("EQY", "eqy")
+YOSYS = os.environ.get("YOSYS", "yosys")
 MAX_SHIFT = 50  # lines a mutated line may have moved since it was drawn
 MAX_WAIVERS = 2
 
@@ -176,11 +177,54 @@ def export_revision(revision, target):
     return target
 
 
+def elaborate(tree, script, netlist, timeout):
+    """Run the front end script in one tree and write its netlist without source locations."""
+    text = script.read_text() + f"write_rtlil {netlist}\n"
+    config = netlist.with_suffix(".ys")
+    config.write_text(text)
+    log_path = netlist.with_suffix(".log")
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run([YOSYS, "-q", "-s", str(config)], cwd=tree, stdout=log,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return None, f"no netlist in {timeout} s"
+    if result.returncode != 0:
+        return None, f"front end exit status {result.returncode}, see {log_path}"
+    return [line for line in netlist.read_text().splitlines()
+            if not line.strip().startswith("attribute \\src ")], None
+
+
+def compare_netlists(source, build, row, script, timeout, jobs):
+    """Prove the row by elaborating both trees to the same netlist."""
+    workdir = build / "eqy" / row["id"]
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+    trees = {"gold": source, "gate": build / row["id"]}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(jobs, 2))) as pool:
+        runs = {side: pool.submit(elaborate, tree, script, workdir / f"{side}.il", timeout)
+                for side, tree in trees.items()}
+        netlists = {side: run.result() for side, run in runs.items()}
+    for side, (lines, error) in netlists.items():
+        if lines is None:
+            return False, f"{side} not elaborated: {error}"
+    gold, gate = netlists["gold"][0], netlists["gate"][0]
+    if gold != gate:
+        first = next((i for i, pair in enumerate(zip(gold, gate)) if pair[0] != pair[1]),
+                     min(len(gold), len(gate)))
+        return False, f"netlists differ from line {first + 1}, see {workdir}"
+    return True, f"proved equivalent by {proof_script(row)} (same netlist, {len(gold)} lines)"
+
+
 def prove(source, build, row, timeout, jobs):
     """Rerun the row's equivalence proof against the copy of this run."""
     script = Path.cwd() / proof_script(row)
     if not script.is_file():
         return False, f"proof script {proof_script(row)} is missing"
+    if script.suffix == ".ys":
+        return compare_netlists(source, build, row, script, timeout, jobs)
     workdir = build / "eqy" / row["id"]
     workdir.parent.mkdir(parents=True, exist_ok=True)
     # The script names the copy under build/mutants, which moves with the build folder
