@@ -1,4 +1,4 @@
-// Cover points of the return stack, the indirect predictor, maintenance and reduced mode.
+// Cover points of the return stack, the indirect predictor, maintenance, reduced mode and the L2 BTB.
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 module bkw_tb_cover
@@ -52,6 +52,24 @@ module bkw_tb_cover
     RESET_MID_PWR,
     RESET_MID_WAKE,
     TABLE_READ_COLLISION,
+    L2_TRIG_COND,
+    L2_TRIG_JUMP,
+    L2_TRIG_CALL,
+    L2_TRIG_RET,
+    L2_TRIG_IND,
+    L2_TRIG_INDCALL,
+    L2_TRIG_STALE_EPOCH,
+    L2_TRIG_CLEARED,
+    L2_CHAIN_READ,
+    L2_FILTERED_TRIGGER,
+    L2_GROUP_CANCELLED,
+    L2_VIC_LOST,
+    L2_VIC_DROP,
+    L2_VIC_QUEUE_FULL,
+    L2_PF_USED,
+    L2_PF_STALE_EPOCH,
+    L2_PF_REC_HELD,
+    L2_PF_PARK_CLEAR,
     NUM_POINTS
   } point_e;
 
@@ -310,6 +328,69 @@ module bkw_tb_cover
   end
 
   always @(posedge clk_i) if (rst_ni) count[TABLE_READ_COLLISION] += $countones(patched);
+
+  // L2 BTB AND PREFETCH BUFFER
+  // The trigger carries no branch type, so the type of the winning resolve is kept from the
+  // redirect cycle for the trigger of the next cycle.
+  br_type_e trig_type;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trig_type = BR_NONE;
+    end else begin
+      automatic bkw_l2_trig_t trig = tb_bpu.dut.l2_trig;
+      automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
+      automatic bkw_ftq_wr_t ftq_wr = tb_bpu.dut.ftq_wr;
+      automatic bit trig_take = tb_bpu.dut.u_l2btb.trig_take;
+      automatic int unsigned pending = tb_bpu.dut.u_l2btb.u_region.count_q;
+      automatic bit stale_lookup = 0;
+
+      // Triggers, by the resolved type when taken
+      if (trig_take) begin
+        unique case (trig_type)
+          BR_COND: count[L2_TRIG_COND]++;
+          BR_JUMP: count[L2_TRIG_JUMP]++;
+          BR_CALL: count[L2_TRIG_CALL]++;
+          BR_RET: count[L2_TRIG_RET]++;
+          BR_IND: count[L2_TRIG_IND]++;
+          BR_INDCALL: count[L2_TRIG_INDCALL]++;
+          default: ;
+        endcase
+      end
+      if (trig.valid && trig.epoch != tb_bpu.dut.epoch) count[L2_TRIG_STALE_EPOCH]++;
+      else if (trig.valid && !trig_take) count[L2_TRIG_CLEARED]++;
+      if (tb_bpu.dut.u_ftq.redirect_valid) trig_type = tb_bpu.dut.u_ftq.win_resolve.br_type;
+
+      // Regions and groups
+      if (tb_bpu.dut.l2_rd.valid && tb_bpu.dut.l2_rd.chained) count[L2_CHAIN_READ]++;
+      if (tb_bpu.dut.u_l2btb.trig_match) count[L2_FILTERED_TRIGGER] += tb_bpu.dut.l2_filtered;
+      if (trig_take && pending > int'(tb_bpu.dut.u_l2btb.group_read)) count[L2_GROUP_CANCELLED]++;
+
+      // Victims
+      if (tb_bpu.dut.vic_lost) count[L2_VIC_LOST]++;
+      if (tb_bpu.dut.l2_vic_drop) count[L2_VIC_DROP]++;
+      if (tb_bpu.dut.u_l2btb.vic_count_q == BKW_CFG.l2_victim_entries) count[L2_VIC_QUEUE_FULL]++;
+
+      // Prefetch records
+      if (ftq_wr.valid && ftq_wr.entry.meta.btb.pf) count[L2_PF_USED]++;
+      if (tb_bpu.dut.u_l2btb.cmp_valid_q && tb_bpu.dut.u_l2btb.way_hit != '0) begin
+        if (tb_bpu.dut.u_l2btb.cmp_q.epoch != tb_bpu.dut.epoch) stale_lookup = 1;
+        else if (tb_bpu.dut.l2_hold) count[L2_PF_REC_HELD]++;
+      end
+      if (tb_bpu.dut.u_btb.u_pf_buf.lookup_i) begin
+        for (int r = 0; r < BKW_CFG.pf_records; r++) begin
+          if (tb_bpu.dut.u_btb.u_pf_buf.valid_q[r] &&
+              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].window == tb_bpu.dut.u_btb.u_pf_buf.window_i &&
+              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].priv == tb_bpu.dut.u_btb.u_pf_buf.priv_i &&
+              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].asid_hash == tb_bpu.dut.u_btb.u_pf_buf.asid_hash_i &&
+              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].epoch != tb_bpu.dut.epoch)
+            stale_lookup = 1;
+        end
+      end
+      if (stale_lookup) count[L2_PF_STALE_EPOCH]++;
+      if (sweep.off[GRP_L2] && tb_bpu.dut.u_btb.u_pf_buf.valid_q != '0) count[L2_PF_PARK_CLEAR]++;
+    end
+  end
 
   // REPORT
   final begin
