@@ -1001,8 +1001,9 @@
         stale_before = env.backend.stale_sent;
       if (reset_done && seen.rst_n && seen.since_release == 2)
         stale_first = env.backend.stale_sent - stale_before;
+      // The back end must hold a block in the reset, or it has no stale index to send
       if (reset_done || cycle < 4000 || $isunknown(seen.l2_rd) || !seen.l2_rd.valid ||
-          seen.l2_rd.chained)
+          seen.l2_rd.chained || env.backend.blocks.size() == 0)
         return;
       reset_request = 1;
       reset_done = 1;
