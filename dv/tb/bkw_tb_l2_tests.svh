@@ -656,34 +656,53 @@
   endclass
 
   // FULL VICTIM QUEUE
-  // Each copy is a run of 40 windows that jump to the next one. Every record of a run opens
-  // chained regions, so region reads hold the L2 banks while commits held back train the
-  // replacing fills of the cold copies in bursts.
+  // A ring of eight copies handed over by indirect jumps, each a run of 24 windows that jump
+  // to the next one. Every fill replaces a way of a shared set while the trigger groups open
+  // chained regions that hold the L2 banks. Commits right behind resolves of latency 1 bring
+  // the replacing fills in bursts, and wrong-path mispredicts add triggers.
   class bkw_test_l2_victim_drop extends bkw_test_l2;
+    int run_windows = 24;
+
     function new(string name);
       super.new(name);
-      copies = 6;
+      copies = 8;
       cycles = 14000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t ends[$];
       generator.image.base = base;
-      for (int k = 0; k < copies; k++)
-      entries.push_back(run_copy(generator, copy_base(base, k), 40));
-      calling_main(generator, base);
+      for (int k = 0; k < copies; k++) begin
+        vaddr_t entry = copy_base(base, k) + vaddr_t'(39'h100);
+        generator.cursor = entry;
+        for (int window = 0; window < run_windows - 1; window++) begin
+          vaddr_t next = next_window(generator.cursor);
+          generator.fill_to(4);
+          void'(generator.emit(BR_JUMP, 1'b1, next));
+          generator.fill_to(15);
+        end
+        entries.push_back(entry);
+        ends.push_back(generator.cursor);
+      end
+      foreach (ends[k]) begin
+        generator.cursor = ends[k];
+        generator.fill_to(4);
+        void'(generator.emit(BR_IND, 1'b1, '0, one_target(generator, entries[(k+1)%copies])));
+        generator.fill_to(15);
+      end
+      generator.image.boot_addr = entries[0];
       return 1;
     endfunction
 
-    // Wrong-path mispredicts to random targets add triggers of fresh regions
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
-      backend.latency_max = 6;
-      backend.commit_delay_min = 30;
-      backend.commit_delay_max = 60;
+      backend.latency_max = 1;
+      backend.commit_delay_min = 0;
+      backend.commit_delay_max = 0;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
-      backend.wrong_mispredict_pct = 50;
+      backend.wrong_mispredict_pct = 60;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
