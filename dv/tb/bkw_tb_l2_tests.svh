@@ -953,15 +953,18 @@
     endfunction
 
     virtual function void request(bkw_sample_t seen);
+      bit victim = cycle - last_victim <= 2;
       if (asked >= Entries || cycle < next_at || env.pwr.busy() || env.maint.busy()) return;
-      if (!seen.l2_rd.valid && cycle - last_victim > 2) return;
+
+      // Region reads come more often than victims, so every other entry waits for a victim
+      if (asked % 2 == 0 ? !victim : !seen.l2_rd.valid) return;
       env.pwr.hold_low = 600;
       env.pwr.hold_high = 900;
       env.pwr.raise_now();
       asked++;
       next_at = cycle + 3500;
       if (seen.l2_rd.valid) with_read++;
-      if (cycle - last_victim <= 2) with_victims++;
+      if (victim) with_victims++;
     endfunction
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
