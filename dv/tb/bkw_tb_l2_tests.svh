@@ -1129,10 +1129,10 @@
   endclass
 
   // RANDOM PROGRAMS OVER THE BTB
-  // Ten random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
+  // Six random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
   // Each main loop hands over to the next program with an indirect jump.
   class bkw_test_l2_random extends bkw_test_l2;
-    int programs = 10;
+    int programs = 6;
 
     function new(string name);
       super.new(name);
@@ -1141,10 +1141,22 @@
       void'($value$plusargs("l2_programs=%d", programs));
     endfunction
 
+    // A program's entries reach the L2 only when later programs evict them, and they are used
+    // only if the ring comes back before the next operation or park empties the L2. More
+    // programs overflow the L2 sets as well, and deep loops make a lap longer than the time
+    // between operations, so the programs are kept short and flat and resolves come quickly.
     virtual function void shape_program(bkw_program_generator generator);
       super.shape_program(generator);
       foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
-      generator.code_budget = 6 * 1024;
+      generator.code_budget = 2 * 1024;
+      generator.max_nest = 1;
+      generator.recursion_max = 4;
+      generator.main_statements = generator.rng.range(3, 5);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.latency_max = 6;
     endfunction
 
     // At the partners' own random rates the L2 is closed most of the time and the BTB never
