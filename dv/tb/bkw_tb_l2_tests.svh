@@ -517,21 +517,6 @@
       return top;
     endfunction
 
-    // Windows in a row, each jumping to the start of the next, the last one returning
-    function vaddr_t run_copy(bkw_program_generator generator, vaddr_t base, int windows);
-      generator.cursor = base;
-      for (int k = 0; k < windows - 1; k++) begin
-        vaddr_t next = next_window(generator.cursor);
-        generator.fill_to(4);
-        void'(generator.emit(BR_JUMP, 1'b1, next));
-        generator.fill_to(15);
-      end
-      generator.fill_to(4);
-      void'(generator.emit(BR_RET, 1'b1));
-      generator.fill_to(15);
-      return base;
-    endfunction
-
     // Main loop in a region of its own, one indirect call per copy
     function void calling_main(bkw_program_generator generator, vaddr_t base);
       vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
