@@ -517,21 +517,6 @@
       return top;
     endfunction
 
-    // Windows in a row, each jumping to the start of the next, the last one returning
-    function vaddr_t run_copy(bkw_program_generator generator, vaddr_t base, int windows);
-      generator.cursor = base;
-      for (int k = 0; k < windows - 1; k++) begin
-        vaddr_t next = next_window(generator.cursor);
-        generator.fill_to(4);
-        void'(generator.emit(BR_JUMP, 1'b1, next));
-        generator.fill_to(15);
-      end
-      generator.fill_to(4);
-      void'(generator.emit(BR_RET, 1'b1));
-      generator.fill_to(15);
-      return base;
-    endfunction
-
     // Main loop in a region of its own, one indirect call per copy
     function void calling_main(bkw_program_generator generator, vaddr_t base);
       vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
@@ -656,34 +641,53 @@
   endclass
 
   // FULL VICTIM QUEUE
-  // Each copy is a run of 40 windows that jump to the next one. Every record of a run opens
-  // chained regions, so region reads hold the L2 banks while commits held back train the
-  // replacing fills of the cold copies in bursts.
+  // A ring of eight copies handed over by indirect jumps, each a run of 24 windows that jump
+  // to the next one. Every fill replaces a way of a shared set while the trigger groups open
+  // chained regions that hold the L2 banks. Commits right behind resolves of latency 1 bring
+  // the replacing fills in bursts, and wrong-path mispredicts add triggers.
   class bkw_test_l2_victim_drop extends bkw_test_l2;
+    int run_windows = 24;
+
     function new(string name);
       super.new(name);
-      copies = 6;
+      copies = 8;
       cycles = 14000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t ends[$];
       generator.image.base = base;
-      for (int k = 0; k < copies; k++)
-      entries.push_back(run_copy(generator, copy_base(base, k), 40));
-      calling_main(generator, base);
+      for (int k = 0; k < copies; k++) begin
+        vaddr_t entry = copy_base(base, k) + vaddr_t'(39'h100);
+        generator.cursor = entry;
+        for (int window = 0; window < run_windows - 1; window++) begin
+          vaddr_t next = next_window(generator.cursor);
+          generator.fill_to(4);
+          void'(generator.emit(BR_JUMP, 1'b1, next));
+          generator.fill_to(15);
+        end
+        entries.push_back(entry);
+        ends.push_back(generator.cursor);
+      end
+      foreach (ends[k]) begin
+        generator.cursor = ends[k];
+        generator.fill_to(4);
+        void'(generator.emit(BR_IND, 1'b1, '0, one_target(generator, entries[(k+1)%copies])));
+        generator.fill_to(15);
+      end
+      generator.image.boot_addr = entries[0];
       return 1;
     endfunction
 
-    // Wrong-path mispredicts to random targets add triggers of fresh regions
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
-      backend.latency_max = 6;
-      backend.commit_delay_min = 30;
-      backend.commit_delay_max = 60;
+      backend.latency_max = 1;
+      backend.commit_delay_min = 0;
+      backend.commit_delay_max = 0;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
-      backend.wrong_mispredict_pct = 50;
+      backend.wrong_mispredict_pct = 60;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
@@ -934,15 +938,18 @@
     endfunction
 
     virtual function void request(bkw_sample_t seen);
+      bit victim = cycle - last_victim <= 2;
       if (asked >= Entries || cycle < next_at || env.pwr.busy() || env.maint.busy()) return;
-      if (!seen.l2_rd.valid && cycle - last_victim > 2) return;
+
+      // Region reads come more often than victims, so every other entry waits for a victim
+      if (asked % 2 == 0 ? !victim : !seen.l2_rd.valid) return;
       env.pwr.hold_low = 600;
       env.pwr.hold_high = 900;
       env.pwr.raise_now();
       asked++;
       next_at = cycle + 3500;
       if (seen.l2_rd.valid) with_read++;
-      if (cycle - last_victim <= 2) with_victims++;
+      if (victim) with_victims++;
     endfunction
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
@@ -1001,8 +1008,9 @@
         stale_before = env.backend.stale_sent;
       if (reset_done && seen.rst_n && seen.since_release == 2)
         stale_first = env.backend.stale_sent - stale_before;
+      // The back end must hold a block in the reset, or it has no stale index to send
       if (reset_done || cycle < 4000 || $isunknown(seen.l2_rd) || !seen.l2_rd.valid ||
-          seen.l2_rd.chained)
+          seen.l2_rd.chained || env.backend.blocks.size() == 0)
         return;
       reset_request = 1;
       reset_done = 1;
@@ -1106,10 +1114,10 @@
   endclass
 
   // RANDOM PROGRAMS OVER THE BTB
-  // Ten random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
+  // Six random programs 32 MiB apart share every set, so their footprint exceeds the BTB.
   // Each main loop hands over to the next program with an indirect jump.
   class bkw_test_l2_random extends bkw_test_l2;
-    int programs = 10;
+    int programs = 6;
 
     function new(string name);
       super.new(name);
@@ -1118,10 +1126,22 @@
       void'($value$plusargs("l2_programs=%d", programs));
     endfunction
 
+    // A program's entries reach the L2 only when later programs evict them, and they are used
+    // only if the ring comes back before the next operation or park empties the L2. More
+    // programs overflow the L2 sets as well, and deep loops make a lap longer than the time
+    // between operations, so the programs are kept short and flat and resolves come quickly.
     virtual function void shape_program(bkw_program_generator generator);
       super.shape_program(generator);
       foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
-      generator.code_budget = 6 * 1024;
+      generator.code_budget = 2 * 1024;
+      generator.max_nest = 1;
+      generator.recursion_max = 4;
+      generator.main_statements = generator.rng.range(3, 5);
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.latency_max = 6;
     endfunction
 
     // At the partners' own random rates the L2 is closed most of the time and the BTB never
