@@ -698,6 +698,45 @@
     endfunction
   endclass
 
+  // VICTIMS UNDER HELD COMMITS
+  // Six runs of 40 windows that jump to the next one, called from a main loop, with commits
+  // held back 30 to 60 cycles, so the replacing fills of the cold runs train in bursts. It
+  // keeps the checks of the full-queue test.
+  class bkw_test_l2_victim_held extends bkw_test_l2_victim_drop;
+    function new(string name);
+      super.new(name);
+      copies = 6;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++) begin
+        vaddr_t entry = copy_base(base, k);
+        generator.cursor = entry;
+        for (int window = 0; window < 39; window++) begin
+          vaddr_t next = next_window(generator.cursor);
+          generator.fill_to(4);
+          void'(generator.emit(BR_JUMP, 1'b1, next));
+          generator.fill_to(15);
+        end
+        generator.fill_to(4);
+        void'(generator.emit(BR_RET, 1'b1));
+        generator.fill_to(15);
+        entries.push_back(entry);
+      end
+      calling_main(generator, base);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.latency_max = 6;
+      backend.commit_delay_min = 30;
+      backend.commit_delay_max = 60;
+      backend.wrong_mispredict_pct = 50;
+    endfunction
+  endclass
+
   // LOOPS IN COLD CODE
   // Each copy is a one-window loop. Its iterations are predicted from the buffer while the
   // entries of earlier iterations fill the loop branch, so training must find the filled way

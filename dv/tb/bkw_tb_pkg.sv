@@ -6880,6 +6880,7 @@ package bkw_tb_pkg;
       "l2_cold_chain": test = bkw_test_l2_cold_chain::new(name);
       "l2_victim_chain": test = bkw_test_l2_victim_chain::new(name);
       "l2_victim_drop": test = bkw_test_l2_victim_drop::new(name);
+      "l2_victim_held": test = bkw_test_l2_victim_held::new(name);
       "l2_buf_train": test = bkw_test_l2_buf_train::new(name);
       "l2_fill_collide": test = bkw_test_l2_fill_collide::new(name);
       "l2_maint_flush_asid": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ASID);
