@@ -67,7 +67,7 @@ module bkw_tb_cover
     L2_VIC_DROP,
     L2_VIC_QUEUE_FULL,
     L2_PF_USED,
-    L2_PF_STALE_EPOCH,
+    L2_PF_HOLD_CLEAR,
     L2_PF_REC_HELD,
     L2_PF_PARK_CLEAR,
     NUM_POINTS
@@ -343,7 +343,6 @@ module bkw_tb_cover
       automatic bkw_ftq_wr_t ftq_wr = tb_bpu.dut.ftq_wr;
       automatic bit trig_take = tb_bpu.dut.u_l2btb.trig_take;
       automatic int unsigned pending = tb_bpu.dut.u_l2btb.u_region.count_q;
-      automatic bit stale_lookup = 0;
 
       // Triggers, by the resolved type when taken
       if (trig_take) begin
@@ -373,21 +372,10 @@ module bkw_tb_cover
 
       // Prefetch records
       if (ftq_wr.valid && ftq_wr.entry.meta.btb.pf) count[L2_PF_USED]++;
-      if (tb_bpu.dut.u_l2btb.cmp_valid_q && tb_bpu.dut.u_l2btb.way_hit != '0) begin
-        if (tb_bpu.dut.u_l2btb.cmp_q.epoch != tb_bpu.dut.epoch) stale_lookup = 1;
-        else if (tb_bpu.dut.l2_hold) count[L2_PF_REC_HELD]++;
-      end
-      if (tb_bpu.dut.u_btb.u_pf_buf.lookup_i) begin
-        for (int r = 0; r < BKW_CFG.pf_records; r++) begin
-          if (tb_bpu.dut.u_btb.u_pf_buf.valid_q[r] &&
-              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].window == tb_bpu.dut.u_btb.u_pf_buf.window_i &&
-              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].priv == tb_bpu.dut.u_btb.u_pf_buf.priv_i &&
-              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].asid_hash == tb_bpu.dut.u_btb.u_pf_buf.asid_hash_i &&
-              tb_bpu.dut.u_btb.u_pf_buf.rec_q[r].epoch != tb_bpu.dut.epoch)
-            stale_lookup = 1;
-        end
-      end
-      if (stale_lookup) count[L2_PF_STALE_EPOCH]++;
+      if (tb_bpu.dut.u_l2btb.cmp_valid_q && tb_bpu.dut.u_l2btb.way_hit != '0 &&
+          tb_bpu.dut.l2_hold)
+        count[L2_PF_REC_HELD]++;
+      if (tb_bpu.dut.l2_hold && tb_bpu.dut.u_btb.u_pf_buf.valid_q != '0) count[L2_PF_HOLD_CLEAR]++;
       if (sweep.off[GRP_L2] && tb_bpu.dut.u_btb.u_pf_buf.valid_q != '0) count[L2_PF_PARK_CLEAR]++;
     end
   end
