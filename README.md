@@ -14,7 +14,16 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
           +--------+-------------------------+        |
                    | read                             |
           +--------v---------+   +-------------+      |
-          | S1  BTB slots,   |<--| BTB 4K      |<-----+
+          | S1  BTB slots,   |<--| BTB 4K,     |<-----+
+          |     buffer slots |   | prefetch    |<--+  records
+          |                  |   | buffer 32   |   |
+          |                  |   +------+------+   |
+          |                  |          | victims  |
+          |                  |   +------v------+---+
+          |                  |   | L2 BTB 4K,  |<------ trigger from the FTQ
+          |                  |   | 4 banks     |
+          |                  |   +-------------+
+          |                  |   +-------------+
           |     bimodal dirs,|<--| bimodal 8K  |<--------------+
           |     corrector    |<--| corrector   |<--------------+
           |     sums, return |<--| indirect    |<--------------+
