@@ -334,8 +334,8 @@ Missed targets and failing tests
 
 - The L2 BTB removes 1.2% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``), and the model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
 - The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
-- top_bim_keep_flush_asid is listed as known. In the coverage build, which runs it under Verilator, the reference model's new check that no BTB set holds one branch in two valid ways fails once (cycle 2553, a write to a set after a flush by ASID), while the simulator's run of the same seed passes. Whether the design or the check is at fault was not found.
-- top_l2_victim_drop never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. top_l2_pwr never requests reduced mode with a victim in flight, top_l2_reset sees no stale transfer in the first cycle after the reset, and top_l2_random_pm_1 and top_l2_random_pm_2 install no record that a prediction uses. The five are listed as known.
+- A block that S0 fires in the last cycles of a flush by ASID reads no BTB way, because the BTB group is still swept, and reaches the FTQ after the sweep's last cycle. The drop rule (interface note, Maintenance) covers only entries written up to that cycle, so the entry trains with all ways seen invalid. Its fill takes way 0 with ``replace`` clear, which overwrites a branch of another ASID that the flush kept, without a victim, and can leave a kept branch in two valid ways. The reference model follows the same rule, and its check that no set holds a branch twice fails (top_bim_keep_flush_asid_3, cycle 5565, and top_bim_keep_flush_asid in the coverage build, both listed as known). The effect is a lost or doubled BTB entry after a flush by ASID, which later training corrects. A fix would drop the BTB writes of entries whose BTB read fell in a sweep, either by a flag in the block's metadata or by moving the recorded position past the blocks still in S1 and S2 when the sweep ends. It is not made in this release.
+- top_l2_victim_held, which holds commits back 30 to 60 cycles while victims queue, never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. It is listed as known. top_l2_victim_drop and top_l2_close_victims fill the queue with commits right behind their resolves.
 
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,547 bursts (``make test``) and is listed as known.
@@ -384,6 +384,8 @@ Verification limits
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
 - Mutant M30 is waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
+- The epoch compares of the L2's trigger intake, of its record install and of the buffer lookup never decide alone. ``l2_hold`` is high in the transfer cycle and the epoch advances at its end, so the hold already stops every trigger, install and use that the epoch would stop. No stimulus reaches them, the coverage points for records dropped by the epoch count the hold's drops instead (``dv/coverage/README.rst``), and the L2 and buffer proofs still pass with the install compare removed. The compares are kept, so that the rule does not rest on the hold's timing alone.
+- The L2 and buffer proofs (``make formal``) take the L2's RAM data as free, so the way choice and the target rebuild are checked there only as far as the properties need, and they run the design on a free-running clock without its clock gate. The victim bound is proved at the shipped queue depth.
 - No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
 - The L2 tests were each run on a copy with one matching fault (deliberate test bugs, outside the repository). top_l2_cold_chain failed with the buffer's epoch compare inverted, top_l2_redirects without the cancel of pending groups, top_l2_fill_collide without the bank check of BTB writes against S0, top_l2_victim_chain with the victim taken from the side output in the wrong cycle, and top_l2_maint_fence_i with records installed whatever the epoch and hold (top_l2_maint_flush_asid and top_l2_maint_flush_all passed that copy). top_l2_buf_train passed three copies that treat a buffer slot as a slot of way 0 (in the training rule's way choice, in its way contents and in the FTQ's landed-write patches), because no way of a block with buffer slots hits its window, so the faults stay hidden. No test is shown to catch them.
