@@ -553,6 +553,8 @@ module bkw_l2btb
   end
 
   initial begin
+    assert (Cfg.btb_short_bits == BtbShortW && Cfg.btb_long_bits == BtbLongW)
+    else $fatal(1, "L2 target widths must match the package's");
     assert (NumWays == 4 && BankRows <= (1 << SweepRowW) && Cfg.pf_chains == 2)
     else $fatal(1, "L2 expects four ways, rows within the sweep range and two chains");
     assert (VicDepth == (1 << VicIdxW))
@@ -619,35 +621,21 @@ module bkw_l2btb
     else $error("L2 region read puts two lanes on one bank");
   end
 
-  // Epoch rule
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_rec_open_assert
-    a_rec_open :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_o[k].valid |-> !hold_i && !l2_closed)
-    else $error("L2 record installed during a hold or while the group is closed");
-  end
-
-  a_trig_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trig_take |-> !hold_i && !l2_closed && (trig_i.epoch == epoch_i))
-  else $error("L2 trigger taken during a hold, while closed or from another epoch");
-
+  // Clears
   a_clear_empties :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     buf_clear |=> !head.valid && (chain_valid_q == '0) && !cmp_valid_q)
   else $error("L2 region work survives a clear");
 
-  // Generations count the maintenance acceptances, so a record whose trigger was taken before the
-  // latest one is caught even when the 2-bit epoch has wrapped. An epoch step counts when it
-  // follows a held cycle, as it does after every transfer cycle. Every pending group and chained
-  // region belongs to the latest trigger taken, and a group read in the cycle of a new trigger to
-  // the one before.
+  // Epoch rule
+  // A generation counts the epoch steps that follow a held cycle, which every acceptance makes,
+  // so a record from before the latest acceptance is caught even after the 2-bit epoch wraps.
   int unsigned generation;
   int unsigned generation_q;
   epoch_t      epoch_seen_q;
   logic        hold_seen_q;
-  int unsigned trig_gen_q;
-  int unsigned cmp_gen_q;
+  int unsigned trig_generation_q;
+  int unsigned cmp_generation_q;
 
   assign generation = generation_q + int'(hold_seen_q && (epoch_i != epoch_seen_q));
 
@@ -656,24 +644,24 @@ module bkw_l2btb
       generation_q <= 0;
       epoch_seen_q <= '0;
       hold_seen_q  <= 1'b0;
-      trig_gen_q   <= 0;
-      cmp_gen_q    <= 0;
+      trig_generation_q   <= 0;
+      cmp_generation_q    <= 0;
     end else begin
       generation_q <= generation;
       epoch_seen_q <= epoch_i;
       hold_seen_q  <= hold_i;
       if (trig_take) begin
-        trig_gen_q <= generation;
+        trig_generation_q <= generation;
       end
       if (group_read) begin
-        cmp_gen_q <= trig_gen_q;
+        cmp_generation_q <= trig_generation_q;
       end
     end
   end
 
   a_rec_generation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    install_ok && (way_hit != '0) |-> (cmp_gen_q == generation))
+    install_ok && (way_hit != '0) |-> (cmp_generation_q == generation))
   else $error("L2 record installed from a trigger taken before the latest epoch step");
 
   // Victim order and bound

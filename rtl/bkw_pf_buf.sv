@@ -213,6 +213,8 @@ module bkw_pf_buf
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
+    assert (Cfg.btb_short_bits == BtbShortW && Cfg.btb_long_bits == BtbLongW)
+    else $fatal(1, "prefetch buffer target widths must match the package's");
     assert (NumRecords == (1 << IdxW))
     else $fatal(1, "prefetch buffer depth must be a power of two");
   end
@@ -262,7 +264,7 @@ module bkw_pf_buf
   int unsigned generation_q;
   epoch_t      epoch_seen_q;
   logic        clear_seen_q;
-  int unsigned rec_gen_q    [NumRecords];
+  int unsigned rec_generation_q[NumRecords];
 
   assign generation = generation_q + int'(clear_seen_q && (epoch_i != epoch_seen_q));
 
@@ -281,15 +283,15 @@ module bkw_pf_buf
   for (genvar r = 0; r < NumRecords; r++) begin : gen_hit_assert
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rec_gen_q[r] <= 0;
+        rec_generation_q[r] <= 0;
       end else if (fill[r]) begin
-        rec_gen_q[r] <= generation;
+        rec_generation_q[r] <= generation;
       end
     end
 
     a_hit_current :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_i && hit[r] |-> (rec_gen_q[r] == generation))
+      lookup_i && hit[r] |-> (rec_generation_q[r] == generation))
     else $error("prefetch buffer hit on a record from before the latest epoch step");
   end
 `endif

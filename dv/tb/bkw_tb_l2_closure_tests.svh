@@ -295,7 +295,7 @@
           entry.cycle = watch.cycle;
           entry.set = int'(seen.l2_vic.set);
           entry.entry = seen.l2_vic.entry;
-          entry.ahead = waiting.size();
+          entry.ahead = queued;  // at the start of the cycle, as the bound counts
           if (entry.ahead > max_ahead) max_ahead = entry.ahead;
           waiting.push_back(entry);
         end
@@ -490,8 +490,8 @@
   endclass
 
   // VICTIMS UNDER REGION READS
-  // A ring of eight or twelve copies handed over by indirect jumps. Each
-  // copy is a run of windows that jump to the next one, so trigger groups open chained
+  // A ring of eight or twelve copies handed over by indirect jumps. Each copy is a run of
+  // windows that jump to the next one, so trigger groups open chained
   // regions, and every fill replaces a way of a shared set. Wrong-path mispredicts add
   // triggers. The queue fills when commits and resolves come at once, and victims wait
   // longest behind region reads when commits are held back.
