@@ -380,11 +380,12 @@ Verification limits
 - The monitor reads ``ras_s0_addr``, ``spec`` and ``rule_valid``, which the interface note does not list as observation nets.
 - ``bkw_tb_cover`` reads nets inside ``bkw_ras``, ``bkw_ind``, ``bkw_ftq`` and ``bkw_pm`` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
-- A top-level run that fails ends on ``$fatal`` and writes no coverage data. The two known-issue runs therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
+- A top-level run that fails ends on ``$fatal`` and writes no coverage data. The known-issue runs that fail therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
 - Mutant M30 is waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
 - The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
 - The epoch compares of the L2's trigger intake, of its record install and of the buffer lookup never decide alone. ``l2_hold`` is high in the transfer cycle and the epoch advances at its end, so the hold already stops every trigger, install and use that the epoch would stop. No stimulus reaches them, the coverage points for records dropped by the epoch count the hold's drops instead (``dv/coverage/README.rst``), and the L2 and buffer proofs still pass with the install compare removed. The compares are kept, so that the rule does not rest on the hold's timing alone.
+- The top-level model accepts a pending L2 group that goes unread when a victim is queued and groups were read in each of the two cycles before, without knowing banks or the read-modify-write state. Only ``unit-l2btb`` and the L2 proofs check the wait rule exactly.
 - The L2 and buffer proofs (``make formal``) take the L2's RAM data as free, so the way choice and the target rebuild are checked there only as far as the properties need, and they run the design on a free-running clock without its clock gate. The victim bound is proved at the shipped queue depth.
 - No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
