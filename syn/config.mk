@@ -32,6 +32,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps above zero, because detailed routing took up to 3 ps of hold slack
+# at BC after the repair that follows global routing had cleared it (make pnr-check).
+export HOLD_SLACK_MARGIN = 20
+
 # CORNERS
 # The macro libraries hold one corner, so both corners share them.
 export CORNER = WC
