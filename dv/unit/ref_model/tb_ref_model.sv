@@ -78,16 +78,22 @@ module tb_ref_model;
   endfunction
 
   // TARGET REBUILD
+  // The model's rebuild, named in full because the design package has one of the same name
+  function automatic vaddr_t model_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
+                                          logic long_form);
+    return bkw_ref_pkg::rebuild_target(br_pc, field, long_form);
+  endfunction
+
   task automatic test_targets();
-    expect_eq("short +2047", bkw_ref_pkg::rebuild_target(39'h1000, target_field(39'h1ffe, 0), 0), 39'h1ffe);
-    expect_eq("short -2048", bkw_ref_pkg::rebuild_target(39'h1000, target_field(39'h0000, 0), 0), 39'h0000);
-    expect_eq("short across zero", bkw_ref_pkg::rebuild_target(39'h2, target_field(39'h7f_ffff_fffe, 0), 0),
+    expect_eq("short +2047", model_target(39'h1000, target_field(39'h1ffe, 0), 0), 39'h1ffe);
+    expect_eq("short -2048", model_target(39'h1000, target_field(39'h0000, 0), 0), 39'h0000);
+    expect_eq("short across zero", model_target(39'h2, target_field(39'h7f_ffff_fffe, 0), 0),
               39'h7f_ffff_fffe);
-    expect_eq("long +2^19-1", bkw_ref_pkg::rebuild_target(39'h40_0000, target_field(39'h4f_fffe, 1), 1),
+    expect_eq("long +2^19-1", model_target(39'h40_0000, target_field(39'h4f_fffe, 1), 1),
               39'h4f_fffe);
-    expect_eq("long -2^19", bkw_ref_pkg::rebuild_target(39'h40_0000, target_field(39'h30_0000, 1), 1),
+    expect_eq("long -2^19", model_target(39'h40_0000, target_field(39'h30_0000, 1), 1),
               39'h30_0000);
-    expect_eq("long across top", bkw_ref_pkg::rebuild_target(39'h7f_ffff_fff0, target_field(39'h10, 1), 1),
+    expect_eq("long across top", model_target(39'h7f_ffff_fff0, target_field(39'h10, 1), 1),
               39'h10);
     expect_eq("short field", target_field(39'h12_3456, 0), 20'h0_0a2b);
     expect_eq("long field", target_field(39'h12_3456, 1), 20'h9_1a2b);
@@ -1826,7 +1832,7 @@ module tb_ref_model;
     expect_eq("buffer slot 1 rvc", resp.slot[1].rvc, 1);
     expect_eq("buffer block cut", resp.cut, 1);
     expect_eq("buffer target as a long way", resp.slot[0].target,
-              bkw_ref_pkg::rebuild_target(slot_pc(pc, 4'd2), 20'h0_0001, 1'b1));
+              model_target(slot_pc(pc, 4'd2), 20'h0_0001, 1'b1));
 
     resp = pf_slots(rec, pc + 39'd6);  // start offset 3
     expect_eq("buffer slots from the start offset", {resp.slot[1].off, resp.slot[0].off},
