@@ -334,7 +334,7 @@ Missed targets and failing tests
 
 - The L2 BTB removes 1.2% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``), and the model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
 - The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
-- A block that S0 fires in the last cycles of a flush by ASID reads no BTB way, because the BTB group is still swept, and reaches the FTQ after the sweep's last cycle. The drop rule (interface note, Maintenance) covers only entries written up to that cycle, so the entry trains with all ways seen invalid. Its fill takes way 0 with ``replace`` clear, which overwrites a branch of another ASID that the flush kept, without a victim, and can leave a kept branch in two valid ways. The reference model follows the same rule, and its check that no set holds a branch twice fails (top_bim_keep_flush_asid_3, cycle 5565, and top_bim_keep_flush_asid in the coverage build, both listed as known). The effect is a lost or doubled BTB entry after a flush by ASID, which later training corrects. A fix would drop the BTB writes of entries whose BTB read fell in a sweep, either by a flag in the block's metadata or by moving the recorded position past the blocks still in S1 and S2 when the sweep ends. It is not made in this release.
+- A block that S0 fires in the last cycles of a flush by ASID reads no BTB way, because the BTB group is still swept, and reaches the FTQ after the sweep's last cycle. The drop rule (interface note, Maintenance) covers only entries written up to that cycle, so the entry trains with all ways seen invalid. Its fill takes way 0 with ``replace`` clear, which overwrites a branch of another ASID that the flush kept, without a victim, and can leave a kept branch in two valid ways. The reference model follows the same rule, and its check that no set holds a branch twice fails (top_bim_keep_flush_asid_3, cycle 5565, and top_bim_keep_flush_asid and top_l2_random_pm_1 in the coverage build, all three listed as known). The effect is a lost or doubled BTB entry after a flush by ASID, which later training corrects. A fix would drop the BTB writes of entries whose BTB read fell in a sweep, either by a flag in the block's metadata or by moving the recorded position past the blocks still in S1 and S2 when the sweep ends. It is not made in this release.
 - top_l2_victim_held, which holds commits back 30 to 60 cycles while victims queue, never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. It is listed as known. top_l2_victim_drop and top_l2_close_victims fill the queue with commits right behind their resolves.
 
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).

@@ -49,9 +49,9 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
 ```
 The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, reset), `prediction.rst` (pipeline, tables, histories, FTQ and training), `direction.rst` and `targets.rst` (TAGE, corrector, IMLI, indirect predictor and return stack), `units.rst` (unit boundaries) and `design_review.rst` (review findings). The measured figures and the known issues are in `doc/results.rst`.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of Bakewell-BPU. Every feature of the requirement is built and runs in the top-level tests. The release misses the MPKI target on one trace and the next-cycle restart in one directed test, and two top-level tests fail and are listed as known. The layout meets timing at both corners, and the routed netlist is proved equal to the RTL unit by unit. Each miss, and every limit of the verification, is described in `doc/results.rst` (Known issues).
+This is release 1.1 of Bakewell-BPU. It adds the L2 BTB and its prefetch buffer to release 1.0, with their own tests, proofs, cover points and mutant rows, and the layout of the whole design with the L2's macros. The L2 removes far fewer of the mispredicts of unknown branches than its goal, and, as in release 1.0, the MPKI target is missed on one trace and the next-cycle restart in one directed test. A flush by ASID can leave one branch in two BTB ways, and a directed test shows it. The layout meets timing at both corners, and the routed netlist is proved equal to the RTL unit by unit. Each miss, each failing test and every limit of the verification is described in `doc/results.rst` (Known issues).
 
 ## Features
 
@@ -79,7 +79,7 @@ Software does not address the unit. It is controlled through the maintenance por
 
 | feature | state |
 |---|---|
-| 4,096-entry L2 BTB in four banks, written with the main BTB's victims through an 8-entry queue | built |
+| 4,096-entry L2 BTB in four banks, written with the main BTB's victims through an 8-entry queue, each victim within a bound of cycles | built |
 | prefetch trigger on a taken branch the block did not know, region reads of four windows per cycle with one level of chaining and an 8-entry recent-region filter | built |
 | 32-record prefetch buffer in the main BTB, looked up in S0 and taken in S1 when no way hits, cleared by maintenance, parking and reset, guarded by the maintenance epoch | built |
 
@@ -122,7 +122,7 @@ make test         # unit and top-level tests, then the summary line
 make test-full    # every trace program to its end, with the branch report (not run in CI)
 make traces       # branch traces of dv/tests/cases (gcc-riscv64-unknown-elf, qemu-user)
 make mutants      # deliberate one-line faults in copies of the RTL, each against its test
-make formal       # SymbiYosys proofs of the FTQ, the update engine, the return stack and the sweep controller
+make formal       # SymbiYosys proofs of the FTQ, the update engine, the return stack, the sweep controller, the L2 BTB and the prefetch buffer
 make coverage     # Verilator line and branch coverage, and the cover points
 make synth        # full-design synthesis with the units kept as modules, and timing (not run in CI)
 make synth-equiv  # equivalence of the synthesized netlist and the RTL, unit by unit (not run in CI)
