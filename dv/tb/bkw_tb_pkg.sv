@@ -2516,12 +2516,26 @@ package bkw_tb_pkg;
       closed_hit_right = open_hit_right;
     endfunction
 
+    // A block with buffer slots is cut at the record's third branch, which neither the written
+    // block nor the ways' metadata show. Take it from the model's snapshot of the early read,
+    // which stays in flight until the model takes the write.
+    function bit s1_cut(bkw_ftq_entry_t entry, bkw_cycle_view_t read, output bit found);
+      found = 1'b1;
+      if (!entry.meta.btb.pf) return btb_cut(entry.block.start_pc, entry.meta.btb);
+      foreach (model.inflight[i])
+      if (model.inflight[i].cycle == read.model_cycle &&
+          model.inflight[i].rd.pc == entry.block.start_pc)
+        return model.s1_resp(model.inflight[i]).cut;
+      found = 1'b0;
+      return 1'b0;
+    endfunction
+
     // Expected S0, S1 and S2 predictions of a written block. S0 read it in the cycle of read
     // and S1 fired it in the cycle of held. S2's taken target is the written one. The veto
     // read and the S1 read of the direction table share one entry, which S0 read in the cycle
     // of read with the block's snapshot.
     function void expect_preds(bkw_ftq_entry_t entry, bkw_cycle_view_t read, bkw_cycle_view_t held,
-                               output bkw_stage_pred_t pred[3], output bit keep,
+                               bit cut, output bkw_stage_pred_t pred[3], output bit keep,
                                output s1_source_e source[2], output veto_e veto);
       bkw_block_t block = entry.block;
       ubtb_view_t view = read.ubtb;
@@ -2572,7 +2586,7 @@ package bkw_tb_pkg;
         end
       end
       if (table_hit) s1_table_hits++;
-      pred[1] = form_pred(block.start_pc, block.slot, btb_cut(block.start_pc, entry.meta.btb), dir);
+      pred[1] = form_pred(block.start_pc, block.slot, cut, dir);
 
       // S2 is the written block
       dir = '0;
@@ -2627,6 +2641,8 @@ package bkw_tb_pkg;
       s1_source_e source[2];
       veto_e veto;
       bit keep;
+      bit cut;
+      bit cut_found;
 
       blocks++;
       open = 1;
@@ -2658,7 +2674,14 @@ package bkw_tb_pkg;
         return;
       end
 
-      expect_preds(entry, read, next, pred, keep, source, veto);
+      cut = s1_cut(entry, read, cut_found);
+      if (!cut_found) begin
+        open_unknown = 1;
+        open_why = "the model holds no read of the block's buffer slots";
+        return;
+      end
+
+      expect_preds(entry, read, next, cut, pred, keep, source, veto);
       open_veto = veto;
       open_hit_right = read.ubtb.hit && veto != VETO_APPLIED && pred[0] == pred[2];
       if (next.rd.pc != pred[0].target) begin
