@@ -239,7 +239,7 @@ Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as 
 L2 BTB and prefetch buffer
 --------------------------
 
-The L2 BTB and the prefetch buffer came after release 1.0. The figures below come from one ``make test`` run of the RTL with the L2. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, so that no two windows share a BTB set and tag, and trace_large_footprint runs the same code in one piece, where windows alias.
+The L2 BTB and the prefetch buffer came after release 1.0. The figures below come from one ``make test`` run of the release 1.1 RTL, except where ``make test-full`` is named. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, so that no two windows share a BTB set and tag, and trace_large_footprint runs the same code in one piece, where windows alias.
 
 .. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test``)
    :header-rows: 1
@@ -274,13 +274,18 @@ The L2 BTB and the prefetch buffer came after release 1.0. The figures below com
      - 14.40
      - 14.40
      - 0.138
+   * - large_footprint
+     - 252.44
+     - 118.37
+     - 118.37
+     - -1.133
    * - large_spread
-     - 156.07
+     - 156.13
      - 150.74
      - 157.90
-     - 0.012
+     - 0.011
 
-The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third on the large-footprint trace is missed.
+The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third on the large-footprint trace is missed. On the full run of trace_large_spread the unit gives 153.67 against 157.19 without the L2, a share of 0.022 (``make test-full``). On trace_large_footprint windows alias in the main BTB, and most of the unit's excess comes from aliased ways that predict a branch at a plain instruction (Known issues).
 
 .. list-table:: L2 and prefetch buffer events per 1,000 instructions (``make test``)
    :header-rows: 1
@@ -313,14 +318,14 @@ The share removed is one minus the unit's figure over that of the model without 
      - 0.02
      - 0.00
    * - large_spread
-     - 156.88
-     - 148.51
-     - 208.19
+     - 157.02
+     - 148.45
+     - 208.51
      - 135.98
      - 2.84
      - 0.00
-     - 261.25
-     - 21.05
+     - 261.93
+     - 21.07
 
 The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. ``make synth`` met 2.5 ns by the layout estimate with 12.2 ps, with 739,512 cells and 88 macros. ``make pnr``, the netlist proofs and the gate-level tests were not run on this RTL.
 
@@ -332,8 +337,8 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The L2 BTB removes 1.2% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``), and the model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
-- The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
+- The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``; 1.2% before the victim wait rule), and 2.2% on the full run, its best figure (``make test-full``). The model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
+- The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``, 1.068 in ``make test-full``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
 - A block that S0 fires in the last cycles of a flush by ASID reads no BTB way, because the BTB group is still swept, and reaches the FTQ after the sweep's last cycle. The drop rule (interface note, Maintenance) covers only entries written up to that cycle, so the entry trains with all ways seen invalid. Its fill takes way 0 with ``replace`` clear, which overwrites a branch of another ASID that the flush kept, without a victim, and can leave a kept branch in two valid ways. The reference model follows the same rule, and its check that no set holds a branch twice fails (top_bim_keep_flush_asid_3, cycle 5565, and top_bim_keep_flush_asid and top_l2_random_pm_1 in the coverage build, all three listed as known). The effect is a lost or doubled BTB entry after a flush by ASID, which later training corrects. A fix would drop the BTB writes of entries whose BTB read fell in a sweep, either by a flag in the block's metadata or by moving the recorded position past the blocks still in S1 and S2 when the sweep ends. It is not made in this release.
 - top_l2_victim_held, which holds commits back 30 to 60 cycles while victims queue, never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. It is listed as known. top_l2_victim_drop and top_l2_close_victims fill the queue with commits right behind their resolves.
 
