@@ -230,11 +230,11 @@ Micro-BTB hits that the veto stopped, by what S2 wrote for the block, and hits t
 Synthesis and layout
 --------------------
 
-The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design is laid out on one die of 480 by 480 um, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 34.1 min on 8 cores).
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 35.6 min on 6 cores). Cells and macros take 144,145 um2, 65.3% of the core.
 
 Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as a module with the ports of its text, and the layout keeps these modules and their ports, so that the routed netlist can be proved equal to the RTL one unit at a time, with the top proved over the units as black boxes (``make pnr-equiv``). A proof of the whole routed design of an earlier RTL ended twice without an answer, so it is not attempted.
 
-``syn/pre_floorplan.tcl`` holds the nets at the unit ports while the floorplan removes dead logic, and keeps the hold on those without a load, so the drivers of 5,856 unit port nets that nothing reads stay in the layout (the floorplan log of ``make pnr-layout``). Recovery and removal checks are cut until placement has buffered the reset net (``syn/pre_floorplan.tcl``, ``syn/pre_cts.tcl``). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. ``syn/final_corners.tcl`` writes the slack of each corner, the open nets, the area and the cell usage, and ``make pnr-check``, the last step of ``make pnr``, fails unless every net is routed, the router reports no DRC violation, no setup or hold slack is negative, every macro of the netlist is placed and no stage log reports a new port of a kept unit.
+``syn/pre_floorplan.tcl`` holds the nets at the unit ports while the floorplan removes dead logic, and keeps the hold on those without a load, so the drivers of 6,000 unit port nets that nothing reads stay in the layout (the floorplan log of ``make pnr-layout``). Recovery and removal checks are cut until placement has buffered the reset net (``syn/pre_floorplan.tcl``, ``syn/pre_cts.tcl``). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. ``syn/final_corners.tcl`` writes the slack of each corner, the open nets, the area and the cell usage, and ``make pnr-check``, the last step of ``make pnr``, fails unless every net is routed, the router reports no DRC violation, no setup or hold slack is negative, every macro of the netlist is placed and no stage log reports a new port of a kept unit.
 
 L2 BTB and prefetch buffer
 --------------------------
@@ -327,7 +327,7 @@ The share removed is one minus the unit's figure over that of the model without 
      - 261.93
      - 21.07
 
-The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. ``make synth`` met 2.5 ns by the layout estimate with 12.2 ps, with 739,512 cells and 88 macros. ``make pnr``, the netlist proofs and the gate-level tests were not run on this RTL.
+The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. The synthesis, layout, netlist-proof and gate-level figures of the release RTL are in the README.
 
 Known issues
 ------------
@@ -399,11 +399,12 @@ Verification limits
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Timing meets 2.5 ns by synthesis's layout estimate with only 4.1 ps to spare (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register through the S1 prediction into the history ring follows at 8.9 ps. The run before the last RTL change, which added one gate at the bimodal table's output, gave 21.3 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 54.8 ps (``make pnr-check``).
-- Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 680,515 cells after synthesis (``make synth``).
+- Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
+- Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
+- The refused-step count of the L2 (``bkw_l2btb``, VICTIM WAIT) increments only when the region read does not wait, but in a wait cycle no bank is claimed, so no step is refused and the count clears in the arm before. The condition is therefore always true where it is tested, and its other arm is never taken (``make coverage``). It costs one gate and was found after the layout of the release RTL, so it was left in.
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.
-- The layout margins are thin, hold at BC with 15.3 ps on a port path (``make pnr-check``). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
+- The layout margins are thin, hold at BC with 8.4 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
 - ``make pnr`` runs no LVS and no DRC other than the router's own, and the supply connections of the macros were not checked beyond the checks of the layout flow. The antenna repair after global routing found no violation (``make pnr-layout`` route log).
 - The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets, so a fault inside the netlist is seen only once it reaches an output. The macro watch is bound into every macro model, so it counts the macros of both designs and the reduced-mode enable counts of a gate-level run are doubled. The gate-level simulation has no delays, so the clock tree of the routed netlist runs without skew.
 
