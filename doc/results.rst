@@ -1,7 +1,7 @@
 Results
 =======
 
-These are the measured figures of release 1.0. Unless another target is named, they come from the logs of one ``make test`` run of the final RTL in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The README gives the summary against the targets of the requirement.
+The trace-suite, bubble and veto tables below are the measured figures of release 1.0. The L2 section and the known issues give those of release 1.1, whose RTL gives the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). Unless another target is named, they come from the logs of one ``make test`` run of the final RTL in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The README gives the summary against the targets of the requirement.
 
 The trace suite is the five programs of ``dv/tests/cases``. nested_loops, dispatch and random_branches are cut at 60,000 instructions in ``make test``, and ``make test-full`` runs every program to its end. Suite figures pool the five traces.
 

@@ -140,35 +140,35 @@ Spike is not packaged for this platform, so the traces come from qemu-user, the 
 
 ## Results
 
-Figures come from the logs of one `make test` run of the final RTL of release 1.0, in a clean clone with CI's settings, except where another target is named. The L2 BTB came after the release, and its own table below gives what was run on it. The trace suite is the five programs of `dv/tests/cases`, and suite figures pool them. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
+Figures come from the logs of one `make test` run of the release 1.1 RTL, in a clean clone with CI's settings (commit 202d838, whose RTL is the release's), except where another target is named. The trace suite is the five programs of `dv/tests/cases` that the requirement's targets name, and suite figures pool them. The two large-footprint traces of the L2 have their own table. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| predictions and table writes agree with the reference model | 0 mismatches in 63 of the 64 top-level tests that run the model. top_triple_redirect reports its 30 late restarts (known issues) | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | met: 0.549 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.31 to 0.72). The bubbles after taken blocks alone give 0.271. S2 overrides give 0.430 of the 0.549 and S1 overrides 0.112 | `make test` |
-| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall whose reads the check could follow, in all 64 top-level tests (593,505 taken and 237,254 not-taken blocks), with the bounds and the micro-BTB hit as the interface note (Bubbles) defines them, against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing, and S0's next PC always matched the micro-BTB model | `make test` |
-| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.005, outer_history 0.985, dispatch 1.034, random_branches 0.969). Suite 38.24 MPKI against 38.86 | `make test-full` |
-| the same ratio on the cut runs of CI | recursion 1.042 (a full run there too), nested_loops 1.025, outer_history 0.985, dispatch 1.034, random_branches 0.968 | `make test` |
-| first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,547 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test, and the return-stack state compared after every back-end redirect | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in 82 of the 85 top-level runs that run the model. top_triple_redirect reports its 30 late restarts, and top_bim_keep_flush_asid_3 and top_l2_victim_held one mismatch each (known issues) | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.545 over the trace suite, counting every bubble after any block against the taken blocks (per trace 0.31 to 0.72). The bubbles after taken blocks alone give 0.268. S2 overrides give 0.422 of the 0.545 and S1 overrides 0.112 | `make test` |
+| micro-BTB hit 0, main-BTB hit at most 1, override at most 2 bubbles | checked on every block without a stall whose reads the check could follow, in all 85 top-level runs that run it (827,539 taken and 505,177 not-taken blocks, none skipped), with the bounds and the micro-BTB hit as the interface note (Bubbles) defines them, against exact models of the micro-BTB, its veto and the S1 direction table. No block differed from its cause, no S1 or S2 redirect was unwarranted or missing | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042) and dispatch (1.068), met on the other three traces (nested_loops 1.005, outer_history 0.985, random_branches 0.977) | `make test-full` |
+| the same ratio on the cut runs of CI | recursion 1.042 (a full run there too), nested_loops 1.025, outer_history 0.985, dispatch 1.069, random_branches 0.982 | `make test` |
+| first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,547 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test that passes, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
-| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.268 over the trace suite (per trace 0.04 to 0.35), 0.275 over the full runs | `make test`, `make test-full` |
+| tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.264 over the trace suite (per trace 0.04 to 0.33) | `make test` |
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
-| formal checks at small sizes | 10 of 10 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size. The indirect predictor has no harness | `make formal` |
-| line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.7% of lines (1,594 of 1,599) and 99.7% of branches (645 of 647), with all 69 cover points reached, in a clean clone of the final RTL, which CI measures. Of the 64 top-level runs, the two known-issue runs (top_full_window, top_triple_redirect) end on a failed check and write no coverage data, so the line and branch figures come from the other 62 | `make coverage` |
-| mutants killed or proved equivalent | 55 killed, 9 proved equivalent and 2 waived (M30, M55) of 66 rows, in a clean clone of the final RTL | `make mutants` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 4.1 ps to spare, 680,515 cells, 116,793 um2, with the units kept as modules. The worst path runs from the FTQ's repair-port register into S1's block register, and paths from the BTB's read register through the S1 prediction into the global history ring follow at 8.9 ps | `make synth` |
-| layout at both corners, no negative slack | met: every net routed (770,308 nets), 0 router DRC violations, no new unit port. WC setup +54.8 ps and hold +41.3 ps, BC setup +446.9 ps and hold +15.3 ps (a port path). Die 480 x 480 um, 125,506 um2 of cells and macros (56.8% of the core), 770,801 cells without fillers and taps, 72 macros (8 fakeram7_256x34, 8 fakeram_256x64, 56 fakeram_512x8), 34.1 min for the layout on 8 cores, with the units kept as modules | `make synth`, then `make pnr-layout` and `make pnr-check`, the steps of `make pnr` |
-| routed netlist equal to the RTL | met: all 15 proofs pass, the 14 units against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). Each unit is proved without the output bits that nothing outside it reads (2,993 bits in all, the same in both netlists, `dropped.txt` of each proof), and the top proof ties 466 unit input bits that the layout left without a source, and that their units do not read, to their sources in the synthesized netlist (`ties.txt`). The synthesized netlist passes the same 15 proofs | `make pnr-equiv`, `make synth-equiv` |
-| synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (467,965 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and on the routed netlist of the final RTL | `make gate-test`, `make gate-reset` (with `GATE_NETLIST` for the routed one) |
+| formal checks at small sizes | 15 of 15 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size, L2 BTB (epoch rule, victim queue order and bound) by k-induction at full size and prefetch buffer (epoch rule) by k-induction at 32 records. The indirect predictor has no harness | `make formal` |
+| line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.8% of lines (1,848 of 1,852) and 99.3% of branches (807 of 813), with all 87 cover points reached, in the clean clone. Of the 85 top-level runs, five known-issue runs end on a failed check and write no coverage data, so the line and branch figures come from the other 80 | `make coverage` |
+| mutants killed or proved equivalent | 61 killed, 12 proved equivalent and 1 waived (M30) of 74 rows, in the clean clone | `make mutants` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 5.3 ps to spare, 739,574 cells, 135,614 um2, with the units and the L2 BTB kept as modules. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
+| layout at both corners, no negative slack | met: every net routed (831,327 nets), 0 router DRC violations, no new unit port. WC setup +18.5 ps and hold +12.7 ps, BC setup +427.9 ps and hold +8.4 ps. Die 480 x 480 um as in release 1.0, 144,145 um2 of cells and macros (65.3% of the core), 831,201 cells without fillers and taps, 88 macros (8 fakeram7_256x34, 24 fakeram_256x64 of which 16 are the L2's, 56 fakeram_512x8), 35.6 min for the layout on 6 cores | `make synth`, then `make pnr-layout` and `make pnr-check`, the steps of `make pnr` |
+| routed netlist equal to the RTL | PNR_EQUIV_ROW | `make pnr-equiv`, `make synth-equiv` |
+| synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (467,479 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and on the routed netlist | `make gate-test`, `make gate-reset` (with `GATE_NETLIST` for the routed one) |
 
 ### L2 BTB
 
-These figures come from one `make test` run and one `make synth` run of the RTL with the L2 BTB. The layout, the netlist proofs and the gate-level tests were not rerun on it. The per-trace figures are in `doc/results.rst`.
-
 | target | measured | make target |
 |---|---|---|
-| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on the large-footprint trace, against the model without the L2 | missed: 156.07 MPKI of such mispredicts against 157.90 from the model without the L2, 0.012 removed on trace_large_spread (the model with the L2 gives 150.74). Known issues | `make test` |
-| other traces unchanged beyond run-to-run noise | bubbles per taken branch of the five release traces as before (0.31 to 0.72 per trace). MPKI ratios nested_loops 1.025, outer_history 0.985, recursion 1.042, random_branches 0.982 as before, dispatch 1.069 against 1.034 | `make test` |
-| L2 activity per 1,000 instructions on trace_large_spread | 156.9 triggers, 148.5 regions filtered, 208.2 group reads, 136.0 victims written, 2.8 victims lost, none dropped, 261.3 records installed, 21.1 blocks predicted from records | `make test` |
-| predictions and table writes agree with the reference model, which replays the L2's victims, writes, reads and records | 0 mismatches in every top-level test except the known ones | `make test` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 12.2 ps to spare, 739,512 cells, 135,348 um2, 88 macros (24 fakeram_256x64, 16 of them the L2's), with the units and the L2 BTB kept as modules | `make synth` |
+| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on the large-footprint trace, against the model without the L2 | missed: 156.13 MPKI of such mispredicts against 157.90 from the model without the L2, 0.011 removed on trace_large_spread (the model with the L2 gives 150.74). The full run removes 0.022, the best figure (153.67 against 157.19). Known issues | `make test`, `make test-full` |
+| other traces unchanged beyond run-to-run noise | bubbles per taken branch of the five release traces as in release 1.0 (0.31 to 0.72 per trace). MPKI ratios as in release 1.0 except dispatch, 1.069 against 1.034 (known issues) | `make test` |
+| L2 activity per 1,000 instructions on trace_large_spread | 157.0 triggers, 148.5 regions filtered, 208.5 group reads, 136.0 victims written, 2.8 victims lost, none dropped, 261.9 records installed, 21.1 blocks predicted from records | `make test` |
+| every queued victim written within its bound | proved for the shipped queue, 7n + 6 cycles after acceptance with n victims queued, 7 with an empty queue, unless the L2 group closes (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
+| no record of an older epoch installed or used after a maintenance operation is accepted | proved for the L2 and the prefetch buffer with a tracked generation, so also after the 2-bit epoch wraps, and checked in every simulation | `make formal`, `make test` |
+| the L2's own cover points | all 18 reached, from 2 (a record dropped at an acceptance) to 32,840 (filtered trigger regions) | `make coverage` |
+| MPKI ratio on the two L2 traces | trace_large_spread 1.037, trace_large_footprint 1.098, where aliased windows predict branches at plain instructions (known issues) | `make test` |
