@@ -158,7 +158,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 | mutants killed or proved equivalent | 61 killed, 12 proved equivalent and 1 waived (M30) of 74 rows, in the clean clone | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 5.3 ps to spare, 739,574 cells, 135,614 um2, with the units and the L2 BTB kept as modules. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
 | layout at both corners, no negative slack | met: every net routed (831,327 nets), 0 router DRC violations, no new unit port. WC setup +18.5 ps and hold +12.7 ps, BC setup +427.9 ps and hold +8.4 ps. Die 480 x 480 um as in release 1.0, 144,145 um2 of cells and macros (65.3% of the core), 831,201 cells without fillers and taps, 88 macros (8 fakeram7_256x34, 24 fakeram_256x64 of which 16 are the L2's, 56 fakeram_512x8), 35.6 min for the layout on 6 cores | `make synth`, then `make pnr-layout` and `make pnr-check`, the steps of `make pnr` |
-| routed netlist equal to the RTL | PNR_EQUIV_ROW | `make pnr-equiv`, `make synth-equiv` |
+| routed netlist equal to the RTL | met: all 16 proofs pass, the 15 units (the L2 BTB among them) against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). Each unit is proved without the output bits that nothing outside it reads (3,115 bits in all, the same in both netlists, `dropped.txt` of each proof), and the top proof ties 369 unit input bits that the layout left without a source, and that their units do not read, to their sources in the synthesized netlist (`ties.txt`). The synthesized netlist passes the same 16 proofs | `make pnr-equiv`, `make synth-equiv` |
 | synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (467,479 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and on the routed netlist | `make gate-test`, `make gate-reset` (with `GATE_NETLIST` for the routed one) |
 
 ### L2 BTB
