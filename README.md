@@ -172,3 +172,15 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 | no record of an older epoch installed or used after a maintenance operation is accepted | proved for the L2 and the prefetch buffer with a tracked generation, so also after the 2-bit epoch wraps, and checked in every simulation | `make formal`, `make test` |
 | the L2's own cover points | all 18 reached, from 2 (a record dropped at an acceptance) to 32,840 (filtered trigger regions) | `make coverage` |
 | MPKI ratio on the two L2 traces | trace_large_spread 1.037, trace_large_footprint 1.098, where aliased windows predict branches at plain instructions (known issues) | `make test` |
+
+## Known issues
+
+Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
+
+- The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread (2.2% on the full run) against the goal of a third. The L2 indexes like the main BTB, so the main BTB's conflict misses are the L2's too.
+- The MPKI ratio misses 4% on recursion (1.042) and, since the L2's victim reads hold fills back, on dispatch (1.068 on the full run).
+- Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect, and top_l2_victim_held once).
+- A block that S0 fires in the last cycles of a BTB sweep reads no way, reaches the FTQ after the sweep and trains as if the set were empty. After a flush by ASID its fill can overwrite a kept branch or hold a kept branch in a second way (top_bim_keep_flush_asid, top_bim_keep_flush_asid_3, top_l2_random_pm_1).
+- top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
+- No rule removes a BTB way that predicts a branch at a plain instruction, which costs the aliasing trace trace_large_footprint its MPKI ratio of 1.098.
+- The epoch compares of the L2 never decide alone, because the maintenance hold covers the same cycles, and one arm of the L2's refused-step count is never taken.
