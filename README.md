@@ -140,7 +140,7 @@ Spike is not packaged for this platform, so the traces come from qemu-user, the 
 
 ## Results
 
-Figures come from the logs of one `make test` run of the release 1.1 RTL, in a clean clone with CI's settings (commit 202d838, whose RTL is the release's), except where another target is named. The trace suite is the five programs of `dv/tests/cases` that the requirement's targets name, and suite figures pool them. The two large-footprint traces of the L2 have their own table. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
+Figures come from the logs of one `make test` run of the release 1.1 RTL, in a clean clone with CI's settings (commit eb260af), except where another target is named. The trace suite is the five programs of `dv/tests/cases` that the requirement's targets name, and suite figures pool them. The two large-footprint traces of the L2 have their own table. `doc/results.rst` gives the per-trace figures, the bubble causes, the layout and the known issues.
 
 | target (requirement) | measured | make target |
 |---|---|---|
