@@ -61,58 +61,31 @@ module bkw_l2btb_formal
     end
   end
 
-  // MAINTENANCE PARTNER
-  // The epoch steps at the edge that ends the transfer cycle, and the hold covers the transfer
-  // cycle up to the last cycle of the operation. A new operation needs the hold low.
-  logic   hold_q;
+  // MAINTENANCE PARTNER AND TRACKED GENERATION
+  // Every trigger formed in the tracked generation carries the tag bit set, and every other
+  // trigger carries it clear.
   logic   hold;
+  logic   hold_q;
   epoch_t epoch_q;
+  logic   start_q;
+  logic   chose_q;
+  logic   in_gen_q;
+  logic   in_gen;
 
-  assign hold = accept_i || hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q  <= 1'b0;
-      epoch_q <= '0;
-    end else begin
-      if (accept_i) begin
-        hold_q <= 1'b1;
-      end else if (done_i) begin
-        hold_q <= 1'b0;
-      end
-      epoch_q <= epoch_q + EpochW'(accept_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && accept_i) begin
-      assume (!hold_q);
-    end
-  end
-
-  // TRACKED GENERATION
-  // Any one generation, chosen freely in its first cycle, is the tracked one. Every trigger
-  // formed in it carries the tag bit set, and every other trigger carries it clear.
-  logic start_q;  // first cycle of a generation
-  logic chose_q;
-  logic in_gen_q;
-  logic chosen;
-  logic in_gen;
-
-  assign chosen = start_q && mark_i && !chose_q;
-  assign in_gen = in_gen_q || chosen;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_q  <= 1'b1;
-      chose_q  <= 1'b0;
-      in_gen_q <= 1'b0;
-    end else begin
-      start_q  <= accept_i;
-      chose_q  <= chose_q || chosen;
-      in_gen_q <= in_gen && !accept_i;
-    end
-  end
+  bkw_maint_formal u_maint (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .accept_i  (accept_i),
+      .done_i    (done_i),
+      .mark_i    (mark_i),
+      .hold_o    (hold),
+      .hold_q_o  (hold_q),
+      .epoch_o   (epoch_q),
+      .start_q_o (start_q),
+      .chose_q_o (chose_q),
+      .in_gen_q_o(in_gen_q),
+      .in_gen_o  (in_gen)
+  );
 
   // FTQ PARTNER
   // A trigger is registered in the cycle of its redirect, with that cycle's epoch.

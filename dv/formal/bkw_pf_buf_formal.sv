@@ -47,59 +47,41 @@ module bkw_pf_buf_formal
     end
   end
 
-  // MAINTENANCE PARTNER
-  logic   hold_q;
-  logic   hold;
-  epoch_t epoch_q;
-
-  assign hold = accept_i || hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q  <= 1'b0;
-      epoch_q <= '0;
-    end else begin
-      if (accept_i) begin
-        hold_q <= 1'b1;
-      end else if (done_i) begin
-        hold_q <= 1'b0;
-      end
-      epoch_q <= epoch_q + EpochW'(accept_i);
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && accept_i) begin
-      assume (!hold_q);
-    end
-  end
-
-  // TRACKED GENERATION
+  // MAINTENANCE PARTNER AND TRACKED GENERATION
   // Bit 0 of every branch target field is set in the records formed in the tracked generation
   // and clear in all others. The harness counts the generations since the tracked one ended and
   // since reset, up to the point where the epoch repeats.
-  logic  start_q;  // first cycle of a generation
-  logic  chose_q;
-  logic  in_gen_q;
+  logic   hold;
+  logic   hold_q;
+  epoch_t epoch_q;
+  logic   start_q;
+  logic   chose_q;
+  logic   in_gen_q;
+  logic   in_gen;
+
+  bkw_maint_formal u_maint (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .accept_i  (accept_i),
+      .done_i    (done_i),
+      .mark_i    (mark_i),
+      .hold_o    (hold),
+      .hold_q_o  (hold_q),
+      .epoch_o   (epoch_q),
+      .start_q_o (start_q),
+      .chose_q_o (chose_q),
+      .in_gen_q_o(in_gen_q),
+      .in_gen_o  (in_gen)
+  );
+
   back_t gone_q;  // generations since the tracked one, 0 while it lasts or before it
   back_t since_reset_q;
-  logic  chosen;
-  logic  in_gen;
-
-  assign chosen = start_q && mark_i && !chose_q;
-  assign in_gen = in_gen_q || chosen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q       <= 1'b1;
-      chose_q       <= 1'b0;
-      in_gen_q      <= 1'b0;
       gone_q        <= '0;
       since_reset_q <= '0;
     end else begin
-      start_q  <= accept_i;
-      chose_q  <= chose_q || chosen;
-      in_gen_q <= in_gen && !accept_i;
       if (accept_i && (in_gen || ((gone_q != '0) && (gone_q != back_t'(4))))) begin
         gone_q <= gone_q + back_t'(1);
       end
