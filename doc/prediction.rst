@@ -68,13 +68,15 @@ The BTB has 1,024 sets of 4 ways, in two banks by set parity. A block whose wind
    * - bank, row
      - ``set[0]``, ``set[9:1]``
    * - tag
-     - ``pc[32:25] ^ {2'b0, pc[38:33]}``
+     - ``pc[22:15] ^ pc[32:25] ^ {2'b0, pc[38:33]}``
    * - entry
      - tag 8, privilege 2, ASID hash 4, offset 4, type 3 (``BR_NONE`` marks an invalid way), compressed 1, target
    * - target field
      - ways 0 and 1 keep ``target[12:1]``, ways 2 and 3 keep ``target[20:1]``
    * - ASID hash
      - XOR of the four nibbles of the ASID
+
+The tag folds in the bits ``pc[22:15]`` that the set folds away, so set and tag together name exactly one window of any aligned 8 MiB region. Two windows of one program can then share set and tag only when they lie 8 MiB or more apart.
 
 A way hits a block when it is valid and its tag, privilege and ASID hash equal the block's. Only hits at or after the start offset are candidates. When two candidates have the same offset, the higher way is used and the other is ignored. Slot 0 is the candidate with the lowest offset and slot 1 the next. The block is cut when a candidate with a third, higher offset exists.
 
@@ -268,7 +270,7 @@ A branch of an entry is trained when it has a recorded outcome and lies at or be
 BTB training rule
 ~~~~~~~~~~~~~~~~~
 
-Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped entry. Not-taken branches never allocate.
+Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped entry or an entry marked ``meta.btb.swept`` (Sweeps). Not-taken branches never allocate. An entry that forms no BTB write gives the L2 no victim.
 
 1. When ``b`` is a slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way. The write is kept only if the entry changes.
 2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it.
@@ -299,7 +301,8 @@ After reset, and for maintenance, a sweep writes every row of each table concern
 
 * A block in S1 whose BTB read came before the first cycle of a sweep of the BTB group sees no valid way from that first cycle on, even when the sweep has ended by the time it moves on.
 * A block in S1 whose bimodal read came before the first cycle of a sweep of the bimodal group sees initial lanes from that first cycle on.
-* A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. After a maintenance sweep such entries drop their writes to the swept groups (below). After the post-reset sweep they train, and their saved values, with the writes that land after the sweep, equal the tables.
+* A block written to the FTQ while the BTB group is swept saves no BTB metadata (every way invalid), and one written while the bimodal group is swept saves the initial row. After a maintenance sweep such entries drop their writes to the swept groups (below). After the post-reset sweep they train the bimodal table, and the saved row, with the writes that land after the sweep, equals the table.
+* A block whose BTB view a sweep voided is marked in its entry (``meta.btb.swept``). It is marked when the bimodal group was swept in the cycle in which S0 fired it, or the BTB group was swept in any cycle from the one in which S0 fired it up to and including the one in which S2 wrote it to the FTQ. Its saved ways tell nothing of the set, so it forms no BTB write (BTB training rule). This holds after every sweep, the post-reset sweep included, and closes the case of a block fired in the last cycles of a flush by ASID, which reaches the FTQ after the recorded allocate position and would otherwise fill over a kept branch or hold it in a second way.
 * A block whose tagged read came before the first cycle of a sweep of the TAGE group keeps what it read.
 * The micro-BTB is cleared at the end of the first sweep cycle, so a lookup in that cycle can still hit.
 

@@ -271,6 +271,7 @@ package bkw_pkg;
     logic [BKW_CFG.btb_ways-1:0] way_hit;  // tag and context match this block
     logic [BKW_CFG.btb_ways-1:0][OffW-1:0] way_off;
     logic pf;  // the slots came from a prefetch record, no way holds them
+    logic swept;  // a sweep of the BTB group voided the block's read, so it trains no BTB write
   } bkw_btb_meta_t;
 
   typedef logic [BimLanes-1:0][BimLaneW-1:0] bkw_bim_row_t;  // per lane {hyst, pred[3:0]}
@@ -798,8 +799,10 @@ package bkw_pkg;
     return pc[14:5] ^ pc[24:15];
   endfunction
 
+  // The tag folds in the bits that the set folds away, so that set and tag together name one
+  // window of any aligned 8 MiB region
   function automatic logic [BtbTagW-1:0] btb_tag(vaddr_t pc);
-    return pc[32:25] ^ {2'b00, pc[38:33]};
+    return pc[22:15] ^ pc[32:25] ^ {2'b00, pc[38:33]};
   endfunction
 
   function automatic vaddr_t window_pc(window_t window);
