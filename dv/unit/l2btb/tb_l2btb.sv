@@ -67,7 +67,7 @@ module tb_l2btb;
 
   function automatic logic [7:0] tag_of(window_t w);
     vaddr_t pc = {w, 5'b0};
-    return pc[32:25] ^ {2'b00, pc[38:33]};
+    return pc[22:15] ^ pc[32:25] ^ {2'b00, pc[38:33]};
   endfunction
 
   // Target from a k-bit field of target[k:1] and the branch address, in full-width arithmetic
