@@ -45,10 +45,12 @@ module bkw_btb_train
   logic         [BtbTagW-1:0] tag;
 
   logic                       buffered;  // slots from the prefetch buffer, held in no way
+  logic                       swept;  // a sweep voided the block's BTB read
 
   assign block = entry_i.block;
   assign outcome = entry_i.outcome;
   assign buffered = entry_i.meta.btb.pf;
+  assign swept = entry_i.meta.btb.swept;
   assign set = btb_set(block.start_pc);
   assign tag = btb_tag(block.start_pc);
 
@@ -60,7 +62,7 @@ module bkw_btb_train
   vaddr_t            branch_pc;
 
   assign final_branch = find_final_branch(block, outcome);
-  assign branch_valid = final_branch.found;
+  assign branch_valid = final_branch.found && !swept;
   assign branch_pc = slot_pc(block.start_pc, block.end_off);
 
   // DISPLACEMENT FIT

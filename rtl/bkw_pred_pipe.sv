@@ -612,6 +612,29 @@ module bkw_pred_pipe
   assign s2_op      = vector_op(s2_pred.op, s2_pred.end_off, s2_q.pc, s2_q.slot, s2_q.oh_j);
   assign s2_differs = s2_option_differs[s2_dir];
 
+  // SWEEP MARK
+  // The stage payloads load only when a stage takes a block, so the mark of a block held in S1
+  // or S2 gathers the sweep cycles in registers of its own.
+  logic s0_swept;
+  logic s1_swept;
+  logic s2_swept;
+  logic s1_swept_q;
+  logic s2_swept_q;
+
+  assign s0_swept = sweep_i.active[GRP_BTB] || sweep_i.active[GRP_BIM];
+  assign s1_swept = s1_swept_q || sweep_i.active[GRP_BTB];
+  assign s2_swept = s2_swept_q || sweep_i.active[GRP_BTB];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_swept_q <= 1'b0;
+      s2_swept_q <= 1'b0;
+    end else begin
+      s1_swept_q <= s0_fire ? s0_swept : s1_swept;
+      s2_swept_q <= s1_fire ? s1_swept : s2_swept;
+    end
+  end
+
   // S2 FTQ WRITE
   br_type_e taken_type;
   logic     taken_rvc;
@@ -633,6 +656,7 @@ module bkw_pred_pipe
     ftq_wr_o.entry.block.priv = s2_q.priv;
     ftq_wr_o.entry.block.asid_hash = s2_q.asid_hash;
     ftq_wr_o.entry.meta.btb = sweep_i.active[GRP_BTB] ? '0 : s2_q.btb_meta;
+    ftq_wr_o.entry.meta.btb.swept = s2_swept;
     ftq_wr_o.entry.meta.bim = sweep_i.active[GRP_BIM] ? BimRowInit : s2_q.bim_row;
     ftq_wr_o.entry.meta.tage = s2_q.tage_read ? tage_meta_i : '0;
     ftq_wr_o.entry.meta.sc = s2_sc_meta;
