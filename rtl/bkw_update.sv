@@ -791,6 +791,12 @@ module bkw_update
     end
   end
 
+  // An entry whose BTB read a sweep voided forms no BTB record, and so reads no victim
+  a_swept_no_btb_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rule_valid_q && rule_entry_q.meta.btb.swept |->
+                   !btb_rule_wr.valid && !rule_read);
+
   // VICTIM CHECKS
   // At most one record holds its victim, and it is the oldest BTB write, so every BTB write
   // between a read and its fill is that fill
