@@ -250,6 +250,40 @@ module tb_update_rule;
     check(holding(6) == 1, "held unread: one way holds the branch");
   endtask
 
+  // A main-BTB block taken at offset 6, trained once marked as swept and once unmarked. The
+  // marked entry forms no write and offers no victim. The unmarked one fills way 0 of a free
+  // set or replaces way 3 of a full set.
+  task automatic swept_mark(bit full);
+    bkw_btb_entry_t preset[NumWays];
+    bkw_ftq_entry_t entry;
+    string what;
+    what = full ? "swept mark, full set" : "swept mark, free set";
+    foreach (preset[w]) begin
+      preset[w] = full ? stored(w + 1, BR_COND, BlockTag ^ 8'h55, 20'h0_0100 * (w + 1)) : '0;
+    end
+
+    start(preset);
+    entry = taken_entry(1'b0, 0, NearTarget, NearTarget);
+    entry.meta.btb.swept = 1'b1;
+    train('{entry});
+    check(writes.size() == 0, $sformatf(
+          "%s: marked entry gave %0d writes, expected 0", what, writes.size()));
+    check(victims.size() == 0 && lost == 0, {what, ": marked entry offers no victim"});
+    check(holding(6) == 0, {what, ": no way holds the marked branch"});
+
+    start(preset);
+    entry.meta.btb.swept = 1'b0;
+    train('{entry});
+    check(writes.size() == 1, $sformatf(
+          "%s: unmarked entry gave %0d writes, expected 1", what, writes.size()));
+    if (writes.size() > 0) begin
+      check(writes[0].way == (full ? 2'd3 : 2'd0) && writes[0].replace == full, {
+            what, ": unmarked entry fills the expected way"});
+    end
+    check(victims.size() == (full ? 1 : 0) && lost == 0, {what, ": victims of the unmarked entry"});
+    check(holding(6) == 1, {what, ": one way holds the unmarked branch"});
+  endtask
+
   // MAIN
   initial begin
     rst_n = 1'b0;
@@ -265,6 +299,8 @@ module tb_update_rule;
     held_twice(1'b1);
     held_twice(1'b0);
     held_unread();
+    swept_mark(1'b0);
+    swept_mark(1'b1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "update rule test failed");
