@@ -94,7 +94,7 @@ module tb_btb;
     endfunction
 
     static function logic [7:0] tag_of(vaddr_t pc);
-      return pc[32:25] ^ {2'b00, pc[38:33]};
+      return pc[22:15] ^ pc[32:25] ^ {2'b00, pc[38:33]};
     endfunction
 
     static function int target_bits(int way);
@@ -640,6 +640,38 @@ module tb_btb;
     check(!resp.valid && resp.meta.way_valid == '0, "sweep voids the held response");
     get(WinA, 2'd1, 4'h3);
     check(resp.valid && resp.meta.way_valid == '0, "swept row reads empty");
+  endtask
+
+  // TAG FOLD
+  // Flipping bits 15 and 5 keeps the set, and the tag differs only through the set bits that it
+  // folds in. Each window hits its own way and never the other's.
+  localparam vaddr_t WinC = 39'h1A_2B3C_4D60;
+  localparam vaddr_t WinD = WinC ^ (39'd1 << 15) ^ (39'd1 << 5);
+
+  task automatic directed_tag_fold();
+    logic [7:0] old_tag_c = WinC[32:25] ^ {2'b00, WinC[38:33]};
+    logic [7:0] old_tag_d = WinD[32:25] ^ {2'b00, WinD[38:33]};
+    check(btb_model::set_of(WinC) == btb_model::set_of(WinD) && old_tag_c == old_tag_d,
+          "tag fold: the windows share set and old tag");
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'(btb_model::set_of(WinC) >> 1);
+    step();
+
+    put(WinC, 0, 4, BR_JUMP, 1'b0, WinC + 39'h80, 2'd1, 4'h6);
+    get(WinC, 2'd1, 4'h6);
+    check(resp.meta.way_hit == 4'b0001 && resp.slot[0].valid && resp.slot[0].way == 2'd0,
+          "tag fold: first window hits its way");
+    get(WinD, 2'd1, 4'h6);
+    check(resp.meta.way_valid == 4'b0001 && resp.meta.way_hit == 4'b0000 && !resp.slot[0].valid,
+          "tag fold: second window misses the first window's way");
+
+    put(WinD, 2, 4, BR_CALL, 1'b0, WinD + 39'h4_0000, 2'd1, 4'h6);
+    get(WinC, 2'd1, 4'h6);
+    check(resp.meta.way_hit == 4'b0001 && resp.slot[0].way == 2'd0 && !resp.slot[1].valid,
+          "tag fold: first window ignores the second window's way");
+    get(WinD, 2'd1, 4'h6);
+    check(resp.meta.way_hit == 4'b0100 && resp.slot[0].way == 2'd2 && !resp.slot[1].valid,
+          "tag fold: second window hits its own way");
   endtask
 
   // MULTI-HIT, CUT AND LATE START OFFSETS
@@ -1825,6 +1857,7 @@ module tb_btb;
 
     full_sweep();
     directed_lookup();
+    directed_tag_fold();
     directed_multihit();
     sweep_meets_fill();
     directed_asid_sweep();
