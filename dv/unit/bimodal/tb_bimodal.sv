@@ -1,6 +1,10 @@
 // Bimodal table and bimodal training rule against row models and hand-computed rows.
 module tb_bimodal;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::BimLanes, bkw_pkg::BimRows, bkw_pkg::TageProvW,
+      bkw_pkg::vaddr_t, bkw_pkg::br_type_e, bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_ftq_entry_t,
+      bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_COND,
+      bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::GRP_BIM;
+  import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 20000;
   localparam int RandomEntries = 5000;

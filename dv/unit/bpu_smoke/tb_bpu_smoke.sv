@@ -1,5 +1,8 @@
 module tb_bpu_smoke;
-  import bkw_pkg::*;
+  import bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::bkw_fetch_t,
+      bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_ctx_t, bkw_pkg::BR_NONE,
+      bkw_pkg::BR_COND;
+  import bkw_ref_rules_pkg::*;
 
   localparam int unsigned Watchdog = 4000;
   localparam int unsigned RunCycles = 2200;

@@ -1,6 +1,13 @@
 // Main BTB, prefetch buffer, victim reads and training rule against a model and directed cases.
 module tb_btb;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
+      bkw_pkg::epoch_t, bkw_pkg::br_type_e, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
+      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_pf_branch_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_rd_req_t,
+      bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND,
+      bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL,
+      bkw_pkg::GRP_BTB, bkw_pkg::GRP_L2;
+  import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 20000;
   localparam int WatchdogCycles = 70000;

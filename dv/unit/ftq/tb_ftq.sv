@@ -1,6 +1,17 @@
 // Random traffic on the fetch target queue, checked against a queue model.
 module tb_ftq;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BtbLongW,
+      bkw_pkg::BimLanes, bkw_pkg::BimLaneW, bkw_pkg::BimIdxW, bkw_pkg::TageIdxW, bkw_pkg::TageProvW,
+      bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::path_t, bkw_pkg::priv_t,
+      bkw_pkg::asid_hash_t, bkw_pkg::epoch_t, bkw_pkg::br_type_e, bkw_pkg::taken_slot_e,
+      bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_slot_t,
+      bkw_pkg::bkw_spec_op_t, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_wr_t,
+      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_rd_req_t,
+      bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
+      bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
+      bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM;
+  import bkw_ref_rules_pkg::*;
 
   localparam int Depth = BKW_CFG.ftq_entries;
   localparam int RoundCycles = 5000;

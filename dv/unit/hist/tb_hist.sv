@@ -1,5 +1,9 @@
 module tb_hist;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::TageIdxW, bkw_pkg::TageTagMaxW, bkw_pkg::ScIdxW,
+      bkw_pkg::IndIdxW, bkw_pkg::IndTagW, bkw_pkg::vaddr_t, bkw_pkg::ghist_ptr_t, bkw_pkg::path_t,
+      bkw_pkg::imli_t, bkw_pkg::bkw_leave_t, bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t,
+      bkw_pkg::bkw_spec_op_t, bkw_pkg::bkw_hist_upd_t;
+  import bkw_ref_rules_pkg::*;
 
   // SETTINGS
   localparam int unsigned Snapshots = 51;

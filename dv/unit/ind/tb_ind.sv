@@ -1,6 +1,13 @@
 // Indirect target predictor against a table, region and training model.
 module tb_ind;
-  import bkw_pkg::*;
+  import bkw_pkg::IndIdxW, bkw_pkg::IndTagW, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ghist_ptr_t,
+      bkw_pkg::path_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t, bkw_pkg::br_type_e,
+      bkw_pkg::bkw_folds_t, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_ind_base_t,
+      bkw_pkg::bkw_ind_entry_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ind_req_t,
+      bkw_pkg::bkw_ind_resp_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND,
+      bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL,
+      bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::GRP_IND;
+  import bkw_ref_rules_pkg::*;
 
   localparam int NumTables = 4;
   localparam int NumEntries = 64;

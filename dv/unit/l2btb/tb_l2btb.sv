@@ -1,6 +1,12 @@
 // L2 BTB victims, region reads, records and sweeps against a cycle model of the L2.
 module tb_l2btb;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::SweepRowW, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t,
+      bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t, bkw_pkg::br_type_e,
+      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t,
+      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::GRP_BTB,
+      bkw_pkg::GRP_L2;
+  import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 30000;
   localparam int WatchdogCycles = 200000;

@@ -1,6 +1,10 @@
 // Unit testbench of the sweep, maintenance and reduced-mode controller.
 module tb_pm;
-  import bkw_pkg::*;
+  import bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW, bkw_pkg::EpochW, bkw_pkg::NumGroups,
+      bkw_pkg::ftq_ptr_t, bkw_pkg::asid_t, bkw_pkg::asid_hash_t, bkw_pkg::epoch_t,
+      bkw_pkg::maint_op_e, bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_sweep_t, bkw_pkg::MAINT_FLUSH_ALL,
+      bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::MAINT_FENCE_I;
+  import bkw_ref_rules_pkg::*;
 
   localparam int unsigned SweepCycles = 512;
   localparam int unsigned AsidSweepCycles = 1024;

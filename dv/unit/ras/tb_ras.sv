@@ -1,6 +1,11 @@
 // Return stack against a behavioural model of the stack, its repairs and its training.
 module tb_ras;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::OffW, bkw_pkg::RasIdxW, bkw_pkg::vaddr_t,
+      bkw_pkg::off_t, bkw_pkg::br_type_e, bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_ras_train_t, bkw_pkg::bkw_hist_upd_t,
+      bkw_pkg::bkw_upd_src_t, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
+      bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL;
+  import bkw_ref_rules_pkg::*;
 
   // SETTINGS
   localparam int SpecSize = 64;

@@ -1,6 +1,10 @@
 // S1 direction table reads, registered writes, stable bits and sweeps against an entry model.
 module tb_s1_dir;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::S1DirIdxW, bkw_pkg::S1DirTagW, bkw_pkg::vaddr_t,
+      bkw_pkg::path_t, bkw_pkg::imli_t, bkw_pkg::bkw_s1_dir_rd_t, bkw_pkg::bkw_s1_dir_resp_t,
+      bkw_pkg::bkw_s1_dir_wr_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM,
+      bkw_pkg::GRP_TAGE;
+  import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 20000;
   localparam int WatchdogCycles = 40000;

@@ -1,6 +1,10 @@
 // Statistical corrector against a table, threshold and training model.
 module tb_sc;
-  import bkw_pkg::*;
+  import bkw_pkg::ScSumW, bkw_pkg::vaddr_t, bkw_pkg::imli_t, bkw_pkg::sc_sum_t,
+      bkw_pkg::bkw_sc_slot_meta_t, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_sc_wr_t,
+      bkw_pkg::bkw_sc_rd_t, bkw_pkg::bkw_sc_s1_t, bkw_pkg::bkw_sc_opts_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::BR_COND, bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC;
+  import bkw_ref_rules_pkg::*;
 
   localparam int NumTables = 7;  // bias, global 1 to 4, IMLI-SIC, IMLI-OH
   localparam int NumGlobal = 4;

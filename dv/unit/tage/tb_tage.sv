@@ -1,6 +1,10 @@
 // TAGE tables and TAGE training rule against table and rule models and hand-computed cases.
 module tb_tage;
-  import bkw_pkg::*;
+  import bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_tage_meta_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_bank_use_t,
+      bkw_pkg::bkw_tage_req_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_COND,
+      bkw_pkg::BR_JUMP, bkw_pkg::GRP_TAGE;
+  import bkw_ref_rules_pkg::*;
 
   localparam int NumTables = 8;
   localparam int NumFwd = 16;

@@ -1,6 +1,9 @@
 // Micro-BTB lookups and training against an entry model and hand-written sequences.
 module tb_ubtb;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::vaddr_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
+      bkw_pkg::br_type_e, bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ubtb_resp_t,
+      bkw_pkg::bkw_ubtb_train_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_BTB;
+  import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 20000;
   localparam int WatchdogCycles = 40000;

@@ -1,4 +1,5 @@
 ../../../rtl/bkw_pkg.sv
+../../tb/bkw_ref_rules_pkg.sv
 ../../../rtl/bkw_btb_train.sv
 bkw_bim_train.sv
 bkw_tage_train.sv

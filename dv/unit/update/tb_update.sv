@@ -1,6 +1,15 @@
 // Unit testbench of the update engine against a cycle model of its queue.
 module tb_update;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbWayW, bkw_pkg::BtbTagW, bkw_pkg::BtbLongW, bkw_pkg::BimLanes,
+      bkw_pkg::BimLaneW, bkw_pkg::TageIdxW, bkw_pkg::TageTagMaxW, bkw_pkg::TageCtrW,
+      bkw_pkg::NumGroups, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
+      bkw_pkg::br_type_e, bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_ftq_entry_t,
+      bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_vic_rd_t,
+      bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
+      bkw_pkg::bkw_bank_use_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE,
+      bkw_pkg::GRP_L2;
+  import bkw_ref_rules_pkg::*;
 
   localparam int unsigned Depth = 16;
   localparam int unsigned Bound = 8;

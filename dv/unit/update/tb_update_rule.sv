@@ -1,6 +1,12 @@
 // Update engine with the BTB training rule, for blocks whose slots came from the prefetch buffer.
 module tb_update_rule;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BtbTagW, bkw_pkg::BtbLongW,
+      bkw_pkg::NumGroups, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
+      bkw_pkg::br_type_e, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
+      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_tage_wr_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_NONE,
+      bkw_pkg::BR_COND, bkw_pkg::BR_JUMP;
+  import bkw_ref_rules_pkg::*;
 
   localparam int unsigned MaxReports = 20;
   localparam int unsigned WatchdogCycles = 2000;
