@@ -1,6 +1,10 @@
 // Formal harness of the FTQ pointers, commit rule, redirect and training order.
 module bkw_ftq_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::FtqIdxW, bkw_pkg::bkw_cfg_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t,
+      bkw_pkg::ftq_ptr_t, bkw_pkg::ghist_ptr_t, bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t,
+      bkw_pkg::bkw_commit_t, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_ftq_wr_t,
+      bkw_pkg::bkw_redirect_t;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned Depth = 6
 ) (

@@ -1,6 +1,10 @@
 // Formal harness of the L2 BTB with free RAM data, for the epoch rule and the victim queue.
 module bkw_l2btb_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::AsidHashW, bkw_pkg::bkw_cfg_t, bkw_pkg::epoch_t,
+      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t,
+      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::GRP_L2;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned Sets = BKW_CFG.l2_sets,
     parameter int unsigned VicDepth = BKW_CFG.l2_victim_entries,

@@ -1,6 +1,7 @@
 // Maintenance partner and tracked generation shared by the L2 and prefetch-buffer harnesses.
 module bkw_maint_formal
-  import bkw_pkg::*;
+  import bkw_pkg::EpochW, bkw_pkg::epoch_t;
+  import bkw_ref_rules_pkg::*;
 (
     input  logic   clk_i,
     input  logic   rst_ni,

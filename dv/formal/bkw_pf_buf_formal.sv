@@ -1,6 +1,9 @@
 // Formal harness of the prefetch buffer for the epoch rule.
 module bkw_pf_buf_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::EpochW, bkw_pkg::bkw_cfg_t, bkw_pkg::off_t, bkw_pkg::priv_t,
+      bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t, bkw_pkg::bkw_slot_t,
+      bkw_pkg::bkw_pf_rec_t;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned Records = BKW_CFG.pf_records,
     parameter bit Invariants = 1'b1  // induction helpers

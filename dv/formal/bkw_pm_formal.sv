@@ -1,6 +1,10 @@
 // Formal harness of the sweep and power controller at its shipped size.
 module bkw_pm_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW, bkw_pkg::EpochW,
+      bkw_pkg::NumGroups, bkw_pkg::ftq_ptr_t, bkw_pkg::epoch_t, bkw_pkg::maint_op_e,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC,
+      bkw_pkg::GRP_IND, bkw_pkg::GRP_L2;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned DrainLimit = 68  // cycles from acceptance to the drained mark
 ) (

@@ -1,6 +1,10 @@
 // Formal harness of the return stack, its repairs and its training, against a list of held blocks.
 module bkw_ras_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::HalfW, bkw_pkg::RasIdxW, bkw_pkg::RasSpecIdxW,
+      bkw_pkg::vaddr_t, bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_ftq_entry_t,
+      bkw_pkg::bkw_final_branch_t, bkw_pkg::bkw_ras_train_t, bkw_pkg::bkw_hist_upd_t,
+      bkw_pkg::bkw_upd_src_t, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_INDCALL;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned Blocks = 4  // blocks held from the oldest untrained one
 ) (

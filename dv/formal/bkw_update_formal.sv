@@ -1,6 +1,12 @@
 // Formal harness of the update engine with every training rule cut to free records.
 module bkw_update_formal
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BimLanes, bkw_pkg::BimIdxW,
+      bkw_pkg::TageIdxW, bkw_pkg::NumGroups, bkw_pkg::bkw_cfg_t, bkw_pkg::vaddr_t,
+      bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_vic_rd_t,
+      bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_bank_use_t,
+      bkw_pkg::bkw_rd_req_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_BTB,
+      bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE;
+  import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned NumTage = BKW_CFG.tage_tables,
     parameter int unsigned QueueDepth = BKW_CFG.updq_entries,

@@ -19,7 +19,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang bkw_pkg.sv bkw_ftq_patch.sv bkw_ftq_record.sv bkw_ftq_snoop.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
+read_slang bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_ftq_patch.sv bkw_ftq_record.sv bkw_ftq_snoop.sv bkw_ftq.sv bkw_ftq_formal.sv --top bkw_ftq_formal
 prep -top bkw_ftq_formal
 splitcells
 opt -fast
@@ -27,6 +27,7 @@ opt_clean
 
 [files]
 ../../rtl/bkw_pkg.sv
+../tb/bkw_ref_rules_pkg.sv
 ../../rtl/bkw_ftq_patch.sv
 ../../rtl/bkw_ftq_record.sv
 ../../rtl/bkw_ftq_snoop.sv

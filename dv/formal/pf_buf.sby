@@ -13,7 +13,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang bkw_pkg.sv bkw_pf_buf.sv bkw_maint_formal.sv bkw_pf_buf_formal.sv --top bkw_pf_buf_formal
+read_slang bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_pf_buf.sv bkw_maint_formal.sv bkw_pf_buf_formal.sv --top bkw_pf_buf_formal
 prep -top bkw_pf_buf_formal
 splitcells
 opt -fast
@@ -21,6 +21,7 @@ opt_clean
 
 [files]
 ../../rtl/bkw_pkg.sv
+../tb/bkw_ref_rules_pkg.sv
 ../../rtl/bkw_pf_buf.sv
 bkw_maint_formal.sv
 bkw_pf_buf_formal.sv

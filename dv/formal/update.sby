@@ -22,10 +22,10 @@ cover: smtbmc yices
 bmc: smtbmc bitwuzla
 
 [script]
-prove: read_slang -G QueueDepth=4 -G ForceWait=6 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
-drain: read_slang -G QueueDepth=4 -G ForceWait=3 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
-bmc: read_slang -G QueueDepth=16 -G ForceWait=8 -G NumTage=1 -G Invariants=0 --top bkw_update_formal bkw_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
-cover: read_slang -G QueueDepth=4 -G ForceWait=6 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
+prove: read_slang -G QueueDepth=4 -G ForceWait=6 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
+drain: read_slang -G QueueDepth=4 -G ForceWait=3 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
+bmc: read_slang -G QueueDepth=16 -G ForceWait=8 -G NumTage=1 -G Invariants=0 --top bkw_update_formal bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
+cover: read_slang -G QueueDepth=4 -G ForceWait=6 -G NumTage=2 --top bkw_update_formal bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_btb_train.sv bkw_bim_train.sv bkw_tage_train.sv bkw_train_fwd.sv bkw_update.sv bkw_update_formal.sv
 prep -top bkw_update_formal
 splitcells
 opt -fast
@@ -33,6 +33,7 @@ opt_clean
 
 [files]
 ../../rtl/bkw_pkg.sv
+../tb/bkw_ref_rules_pkg.sv
 cut/bkw_btb_train.sv
 cut/bkw_bim_train.sv
 cut/bkw_tage_train.sv
