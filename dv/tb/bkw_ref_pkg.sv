@@ -54,6 +54,7 @@ package bkw_ref_pkg;
     bkw_bim_row_t bim;
     bit           btb_swept;
     bit           bim_swept;
+    bit           fired_in_bim_sweep;  // S0 fired the block while the bimodal group was swept
     bit           bim_only;    // bim_rd alone, while the BTB group alone was swept
     longint       cycle;
     bit           late;        // late_rd seen for the block
@@ -940,6 +941,7 @@ package bkw_ref_pkg;
       snap.bim = bim_swept ? bim_row_init() : bim[bim_row(rd.pc)];
       snap.btb_swept = btb_swept;
       snap.bim_swept = bim_swept;
+      snap.fired_in_bim_sweep = bim_swept;
       snap.bim_only = 1'b0;
       snap.cycle = 0;
       snap.late = 1'b0;
@@ -1745,6 +1747,7 @@ package bkw_ref_pkg;
       check({where, ".btb.way_valid"}, idx, pc, expected.btb.way_valid, seen.btb.way_valid);
       check({where, ".btb.way_hit"}, idx, pc, expected.btb.way_hit, seen.btb.way_hit);
       check({where, ".btb.pf"}, idx, pc, expected.btb.pf, seen.btb.pf);
+      check({where, ".btb.swept"}, idx, pc, expected.btb.swept, seen.btb.swept);
       for (int way = 0; way < BKW_CFG.btb_ways; way++)
       if (expected.btb.way_valid[way])
         check($sformatf("%s.btb.way_off[%0d]", where, way), idx, pc, expected.btb.way_off[way],
@@ -2176,6 +2179,10 @@ package bkw_ref_pkg;
       // A block written while its BTB or bimodal group is swept saves no values of that group
       if (sweep_now[GRP_BTB]) entry.meta.btb = '0;
       if (sweep_now[GRP_BIM]) entry.meta.bim = bim_row_init();
+
+      // Sweep mark. swept_at holds the last BTB sweep cycle up to this one, so it falls in the
+      // block's span exactly when some sweep cycle lies between its S0 fire and this write.
+      entry.meta.btb.swept = snap.fired_in_bim_sweep || swept_at[GRP_BTB] >= snap.cycle;
       compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1, !entry.meta.btb.pf);
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
@@ -2753,8 +2760,8 @@ package bkw_ref_pkg;
       int way = -1;
       bkw_btb_entry_t next;
 
-      // Final taken branch
-      if (entry.outcome.trap || !block.taken) return wr;
+      // Final taken branch, none for a trapped entry or one whose BTB view a sweep voided
+      if (entry.outcome.trap || entry.meta.btb.swept || !block.taken) return wr;
       if (entry.outcome.truncated) begin
         for (int i = 0; i < 2; i++)
         if (block.slot[i].valid && block.slot[i].off == block.end_off &&

@@ -493,6 +493,112 @@ module tb_ref_model;
     expect_eq("trap no btb", wr.valid, 0);
   endtask
 
+  // SWEEP MARK
+  task automatic test_sweep_mark();
+    bkw_rd_req_t rd = '{valid: 1'b1, pc: 39'h8_0000, priv: '0, asid_hash: '0};
+    vaddr_t pc = rd.pc;
+    int set = btb_set(pc);
+    bkw_ftq_entry_t entry;
+    bkw_spec_op_t op;
+    bkw_ftq_wr_t ftq_wr;
+    bkw_sweep_t sweep = '0;
+    bkw_btb_wr_t wr;
+
+    // Read before a BTB sweep, written after its end
+    model.reset();
+    model.cycle = 10;
+    model.tables.btb[set][2] = way_entry(pc, 4'd6, BR_JUMP, 0, 39'h9_0000, 2);
+    model.next_pc = pc;
+    model.early_read(rd);
+    model.cycle = 11;
+    sweep.active[GRP_BTB] = 1'b1;
+    model.sweep(sweep);
+    model.cycle = 12;
+    sweep = '0;
+    model.sweep(sweep);
+    model.predict(model.inflight[0], entry, op);
+    expect_eq("no way after the sweep", entry.block.taken, 0);
+    ftq_wr = '0;
+    ftq_wr.entry = entry;
+    ftq_wr.entry.meta.btb.swept = 1'b1;
+    model.ftq_write(ftq_wr);
+    expect_eq("marked by a sweep in flight", model.mismatches, 0);
+
+    // Bimodal read in the last cycle of a BTB sweep
+    model.cycle = 20;
+    model.next_pc = pc;
+    sweep.active[GRP_BTB] = 1'b1;
+    model.sweep(sweep);
+    model.bim_read(rd);
+    model.cycle = 21;
+    sweep = '0;
+    model.sweep(sweep);
+    model.cycle = 22;
+    model.sweep(sweep);
+    model.predict(model.inflight[0], entry, op);
+    ftq_wr = '0;
+    ftq_wr.idx = 1;
+    ftq_wr.entry = entry;
+    ftq_wr.entry.meta.btb.swept = 1'b1;
+    model.ftq_write(ftq_wr);
+    expect_eq("marked when fired in the sweep", model.mismatches, 0);
+
+    // Read in the cycle after the sweep
+    model.cycle = 23;
+    model.next_pc = pc;
+    model.sweep(sweep);
+    model.early_read(rd);
+    model.cycle = 25;
+    model.sweep(sweep);
+    model.predict(model.inflight[0], entry, op);
+    ftq_wr = '0;
+    ftq_wr.idx = 2;
+    ftq_wr.entry = entry;
+    model.ftq_write(ftq_wr);
+    expect_eq("unmarked after the sweep", model.mismatches, 0);
+
+    // Fired without a read while the bimodal group was swept
+    model.cycle = 30;
+    model.next_pc = pc;
+    sweep.active[GRP_BTB] = 1'b1;
+    sweep.active[GRP_BIM] = 1'b1;
+    model.sweep(sweep);
+    model.cycle = 31;
+    sweep = '0;
+    model.sweep(sweep);
+    model.cycle = 33;
+    model.sweep(sweep);
+    model.predict(model.tables.snapshot(rd, 1'b1, 1'b1), entry, op);
+    ftq_wr = '0;
+    ftq_wr.idx = 3;
+    ftq_wr.entry = entry;
+    ftq_wr.entry.meta.btb.swept = 1'b1;
+    model.ftq_write(ftq_wr);
+    expect_eq("marked when fired in a bimodal sweep", model.mismatches, 0);
+
+    // A marked entry forms no BTB write, so no fill and no victim
+    entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.taken = 1'b1;
+    entry.block.end_off = 5;
+    entry.block.target = 39'h5_0100;
+    entry.outcome.truncated = 1'b1;
+    entry.outcome.extra = '{
+        valid: 1,
+        off: 4'd5,
+        br_type: BR_JUMP,
+        rvc: 1,
+        taken: 1,
+        target: 39'h5_0100
+    };
+    entry.meta.btb.way_valid = 4'b1111;
+    wr = model.train_btb(entry, 0);
+    expect_eq("unmarked entry replaces", wr.valid && wr.replace, 1);
+    entry.meta.btb.swept = 1'b1;
+    wr = model.train_btb(entry, 0);
+    expect_eq("marked entry writes nothing", wr, '0);
+  endtask
+
   // TAGE INDEX AND TAG
   // The history is that of test_folds (path 0x6c). All three folds of table 1 are
   // 0xc, those of table 2 are 0x9c, 0x1d and 0x1e, and those of table 8 are 0x9c.
@@ -1957,6 +2063,7 @@ module tb_ref_model;
     test_fold_updates();
     test_resolve();
     test_btb_training();
+    test_sweep_mark();
     test_tage_hash();
     test_tage_select();
     test_tage_training();
