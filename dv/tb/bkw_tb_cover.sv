@@ -40,6 +40,8 @@ module bkw_tb_cover
     MAINT_IN_REDUCED,
     BIM_READ_BTB_SWEEP,
     BIM_TRAIN_BTB_SWEEP,
+    BTB_TRAIN_SWEPT,
+    BTB_TRAIN_SWEPT_ASID,
     PWR_REQUEST,
     PWR_ACK_RISE,
     PWR_RELEASE,
@@ -299,6 +301,63 @@ module bkw_tb_cover
             trains_bimodal(tb_bpu.dut.train_entry))
           count[BIM_TRAIN_BTB_SWEEP]++;
         train_idx = (train_idx + 1) % FtqDepth;
+      end
+    end
+  end
+
+  // SWEEP MARK
+  // A marked entry forms no BTB write. The points count trained ones whose final taken branch
+  // fits a way, which the training rule would otherwise fill or update.
+  bit btb_sweep_asid;  // the last sweep of the BTB group was a flush by ASID
+
+  function automatic bit btb_fit(bkw_ftq_entry_t entry);
+    bkw_block_t block = entry.block;
+    bkw_extra_outcome_t extra = entry.outcome.extra;
+    bit found = 0;
+    br_type_e br_type;
+    vaddr_t br_pc;
+    vaddr_t target;
+    if (entry.outcome.trap || !block.taken) return 0;
+
+    if (!entry.outcome.truncated) begin
+      found = entry.outcome.slot[block.taken_slot].valid &&
+          entry.outcome.slot[block.taken_slot].taken;
+      br_type = block.slot[block.taken_slot].br_type;
+      br_pc = slot_pc(block.start_pc, block.slot[block.taken_slot].off);
+      target = entry.outcome.slot[block.taken_slot].target;
+    end else begin
+      foreach (block.slot[s])
+        if (!found && block.slot[s].valid && block.slot[s].off == block.end_off &&
+            entry.outcome.slot[s].valid && entry.outcome.slot[s].taken) begin
+          found = 1;
+          br_type = block.slot[s].br_type;
+          br_pc = slot_pc(block.start_pc, block.slot[s].off);
+          target = entry.outcome.slot[s].target;
+        end
+      if (!found && extra.valid && extra.taken && extra.off == block.end_off) begin
+        found = 1;
+        br_type = extra.br_type;
+        br_pc = slot_pc(block.start_pc, extra.off);
+        target = extra.target;
+      end
+    end
+    if (!found) return 0;
+
+    return bkw_ref_pkg::fits_short(br_pc, target) ||
+        bkw_ref_pkg::fits_way(br_type, br_pc, target, 2);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      btb_sweep_asid = 0;
+    end else begin
+      automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
+      automatic bkw_ftq_entry_t entry = tb_bpu.dut.train_entry;
+      if (sweep.active[GRP_BTB]) btb_sweep_asid = sweep.asid_only;
+      if (tb_bpu.dut.train_valid && tb_bpu.dut.train_ready && entry.meta.btb.swept &&
+          !sweep.active[GRP_BTB] && !sweep.drop[GRP_BTB] && btb_fit(entry)) begin
+        count[BTB_TRAIN_SWEPT]++;
+        if (btb_sweep_asid) count[BTB_TRAIN_SWEPT_ASID]++;
       end
     end
   end
