@@ -4331,11 +4331,14 @@ package bkw_ref_pkg;
     // non-branch instruction. The tagged tables and the corrector take part whatever
     // tage_on and sc_on say. Blocks that start within the first untrained records
     // are predicted and counted but train nothing, as the unit drops the training
-    // of the blocks it trains during its post-reset sweep.
+    // of the blocks it trains during its post-reset sweep. Blocks within the next
+    // btb_untrained records carry the sweep mark and form no BTB write, as the
+    // entries that the unit allocated before that sweep ended.
     localparam vaddr_t RegionResync = 39'h100000;
 
     function bkw_accuracy_t run_trace(ref bkw_trace_rec_t trace[$], input vaddr_t start_pc,
-                                      input int unsigned untrained = 0);
+                                      input int unsigned untrained = 0,
+                                      input int unsigned btb_untrained = 0);
       bkw_accuracy_t result = '{misp: 0, insns: 0, blocks: 0, ret_misp: 0, ind_misp: 0};
       vaddr_t pc = start_pc;
       int unsigned next = 0;
@@ -4380,6 +4383,7 @@ package bkw_ref_pkg;
         bkw_ind_wr_t ind_wr;
         bkw_ras_train_t ras_wr;
         bit trains = next >= untrained;
+        bit marked = next < untrained + btb_untrained;
 
         // Resynchronize when the path has passed the next record, or when the record lies in
         // another region of the program, which the path reached without a branch record
@@ -4415,6 +4419,7 @@ package bkw_ref_pkg;
         snap.sc_read = 1'b1;
         snap.sc_thr = sc_thr;
         predict(snap, entry, op, 1'b0);
+        entry.meta.btb.swept = marked;
         block = entry.block;
         next_block = block.target;
         path_op = op;

@@ -2891,6 +2891,8 @@ package bkw_tb_pkg;
     longint          trains                 = 0;
     longint          swept_records          = 0;  // records left untrained by the reset sweep
     bit              sweep_train_done       = 0;
+    longint          marked_records         = 0;  // records of later entries that the sweep marked
+    bit              marked_train_done      = 0;
     longint          full_cycles            = 0;
     longint          stall_cycles           = 0;
     longint          btb_writes             = 0;
@@ -3112,6 +3114,8 @@ package bkw_tb_pkg;
       // Leading entries trained while the tables are swept after reset
       if (!swept) sweep_train_done = 1;
       if (!sweep_train_done) swept_records += record.be.records.size();
+      if (sweep_train_done && !entry.meta.btb.swept) marked_train_done = 1;
+      if (sweep_train_done && !marked_train_done) marked_records += record.be.records.size();
       check(
           entry.block.start_pc == record.be.fetch.start_pc, $sformatf(
           "trained entry starts at %h, expected %h", entry.block.start_pc, record.be.fetch.start_pc
@@ -5900,7 +5904,7 @@ package bkw_tb_pkg;
       int unit = 0;
       int immediate = 0;
       accuracy = baseline.run_trace(backend.trace, backend.image.boot_addr,
-                                    scoreboard.swept_records);
+                                    scoreboard.swept_records, scoreboard.marked_records);
       foreach (backend.trace[i]) begin
         if (backend.trace[i].pc != branch_pc) continue;
         executed++;
@@ -7063,12 +7067,13 @@ package bkw_tb_pkg;
       begin
         bkw_ref_pkg::bkw_ref_model baseline = new();
         bkw_ref_pkg::bkw_accuracy_t accuracy = baseline.run_trace(
-            backend.trace, image.boot_addr, scoreboard.swept_records
+            backend.trace, image.boot_addr, scoreboard.swept_records, scoreboard.marked_records
         );
         real model_mpki = accuracy.insns > 0 ? 1000.0 * real'(accuracy.misp) / real'(accuracy.insns) : 0.0;
         $display("METRIC mpki_model %0.3f", model_mpki);
         $display("METRIC cond_mispredicts_model %0d", accuracy.misp);
         $display("METRIC mpki_model_untrained_records %0d", scoreboard.swept_records);
+        $display("METRIC mpki_model_marked_records %0d", scoreboard.marked_records);
         ratio = model_mpki > 0.0 ? mpki / model_mpki : 0.0;
         $display("METRIC mpki_ratio %0.3f", ratio);
         $display("METRIC ret_mpki_model %0.3f", bkw_ref_pkg::per_kilo(accuracy.ret_misp,
@@ -7081,7 +7086,8 @@ package bkw_tb_pkg;
         if (trace_oracle != null) begin
           bkw_ref_pkg::bkw_ref_model nol2 = new();
           nol2.l2_baseline = 1'b0;
-          void'(nol2.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records));
+          void'(nol2.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records,
+                               scoreboard.marked_records));
           if (model != null) $display("METRIC unknown_mispredicts_rtl %0d", model.unknown_misp);
           $display("METRIC unknown_mispredicts_model %0d", baseline.unknown_misp);
           $display("METRIC unknown_mispredicts_nol2 %0d", nol2.unknown_misp);
@@ -7107,7 +7113,8 @@ package bkw_tb_pkg;
           bkw_ref_pkg::bkw_ref_model other = new();
           bkw_ref_pkg::bkw_accuracy_t accuracy;
           other.alloc_variant = variant;
-          accuracy = other.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records);
+          accuracy = other.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records,
+                                     scoreboard.marked_records);
           $display("METRIC mpki_model_variant %0d %0.3f", variant, bkw_ref_pkg::mpki(accuracy));
         end
 
@@ -7116,7 +7123,8 @@ package bkw_tb_pkg;
         bkw_ref_pkg::bkw_ref_model plain = new();
         bkw_ref_pkg::bkw_accuracy_t accuracy;
         plain.imli_off = 1'b1;
-        accuracy = plain.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records);
+        accuracy = plain.run_trace(backend.trace, image.boot_addr, scoreboard.swept_records,
+                                   scoreboard.marked_records);
         $display("METRIC mpki_model_no_imli %0.3f", bkw_ref_pkg::mpki(accuracy));
       end
       $display("METRIC mispredicts %0d", backend.mispredicts);

@@ -1483,6 +1483,10 @@ module tb_ref_model;
     // The first four records train nothing, so the fifth one is still a cold mispredict
     result = model.run_trace(trace, 39'h2000, 4);
     expect_eq("cond loop misp, four untrained records", result.misp, 6);
+
+    // Three marked records train the bimodal table but fill no BTB way
+    result = model.run_trace(trace, 39'h2000, 0, 3);
+    expect_eq("cond loop misp, three marked records", result.misp, 5);
   endtask
 
   // RETURN STACK
