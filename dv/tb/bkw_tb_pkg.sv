@@ -1710,6 +1710,7 @@ package bkw_tb_pkg;
     logic           pwr_req;
     bkw_ctx_t       ctx;
     bkw_rd_req_t    early_rd;
+    bkw_rd_req_t    bim_rd;  // also set while the BTB group alone is swept
     logic           s1_redirect;
     logic           s2_redirect;
     bkw_redirect_t  be_redirect;

@@ -238,6 +238,7 @@ module tb_bpu;
     seen.pwr_req = pwr_req;
     seen.ctx = ctx;
     seen.early_rd = dut.early_rd;
+    seen.bim_rd = dut.bim_rd;
     seen.s1_redirect = dut.s1_redirect;
     seen.s2_redirect = dut.s2_redirect;
     seen.be_redirect = dut.be_redirect;
