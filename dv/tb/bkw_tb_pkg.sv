@@ -6843,6 +6843,7 @@ package bkw_tb_pkg;
 
   `include "bkw_tb_l2_tests.svh"
   `include "bkw_tb_l2_closure_tests.svh"
+  `include "bkw_tb_sweep_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6914,7 +6915,10 @@ package bkw_tb_pkg;
       "l2_reset": test = bkw_test_l2_reset::new(name);
       "l2_redirects": test = bkw_test_l2_redirects::new(name);
       "l2_random": test = bkw_test_l2_random::new(name);
-      default: test = create_l2_closure_test(name);
+      default: begin
+        test = create_l2_closure_test(name);
+        if (test == null) test = create_sweep_test(name);
+      end
     endcase
     return test;
   endfunction
