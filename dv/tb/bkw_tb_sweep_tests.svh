@@ -110,10 +110,309 @@
     endfunction
   endclass
 
+  // Two windows 32 KiB apart share one BTB set, each with a long jump to the other. Window 0
+  // trains first and holds way 2, the way that a fill seeing no valid way takes.
+  class bkw_sweep_fire;
+    int                fire;
+    vaddr_t            pc;
+    bit                written = 0;
+    int                written_at;
+    ftq_idx_t          idx;
+    bkw_backend_block  block;
+  endclass
+
+  typedef enum {
+    END_WARM,
+    END_ISSUED,
+    END_SWEEP,
+    END_SETTLE
+  } end_phase_e;
+
+  class bkw_test_sweep_end extends bkw_test;
+    localparam int Operations = 9;
+    localparam int SettleCycles = 400;
+    localparam int HoldLead = 80;  // cycles before the release in which a mispredict is held
+    maint_op_e        op;
+    bkw_env           env;
+    vaddr_t           window[2];
+    off_t             jump_off[2] = '{4'd8, 4'd4};
+    asid_hash_t       hash;
+    end_phase_e       phase = END_WARM;
+    int               next_at = 1500;
+    int               issued = 0;
+    int               settle_until = 0;
+
+    // sweep of the running operation, in back-end cycles
+    bit               was_active = 0;
+    int               sweep_first = -1;
+    int               sweep_last = -1;
+    int               planned_last = -1;
+    int               aim = 0;  // cycles before the last in which S0 should fire window 1
+    bkw_resolve_item  held;
+    int               fetched_before = 0;
+    bkw_sweep_fire    fires[$];
+
+    // branches held in the set
+    bit               armed[2] = '{0, 0};
+    int               lost = 0;
+    int               doubled = 0;
+
+    // results
+    int               hits[3] = '{0, 0, 0};  // window 1 committed taken, per last cycle
+    int               set_fires[3] = '{0, 0, 0};  // blocks of the set fired, per last cycle
+    int               after_sweep[3] = '{0, 0, 0};  // of the hits, written after the sweep
+    int               released = 0;
+    int               missed = 0;
+    int               length_wrong = 0;
+
+    function new(string name, maint_op_e test_op);
+      super.new(name);
+      op = test_op;
+      cycles = op == MAINT_FLUSH_ASID ? 17000 : 11000;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 4;
+      backend.commit_delay_max = 2;
+      backend.wrong_resolve_pct = 0;
+      backend.wrong_mispredict_pct = 0;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t jump[2];
+      generator.image.base = base;
+      window[0] = {base[VaW-1:15], 15'b0} + vaddr_t'(39'h400);
+      window[1] = window[0] ^ AliasFlip;
+      if (btb_set(window[0]) != btb_set(window[1]) || btb_tag(window[0]) == btb_tag(window[1]))
+        abort($sformatf("windows %h and %h do not share a BTB set with two tags", window[0],
+                        window[1]));
+      foreach (window[w]) begin
+        generator.cursor = window[w];
+        generator.fill_to(int'(jump_off[w]) - 1);
+        jump[w] = generator.emit(BR_JUMP, 1'b0);
+      end
+      generator.patch(jump[0], window[1]);
+      generator.patch(jump[1], window[0]);
+      generator.image.boot_addr = window[0];
+      return 1;
+    endfunction
+
+    // Ways of the set that hold the jump of window w, as the model's BTB shows them
+    function int held_ways(int w, output int way);
+      logic [BtbSetW-1:0] set = btb_set(window[w]);
+      int count = 0;
+      way = -1;
+      for (int v = 0; v < BKW_CFG.btb_ways; v++) begin
+        bkw_btb_entry_t entry = env.model.tables.btb[set][v];
+        if (entry.br_type == BR_JUMP && entry.tag == btb_tag(window[w]) && entry.priv == 2'd0 &&
+            entry.asid_hash == hash && entry.off == jump_off[w]) begin
+          count++;
+          way = v;
+        end
+      end
+      return count;
+    endfunction
+
+    function string set_text();
+      logic [BtbSetW-1:0] set = btb_set(window[0]);
+      string text = "";
+      for (int v = 0; v < BKW_CFG.btb_ways; v++) begin
+        bkw_btb_entry_t entry = env.model.tables.btb[set][v];
+        text = {text, $sformatf(" way %0d %s tag %h hash %h off %0d;", v, entry.br_type.name(),
+                                entry.tag, entry.asid_hash, entry.off)};
+      end
+      return text;
+    endfunction
+
+    // A branch once held in one way must stay there alone. No branch is taken on during a
+    // sweep, because the model clears the set one cycle after the sample of its first cycle.
+    function void watch_set(int now, bit sweeping);
+      for (int w = 0; w < 2; w++) begin
+        int way;
+        int count = held_ways(w, way);
+        if (!armed[w]) begin
+          armed[w] = count == 1 && !sweeping;
+          continue;
+        end
+        if (count == 1) continue;
+        if (count == 0) lost++;
+        else doubled++;
+        if (lost + doubled <= 5)
+          $display("%0d: the jump of window %h is held in %0d ways of set %0d:%s", now,
+                   window[w], count, btb_set(window[w]), set_text());
+        armed[w] = count == 1;
+      end
+    endfunction
+
+    // Way 2 holds window 0's jump and way 3 window 1's
+    function bit layout_ready();
+      int way[2];
+      for (int w = 0; w < 2; w++) if (held_ways(w, way[w]) != 1) return 0;
+      if (op == MAINT_FENCE_I) return 1;
+      return way[0] == 2 && way[1] == 3;
+    endfunction
+
+    function int last_index(int fire);
+      if (sweep_last < 0 || fire > sweep_last || fire < sweep_last - 2) return -1;
+      return sweep_last - fire;
+    endfunction
+
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      int now = env_now.backend.cycle;
+      bit active = seen.sweep.active[GRP_BTB];
+      env = env_now;
+      hash = asid_hash(env.backend.user_ctx.asid);
+      fetched_before = int'(env.backend.blocks_fetched);
+      if (!seen.rst_n || seen.since_release < 2) return;
+
+      // Sweep of the operation
+      if (phase == END_ISSUED && active && !was_active) begin
+        sweep_first = now;
+        planned_last = now + (op == MAINT_FLUSH_ASID ? 2 * 512 : 512) - 1;
+        sweep_last = -1;
+        phase = END_SWEEP;
+        if (op == MAINT_FENCE_I) armed = '{0, 0};
+      end
+      if (phase == END_SWEEP && !active && was_active) begin
+        sweep_last = now - 1;
+        if (sweep_last != planned_last) begin
+          length_wrong++;
+          $display("%0d: the BTB sweep ran %0d cycles", now, sweep_last - sweep_first + 1);
+        end
+        foreach (fires[f]) begin
+          int k = last_index(fires[f].fire);
+          if (k >= 0 && btb_set(fires[f].pc) == btb_set(window[0])) set_fires[k]++;
+        end
+        phase = END_SETTLE;
+        settle_until = now + SettleCycles;
+      end
+      was_active = active;
+
+      // Blocks that S0 fires near the end, followed to the FTQ and to commit
+      if (phase == END_SWEEP && now >= planned_last - 8 &&
+          (seen.early_rd.valid || seen.bim_rd.valid)) begin
+        bkw_sweep_fire fire = new();
+        fire.fire = now;
+        fire.pc = seen.early_rd.valid ? seen.early_rd.pc : seen.bim_rd.pc;
+        fires.push_back(fire);
+      end
+      if (seen.ftq_wr.valid && !seen.be_redirect.valid)
+        foreach (fires[f])
+        if (!fires[f].written && fires[f].fire == now - 2 &&
+            fires[f].pc == seen.ftq_wr.entry.block.start_pc) begin
+          fires[f].written = 1;
+          fires[f].written_at = now;
+          fires[f].idx = seen.ftq_wr.idx;
+        end
+      foreach (env.backend.committed[c])
+      foreach (fires[f])
+      if (fires[f].block == env.backend.committed[c]) begin
+        bkw_backend_block block = env.backend.committed[c];
+        int k = last_index(fires[f].fire);
+        if (k >= 0 && window_base(fires[f].pc) == window[1] && block.taken && !block.trap) begin
+          hits[k]++;
+          if (fires[f].written_at > sweep_last) after_sweep[k]++;
+        end
+        fires[f].block = null;
+      end
+
+      watch_set(now, active);
+
+      // Operations, one at a time
+      case (phase)
+        END_WARM: begin
+          if (issued < Operations && now >= next_at && !env.maint.busy() && layout_ready()) begin
+            env.maint.issue(op, env.backend.user_ctx.asid ^ asid_t'(1));
+            aim = issued % 3;
+            issued++;
+            fires.delete();
+            held = null;
+            phase = END_ISSUED;
+          end
+        end
+        END_SETTLE: begin
+          if (now >= settle_until && !env.maint.busy()) begin
+            next_at = now + 100;
+            phase = END_WARM;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Redirect to window 1, sent in the cycle before the aimed fire
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      int next = backend.cycle;
+      int release_at;
+      if (!seen.rst_n) return;
+
+      // Transfers of the blocks followed
+      if (int'(backend.blocks_fetched) > fetched_before && backend.blocks.size() > 0) begin
+        bkw_backend_block newest = backend.blocks[backend.blocks.size()-1];
+        foreach (fires[f])
+        if (fires[f].written && fires[f].block == null && fires[f].idx == newest.fetch.ftq_idx &&
+            fires[f].pc == newest.fetch.start_pc && newest.correct) begin
+          fires[f].block = newest;
+          fires[f].written = 0;
+        end
+      end
+
+      if (phase != END_SWEEP) return;
+      release_at = planned_last - aim - 1;
+      if (held != null && (held.sent || held.cancelled)) held = null;
+      if (held == null && next >= release_at - HoldLead && next <= release_at)
+        foreach (backend.pending[k]) begin
+          bkw_resolve_item item = backend.pending[k];
+          if (!item.wrong && !item.sent && !item.cancelled && item.resolve.mispredict &&
+              item.resolve.target == window[1]) begin
+            held = item;
+            break;
+          end
+        end
+      if (next == release_at) begin
+        if (held != null) begin
+          held.due = next;
+          released++;
+          held = null;
+        end else begin
+          missed++;
+        end
+      end else if (held != null) begin
+        held.due = next + 1000;
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      string names[3] = '{"last", "second-to-last", "third-to-last"};
+      $display("METRIC sweep_end_hits %0d %0d %0d", hits[0], hits[1], hits[2]);
+      $display("METRIC sweep_end_hits_after_sweep %0d %0d %0d", after_sweep[0], after_sweep[1],
+               after_sweep[2]);
+      $display("METRIC sweep_end_set_fires %0d %0d %0d", set_fires[0], set_fires[1],
+               set_fires[2]);
+      $display("METRIC sweep_end_released %0d missed %0d", released, missed);
+      $display("METRIC sweep_end_lost %0d doubled %0d", lost, doubled);
+      check(env != null && env.maint.done[op] == Operations, $sformatf(
+            "%0d of %0d operations finished", env == null ? 0 : env.maint.done[op], Operations));
+      check(length_wrong == 0, $sformatf("%0d BTB sweeps did not last %0d cycles", length_wrong,
+                                         op == MAINT_FLUSH_ASID ? 1024 : 512));
+      foreach (hits[k])
+      check(hits[k] > 0, $sformatf(
+            "no block of window %h fired by S0 in the %s sweep cycle committed taken",
+            window[1], names[k]));
+      check(lost == 0 && doubled == 0, $sformatf(
+            "a jump of the set was lost %0d times and held twice %0d times", lost, doubled));
+      check(armed[0] && armed[1], "a jump of the set is not held at the end");
+    endfunction
+  endclass
+
   function automatic bkw_test create_sweep_test(string name);
     bkw_test test;
     case (name)
       "btb_tag_alias": test = bkw_test_btb_tag_alias::new(name);
+      "sweep_end_flush_asid": test = bkw_test_sweep_end::new(name, MAINT_FLUSH_ASID);
+      "sweep_end_fence_i": test = bkw_test_sweep_end::new(name, MAINT_FENCE_I);
       default: test = null;
     endcase
     return test;
