@@ -117,6 +117,7 @@
     vaddr_t            pc;
     bit                written = 0;
     int                written_at;
+    bit                marked;  // meta.btb.swept at the FTQ write
     ftq_idx_t          idx;
     bkw_backend_block  block;
   endclass
@@ -161,6 +162,7 @@
     int               hits[3] = '{0, 0, 0};  // window 1 committed taken, per last cycle
     int               set_fires[3] = '{0, 0, 0};  // blocks of the set fired, per last cycle
     int               after_sweep[3] = '{0, 0, 0};  // of the hits, written after the sweep
+    int               unmarked[3] = '{0, 0, 0};  // of the hits, written without the sweep mark
     int               released = 0;
     int               missed = 0;
     int               length_wrong = 0;
@@ -305,6 +307,7 @@
           fires[f].written = 1;
           fires[f].written_at = now;
           fires[f].idx = seen.ftq_wr.idx;
+          fires[f].marked = seen.ftq_wr.entry.meta.btb.swept;
         end
       foreach (env.backend.committed[c])
       foreach (fires[f])
@@ -314,6 +317,7 @@
         if (k >= 0 && window_base(fires[f].pc) == window[1] && block.taken && !block.trap) begin
           hits[k]++;
           if (fires[f].written_at > sweep_last) after_sweep[k]++;
+          if (!fires[f].marked) unmarked[k]++;
         end
         fires[f].block = null;
       end
@@ -389,6 +393,8 @@
       $display("METRIC sweep_end_hits %0d %0d %0d", hits[0], hits[1], hits[2]);
       $display("METRIC sweep_end_hits_after_sweep %0d %0d %0d", after_sweep[0], after_sweep[1],
                after_sweep[2]);
+      $display("METRIC sweep_end_hits_unmarked %0d %0d %0d", unmarked[0], unmarked[1],
+               unmarked[2]);
       $display("METRIC sweep_end_set_fires %0d %0d %0d", set_fires[0], set_fires[1],
                set_fires[2]);
       $display("METRIC sweep_end_released %0d missed %0d", released, missed);
@@ -401,6 +407,10 @@
       check(hits[k] > 0, $sformatf(
             "no block of window %h fired by S0 in the %s sweep cycle committed taken",
             window[1], names[k]));
+      foreach (unmarked[k])
+      check(unmarked[k] == 0, $sformatf(
+            "%0d blocks of window %h fired by S0 in the %s sweep cycle were written unmarked",
+            unmarked[k], window[1], names[k]));
       check(lost == 0 && doubled == 0, $sformatf(
             "a jump of the set was lost %0d times and held twice %0d times", lost, doubled));
       check(armed[0] && armed[1], "a jump of the set is not held at the end");
