@@ -1710,6 +1710,7 @@ package bkw_tb_pkg;
     logic           pwr_req;
     bkw_ctx_t       ctx;
     bkw_rd_req_t    early_rd;
+    bkw_rd_req_t    bim_rd;  // also set while the BTB group alone is swept
     logic           s1_redirect;
     logic           s2_redirect;
     bkw_redirect_t  be_redirect;
@@ -6846,6 +6847,7 @@ package bkw_tb_pkg;
 
   `include "bkw_tb_l2_tests.svh"
   `include "bkw_tb_l2_closure_tests.svh"
+  `include "bkw_tb_sweep_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6917,7 +6919,10 @@ package bkw_tb_pkg;
       "l2_reset": test = bkw_test_l2_reset::new(name);
       "l2_redirects": test = bkw_test_l2_redirects::new(name);
       "l2_random": test = bkw_test_l2_random::new(name);
-      default: test = create_l2_closure_test(name);
+      default: begin
+        test = create_l2_closure_test(name);
+        if (test == null) test = create_sweep_test(name);
+      end
     endcase
     return test;
   endfunction
