@@ -71,6 +71,7 @@ UNIT_TESTS = {
     "bkw_imli": None,
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
+    "bkw_pkg": None,
 }
 
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree under "
@@ -97,7 +98,7 @@ def mutate(code):
     return None
 
 
-def candidates(path, skip_sections=()):
+def candidates(path, skip_sections=(), sections=()):
     rows = []
     in_assertions = False
     sim_only = False
@@ -117,7 +118,7 @@ def candidates(path, skip_sections=()):
             heading = SECTION.match(line)
             if heading:
                 section = heading.group(1)
-            if section in skip_sections:
+            if section in skip_sections or (sections and section not in sections):
                 continue
             code = line.rstrip("\n").split("//")[0]
             if not code.strip() or SKIP.match(code) or RESET_TEST.search(code):
@@ -176,6 +177,8 @@ def main():
     parser.add_argument("--top-list", default="dv/tests/top.list")
     parser.add_argument("--skip-section", action="append", default=[],
                         help="leave out the lines under this section heading")
+    parser.add_argument("--section", action="append", default=[],
+                        help="draw only from the lines under this section heading")
     parser.add_argument("--changed-since", metavar="REV",
                         help="draw only from lines added or changed since this revision")
     parser.add_argument("files", nargs="+")
@@ -201,7 +204,7 @@ def main():
     pool = {"control": [], "data": []}
     for path in args.files:
         allowed = changed_lines(path, args.changed_since) if args.changed_since else None
-        for row in candidates(path, args.skip_section):
+        for row in candidates(path, args.skip_section, args.section):
             if allowed is not None and row[1] not in allowed:
                 continue
             if (row[0], str(row[1])) not in existing:
