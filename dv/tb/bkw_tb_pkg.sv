@@ -4173,9 +4173,10 @@ package bkw_tb_pkg;
       image = program_image;
     endfunction
 
+    // An entry that carries the sweep mark writes no BTB way, so it teaches the BTB nothing
     function void train(bkw_ftq_entry_t entry, int cycle);
       vaddr_t pc;
-      if (!entry.block.taken) return;
+      if (!entry.block.taken || entry.meta.btb.swept) return;
       pc = slot_pc(entry.block.start_pc, entry.block.end_off);
       if (!trained_at.exists(pc)) trained_at[pc] = cycle;
     endfunction
