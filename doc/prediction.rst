@@ -177,7 +177,12 @@ Speculative state
 Global history
 ~~~~~~~~~~~~~~
 
-The global history is a ring of 1,024 bits with a pointer ``p`` to the next free bit. A taken operation writes two bits ``{b1, b0} = ghist_bits(br_pc, target)`` of ``bkw_pkg`` as ``ring[p] = b0`` and ``ring[p+1] = b1``, then advances ``p`` by 2, modulo 1,024. The bit of age a is ``ring[p - 1 - a]``, so after an insertion ``b1`` has age 0 and ``b0`` age 1. Blocks without a taken branch leave the history alone.
+The global history is a ring of 1,024 bits with a pointer ``p`` to the next free bit. A taken operation writes two bits ``{b1, b0} = ghist_bits(br_pc, target)`` as ``ring[p] = b0`` and ``ring[p+1] = b1``, then advances ``p`` by 2, modulo 1,024. The bits mix the branch address with the target::
+
+    b0 = br_pc[1] ^ br_pc[3] ^ br_pc[5] ^ target[2] ^ target[4]
+    b1 = br_pc[2] ^ br_pc[4] ^ br_pc[6] ^ target[3] ^ target[5]
+
+The bit of age a is ``ring[p - 1 - a]``, so after an insertion ``b1`` has age 0 and ``b0`` age 1. Blocks without a taken branch leave the history alone.
 
 Path history
 ~~~~~~~~~~~~
@@ -240,6 +245,13 @@ An entry holds the block as S2 predicted it, the context of the block, the metad
 * a truncated flag and a trap flag.
 
 A mispredict resolve at a slot of the same branch type records the slot's outcome. At any other offset, or at a slot of another type (an aliased BTB entry), it records the extra outcome, so training uses the resolved type. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
+
+The final taken branch (``find_final_branch``) is found by the end offset ``e`` rather than by the taken slot, because a truncation at slot 0 moves the end of the block but can leave the taken slot as predicted.
+
+* Slot s hits when it is valid at offset ``e`` and its recorded outcome is valid and taken. The extra outcome hits when it is valid, taken and at offset ``e``.
+* The entry has a final taken branch (``found``) when it is not trapped, its block is taken and the extra outcome or a slot hits.
+* The extra outcome wins over a slot, and slot 1 wins over slot 0. A winning slot gives its number, the type, compressed flag and way of the block's slot and its recorded target.
+* Otherwise, also when nothing hits, the fields hold the type, compressed flag and target of the extra outcome, with slot number and way 0.
 
 Training
 --------
