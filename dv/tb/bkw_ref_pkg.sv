@@ -6,7 +6,37 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off DECLFILENAME */
 package bkw_ref_pkg;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::WinLsb, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW,
+      bkw_pkg::BtbShortW, bkw_pkg::BtbLongW, bkw_pkg::BimLanes, bkw_pkg::BimLaneW, bkw_pkg::BimRows,
+      bkw_pkg::BimIdxW, bkw_pkg::TageRows, bkw_pkg::TageIdxW, bkw_pkg::TageTagMaxW,
+      bkw_pkg::TageCtrW, bkw_pkg::TageProvW, bkw_pkg::ScIdxW, bkw_pkg::ScCtrW, bkw_pkg::ScRowW,
+      bkw_pkg::ScBiasIdxW, bkw_pkg::NumScTables, bkw_pkg::ScSumW, bkw_pkg::IndIdxW,
+      bkw_pkg::IndTagW, bkw_pkg::IndRegionW, bkw_pkg::IndProvW, bkw_pkg::IndTgtW,
+      bkw_pkg::IndRegionValW, bkw_pkg::IndCtrW, bkw_pkg::RasIdxW, bkw_pkg::RasSpecIdxW,
+      bkw_pkg::NumFolds, bkw_pkg::L2BankW, bkw_pkg::NumGroups, bkw_pkg::br_type_e,
+      bkw_pkg::taken_slot_e, bkw_pkg::table_grp_e, bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t,
+      bkw_pkg::bkw_commit_t, bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_block_t,
+      bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_tage_meta_t, bkw_pkg::bkw_sc_slot_meta_t,
+      bkw_pkg::bkw_sc_meta_t, bkw_pkg::bkw_ind_meta_t, bkw_pkg::bkw_meta_t, bkw_pkg::bkw_folds_t,
+      bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_extra_outcome_t, bkw_pkg::bkw_outcome_t, bkw_pkg::bkw_ftq_entry_t,
+      bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_l2_entry_t,
+      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t, bkw_pkg::bkw_l2_trig_t,
+      bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_branch_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_sc_lane_wr_t,
+      bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_base_t, bkw_pkg::bkw_ind_entry_t,
+      bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ind_req_t, bkw_pkg::bkw_ras_train_t,
+      bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t,
+      bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::off_t,
+      bkw_pkg::ghist_ptr_t, bkw_pkg::path_t, bkw_pkg::imli_t, bkw_pkg::imli_vec_t,
+      bkw_pkg::sc_sum_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t,
+      bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_leave_t, bkw_pkg::tage_use_alt_t, bkw_pkg::BR_NONE,
+      bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND,
+      bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
+      bkw_pkg::MAINT_FLUSH_ALL, bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM,
+      bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::GRP_IND, bkw_pkg::GRP_RAS, bkw_pkg::GRP_L2,
+      bkw_pkg::bkw_sc_wr_t;
+  import bkw_ref_rules_pkg::*;
 
   // TRACE RECORD
   // One record per committed control-flow instruction, in program order. The
@@ -202,10 +232,6 @@ package bkw_ref_pkg;
   // HELPERS
   function automatic bit is_indirect(br_type_e t);
     return t == BR_IND || t == BR_INDCALL || t == BR_RET;
-  endfunction
-
-  function automatic bit is_call(br_type_e t);
-    return t == BR_CALL || t == BR_INDCALL;
   endfunction
 
   function automatic longint halfword_disp(vaddr_t from, vaddr_t to);
@@ -3454,7 +3480,7 @@ package bkw_ref_pkg;
       ind_lookup_t lookup;
       meta = '0;
       for (int i = 1; i >= 0; i--)
-      if (slots[i].valid && bkw_pkg::is_indirect(slots[i].br_type)) ind_slot = i;
+      if (slots[i].valid && bkw_ref_rules_pkg::is_indirect(slots[i].br_type)) ind_slot = i;
       for (int i = 0; i < 2; i++)
       if (slots[i].valid && slots[i].br_type == BR_RET)
         slots[i].target = targets.ras_addr(ckpt.ras, s1_cycle);
@@ -3705,7 +3731,7 @@ package bkw_ref_pkg;
       int chosen;
       wr = '0;
       if (!final_branch(entry, br_type, br_pc, rvc, recorded, goal)) return;
-      if (!bkw_pkg::is_indirect(br_type) || !recorded) return;
+      if (!bkw_ref_rules_pkg::is_indirect(br_type) || !recorded) return;
       ind_trained++;
 
       lookup = ind_lookup(block.start_pc, block.priv, block.asid_hash, entry.ckpt, -1);
@@ -4429,7 +4455,7 @@ package bkw_ref_pkg;
           trace_provider.push_back(slot_idx >= 0 ? int'(entry.meta.tage.slot[slot_idx].provider) : 0);
           trace_ctr.push_back(slot_idx >= 0 ? entry.meta.tage.slot[slot_idx].provider_ctr : '0);
           if (rec.br_type == BR_RET && wrong) result.ret_misp++;
-          if (bkw_pkg::is_indirect(rec.br_type) && wrong) result.ind_misp++;
+          if (bkw_ref_rules_pkg::is_indirect(rec.br_type) && wrong) result.ind_misp++;
           next++;
 
           if (slot_idx >= 0) begin

@@ -1,6 +1,8 @@
 // Gate-level netlist of the top level, run beside the RTL and compared with it.
 module bkw_tb_gate
-  import bkw_pkg::*;
+  import bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t;
+  import bkw_ref_rules_pkg::*;
   import bkw_tb_pkg::*;
 #(
     parameter int SampleDelay = 2  // time units after the falling edge, as the testbench samples

@@ -1,6 +1,7 @@
 // Enable watch that tb_bpu binds into every macro model.
 module bkw_tb_macro_watch
-  import bkw_pkg::*;
+  import bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::GRP_IND;
+  import bkw_ref_rules_pkg::*;
   import bkw_tb_pkg::*;
 (
     input logic enable_i

@@ -7,7 +7,15 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 module bkw_tb_monitor
-  import bkw_pkg::*;
+  import bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_ftq_entry_t,
+      bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t,
+      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ind_req_t,
+      bkw_pkg::bkw_ras_train_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t,
+      bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::epoch_t,
+      bkw_pkg::bkw_sc_wr_t;
+  import bkw_ref_rules_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,

@@ -3,7 +3,29 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off DECLFILENAME */
 package bkw_tb_pkg;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::OffW, bkw_pkg::WinLsb, bkw_pkg::UbtbCtrW,
+      bkw_pkg::S1DirTagW, bkw_pkg::BtbSetW, bkw_pkg::BtbTagW, bkw_pkg::BtbShortW, bkw_pkg::BtbLongW,
+      bkw_pkg::BimLanes, bkw_pkg::BimIdxW, bkw_pkg::ScRowW, bkw_pkg::NumScTables, bkw_pkg::ScSumW,
+      bkw_pkg::ImliOhIdxW, bkw_pkg::IndIdxW, bkw_pkg::AsidHashW, bkw_pkg::PrivW, bkw_pkg::SweepRowW,
+      bkw_pkg::WindowW, bkw_pkg::NumGroups, bkw_pkg::br_type_e, bkw_pkg::taken_slot_e,
+      bkw_pkg::maint_op_e, bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_btb_meta_t,
+      bkw_pkg::bkw_block_t, bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_sc_slot_meta_t,
+      bkw_pkg::bkw_ind_meta_t, bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
+      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t,
+      bkw_pkg::bkw_l2_wr_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_branch_t,
+      bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
+      bkw_pkg::bkw_sc_lane_wr_t, bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_rd_req_t,
+      bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::priv_t, bkw_pkg::asid_t,
+      bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t, bkw_pkg::bkw_bim_row_t,
+      bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
+      bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
+      bkw_pkg::MAINT_FLUSH_ALL, bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::MAINT_FENCE_I, bkw_pkg::GRP_BTB,
+      bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::GRP_IND, bkw_pkg::GRP_RAS,
+      bkw_pkg::GRP_L2, bkw_pkg::bkw_sc_wr_t;
+  import bkw_ref_rules_pkg::*;
 
   localparam int unsigned FtqEntries = BKW_CFG.ftq_entries;
 

@@ -1,6 +1,7 @@
 +incdir+.
 -F ../../rtl/macros/bkw_macros.f
 -F ../../rtl/bkw_bpu.f
+bkw_ref_rules_pkg.sv
 bkw_ref_pkg.sv
 bkw_tb_monitor.sv
 bkw_tb_pkg.sv

@@ -1,5 +1,7 @@
 module tb_bpu;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t, bkw_pkg::GRP_TAGE;
+  import bkw_ref_rules_pkg::*;
   import bkw_tb_pkg::*;
 
   localparam int Period = 8;  // time units, only the ratios matter

@@ -1,6 +1,8 @@
 // Power-up of the top level from unknown state, checking the control outputs.
 module tb_bpu_reset;
-  import bkw_pkg::*;
+  import bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
+      bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t, bkw_pkg::vaddr_t, bkw_pkg::priv_t;
+  import bkw_ref_rules_pkg::*;
 
   localparam int Period = 8;
   localparam int ResetCycles = 4;

@@ -1,3 +1,4 @@
 ../../../rtl/bkw_pkg.sv
+../../tb/bkw_ref_rules_pkg.sv
 ../../tb/bkw_ref_pkg.sv
 tb_ref_model.sv

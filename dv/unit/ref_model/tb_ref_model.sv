@@ -4,7 +4,21 @@
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_ref_model;
-  import bkw_pkg::*;
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbShortW, bkw_pkg::BtbLongW, bkw_pkg::TageTagMaxW,
+      bkw_pkg::ScIdxW, bkw_pkg::ScCtrW, bkw_pkg::IndIdxW, bkw_pkg::NumFolds, bkw_pkg::br_type_e,
+      bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_block_t,
+      bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_sc_slot_meta_t, bkw_pkg::bkw_folds_t,
+      bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
+      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_sc_lane_wr_t,
+      bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ras_train_t,
+      bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t, bkw_pkg::vaddr_t,
+      bkw_pkg::off_t, bkw_pkg::sc_sum_t, bkw_pkg::window_t, bkw_pkg::bkw_bim_row_t,
+      bkw_pkg::bkw_leave_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL,
+      bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM,
+      bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::bkw_sc_wr_t;
+  import bkw_ref_rules_pkg::*;
   import bkw_ref_pkg::*;
 
   int unsigned  passed = 0;
