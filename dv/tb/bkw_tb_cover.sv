@@ -3,7 +3,8 @@
 /* verilator lint_off BLKSEQ */
 module bkw_tb_cover
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::IndTgtW, bkw_pkg::RasSpecIdxW, bkw_pkg::br_type_e,
-      bkw_pkg::bkw_block_t, bkw_pkg::bkw_ind_meta_t, bkw_pkg::bkw_ras_ckpt_t,
+      bkw_pkg::bkw_block_t, bkw_pkg::bkw_extra_outcome_t, bkw_pkg::bkw_ind_meta_t,
+      bkw_pkg::bkw_ras_ckpt_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_ind_wr_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_upd_src_t,
       bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP,

@@ -8,7 +8,7 @@ module tb_ref_model;
       bkw_pkg::ScIdxW, bkw_pkg::ScCtrW, bkw_pkg::IndIdxW, bkw_pkg::NumFolds, bkw_pkg::br_type_e,
       bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_block_t,
       bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_sc_slot_meta_t, bkw_pkg::bkw_folds_t,
-      bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
+      bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
       bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
       bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_sc_lane_wr_t,
