@@ -110,6 +110,22 @@
     endfunction
   endclass
 
+  // The random program moved up by 152 GiB, where pc[38:33] enters the tag
+  localparam vaddr_t HighOffset = vaddr_t'(39'h26_0000_0000);
+
+  class bkw_test_random_high extends bkw_test_random;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      generator.build(shape, base + HighOffset);
+      if (generator.image.boot_addr[38:33] == '0)
+        abort($sformatf("boot address %h lies below 8 GiB", generator.image.boot_addr));
+      return 1;
+    endfunction
+  endclass
+
   // Two windows 32 KiB apart share one BTB set, each with a long jump to the other. Window 0
   // trains first and holds way 2, the way that a fill seeing no valid way takes.
   class bkw_sweep_fire;
@@ -421,6 +437,7 @@
     bkw_test test;
     case (name)
       "btb_tag_alias": test = bkw_test_btb_tag_alias::new(name);
+      "random_high": test = bkw_test_random_high::new(name);
       "sweep_end_flush_asid": test = bkw_test_sweep_end::new(name, MAINT_FLUSH_ASID);
       "sweep_end_fence_i": test = bkw_test_sweep_end::new(name, MAINT_FENCE_I);
       default: test = null;
