@@ -824,6 +824,14 @@ package bkw_tb_pkg;
       next_trap = insns + longint'(rng.range(trap_gap_low, trap_gap_high));
     endfunction
 
+    // Trap at an executed instruction that has not retired. It runs again after the handler.
+    function void trap_at(vaddr_t at);
+      insns--;
+      epc = at;
+      pc = image.handler;
+      in_handler = 1;
+    endfunction
+
     function void take_xret();
       insns++;
       pc = epc;
@@ -1110,6 +1118,7 @@ package bkw_tb_pkg;
     bit               ctx_switch;  // drive ctx_next together with this redirect
     bkw_ctx_t         ctx_next;
     bkw_resolve_item  partner;  // sent in the same cycle when both are due
+    bkw_resolve_item  after;  // sent only in a cycle after this item
     bit               sent;
     bit               cancelled;
   endclass
@@ -1170,6 +1179,7 @@ package bkw_tb_pkg;
     int bogus_commit_pct = 0;
     int stale_pct = 0;
     int two_commit_pct = 60;
+    int resolve_trap_pct = 0;  // correct conditional branches interrupted after their resolve
 
     // stale traffic after a reset of the unit
     ftq_idx_t stale_idx[$];
@@ -1183,6 +1193,7 @@ package bkw_tb_pkg;
     longint ind_mispredicts = 0;
     longint mispredicts = 0;
     longint traps = 0;
+    longint resolve_traps = 0;
     longint phantoms = 0;
     longint alias_mispredicts = 0;  // phantoms that an aliasing window explains
     longint blocks_fetched = 0;
@@ -1396,6 +1407,15 @@ package bkw_tb_pkg;
           ok = next == sequential;
         end
 
+        // Interrupt at a branch that has resolved
+        if (resolve_trap_pct != 0 && insn.br_type == BR_COND && ok && !oracle.in_handler &&
+            $urandom_range(99, 0) < resolve_trap_pct) begin
+          block.insns--;
+          block.tail = since_record;
+          trap_after_resolve(block, pc, insn, taken, next);
+          return;
+        end
+
         since_record++;
         if (insn.br_type == BR_COND) block.conds++;
         if (insn.br_type != BR_NONE) begin
@@ -1450,6 +1470,24 @@ package bkw_tb_pkg;
         end
         pc = next;
       end
+    endfunction
+
+    // The branch resolves without a mispredict, and the trap at it follows in a later cycle
+    function void trap_after_resolve(bkw_backend_block block, vaddr_t pc, insn_t insn, bit taken,
+                                     vaddr_t next);
+      bkw_resolve_item branch;
+      bkw_resolve_item trap;
+      branch = add_item(block, pc[4:1], insn.br_type, insn.rvc, taken, next, 1'b0, 1'b0);
+      trap = add_item(block, pc[4:1], BR_NONE, insn.rvc, 1'b0, image.handler, 1'b1, 1'b0);
+      trap.after = branch;
+      if (switch_ctx) begin
+        trap.ctx_switch = 1;
+        trap.ctx_next   = handler_ctx;
+      end
+      oracle.trap_at(pc);
+      traps++;
+      resolve_traps++;
+      mispredict_found(block, trap, after_insn(pc, insn.rvc));
     endfunction
 
     function bit later_branch(bkw_backend_block block, vaddr_t pc);
@@ -1537,6 +1575,7 @@ package bkw_tb_pkg;
       foreach (due[k]) begin
         bkw_resolve_item item = due[k];
         if (picks.size() >= 2) break;
+        if (item.after != null && !item.after.sent && !item.after.cancelled) continue;
         if (item.partner != null && !item.partner.sent && !item.partner.cancelled &&
             item.partner.due <= cycle) begin
           if (picks.size() != 0) continue;
@@ -6871,6 +6910,7 @@ package bkw_tb_pkg;
   `include "bkw_tb_l2_tests.svh"
   `include "bkw_tb_l2_closure_tests.svh"
   `include "bkw_tb_sweep_tests.svh"
+  `include "bkw_tb_trap_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6945,6 +6985,7 @@ package bkw_tb_pkg;
       default: begin
         test = create_l2_closure_test(name);
         if (test == null) test = create_sweep_test(name);
+        if (test == null) test = create_trap_test(name);
       end
     endcase
     return test;
