@@ -589,6 +589,15 @@
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
       chain_program(generator, base, 1'b0);
+
+      // F's first jump lands on window 13, one ahead of the call, so S0 reads the call's window
+      // in the cycle before the first group of the jump's trigger is installed. The first such
+      // trigger of every evicted copy thus meets a record that is not in the buffer yet. On
+      // window 14 the jump and H's return would open one region, which the filter keeps.
+      foreach (entries[k])
+      for (vaddr_t pc = entries[k]; pc < next_window(entries[k]); pc += 2)
+      if (generator.image.has(pc) && generator.image.insn[pc].br_type == BR_JUMP)
+        generator.patch(pc, entries[k] + vaddr_t'(39'h1a0));
       return 1;
     endfunction
 
