@@ -571,7 +571,7 @@
     maint_op_e ops[2] = '{MAINT_FLUSH_ASID, MAINT_FENCE_I};
     int issued = 0;
     int parks = 0;
-    int next_maint = 1500;
+    int next_maint = 2000;  // a few passes run from the buffer before the first operation
     int next_park = 2500;
 
     function new(string name);
