@@ -265,3 +265,33 @@ The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faul
      - medium
      - After two cycles in a row in which a region read refuses a victim step, the next region read waits one cycle. A victim accepted with n queued is written within 7n + 6 cycles (7 with an empty queue) unless the L2 group closes
      - ``l2btb_bound``, ``a_vic_bound``, ``top_l2_close_victim_bound``, ``unit-l2btb``
+
+Faults of the released block
+----------------------------
+
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The tag was ``pc[32:25] ^ {2'b0, pc[38:33]}`` and the set ``pc[14:5] ^ pc[24:15]``, so windows W and W ^ 0x8020 of one program share set and tag and predict each other's branches, also at plain instructions. Most of trace_large_footprint's MPKI ratio of 1.098 came from it
+     - high
+     - The tag folds in ``pc[22:15]``, so set and tag name one window of any aligned 8 MiB region
+     - ``top_btb_tag_alias`` (fails on a copy with the old tag by its own redirect count), ``unit-btb``, ``unit-l2btb``, ``top_random_high``, ``trace_large_footprint``
+   * - F2
+     - A block that S0 fires in the last cycles of a flush-by-ASID sweep reads no way, reaches the FTQ after the recorded allocate position and trains as if its set were empty, so its fill overwrites a kept branch or holds it in a second way (``top_bim_keep_flush_asid_3``)
+     - high
+     - The entry carries ``meta.btb.swept`` when a sweep voided its BTB read, and a marked entry forms no BTB write and gives the L2 no victim
+     - ``top_sweep_end_flush_asid`` (fails without the mark), ``top_sweep_end_fence_i``, ``top_bim_keep_flush_asid``, ``top_bim_keep_flush_asid_3``, ``top_l2_random_pm_1``, ``update_rule``, ``a_swept_mark``, ``a_swept_no_btb_record``, cover points ``btb_train_swept`` and ``btb_train_swept_asid``
+   * - F3
+     - The reference model, the unit testbenches and the formal harnesses called the package's hash and rule functions, so a fault in one changed the design and its expected values together and no test could see it
+     - high
+     - The testbench keeps its own rules and hashes in ``bkw_ref_rules_pkg``, written from the notes, and imports only sizes, types and constants from the design package, by name, so a call of a design function does not compile there
+     - faults planted in copies of ``btb_tag``, ``rebuild_target``, ``trained_off`` and ``imli_vec_apply`` (doc/results.rst, Faults of the released block), mutant rows M110 to M115
