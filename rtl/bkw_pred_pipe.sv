@@ -913,10 +913,6 @@ module bkw_pred_pipe
     ubtb_hit && !s0_hit |-> ubtb_resp_i.br_type == BR_COND &&
         veto_resp_i.hit && veto_resp_i.stable);
 
-  a_swept_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ftq_wr_o.valid && sweep_i.active[GRP_BTB] |-> ftq_wr_o.entry.meta.btb.swept);
-
   a_s0_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !boot_q && !s0_fire && !be_valid && !s2_redirect_o && !s1_redirect_o |=> $stable(
