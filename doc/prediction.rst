@@ -76,7 +76,7 @@ The BTB has 1,024 sets of 4 ways, in two banks by set parity. A block whose wind
    * - ASID hash
      - XOR of the four nibbles of the ASID
 
-The tag folds in the bits ``pc[22:15]`` that the set folds away, so set and tag together name exactly one window of any aligned 8 MiB region. Two windows of one program can then share set and tag only when they lie 8 MiB or more apart.
+The tag folds in the bits ``pc[22:15]`` that the set folds away, so set and tag together name exactly one window of any aligned 8 MiB region. Two windows can then share set and tag only when they lie in different aligned 8 MiB regions, which can be fewer than 8 MiB apart.
 
 A way hits a block when it is valid and its tag, privilege and ASID hash equal the block's. Only hits at or after the start offset are candidates. When two candidates have the same offset, the higher way is used and the other is ignored. Slot 0 is the candidate with the lowest offset and slot 1 the next. The block is cut when a candidate with a third, higher offset exists.
 
@@ -440,7 +440,7 @@ Accuracy baseline
 
 The reference model can also run a trace of committed branches with immediate training, which gives the baseline of the MPKI target. It predicts the committed path block by block with the rules of this note and of the direction note, and applies every training rule of a block, those of the corrector and the outcome history included, before it predicts the next block. There is no wrong path. A mispredicted block ends at the mispredicted instruction, and the next block starts at its outcome.
 
-The unit drops the training of the entries that it trains while the BTB, bimodal or TAGE group is swept after reset (Sweeps). The baseline therefore predicts and counts the trace records of these leading entries but trains nothing for them. Their predictions match the unit's, because neither side has trained anything yet. The testbench counts the records from the training port. Apart from this, the baseline differs from the unit only in when training takes effect. Its tables, outcome history, threshold and training state change before the next block is predicted, and not when the unit's writes land.
+The unit drops the training of the entries that it trains while the BTB, bimodal or TAGE group is swept after reset (Sweeps). The baseline therefore predicts and counts the trace records of these leading entries but trains nothing for them. Their predictions match the unit's, because neither side has trained anything yet. The entries that the unit allocated before the post-reset sweep ended, and trains after it, carry the sweep mark and form no BTB write, so the baseline trains the other tables for their records but not the BTB. The testbench counts both groups of records from the training port. Apart from this, the baseline differs from the unit only in when training takes effect. Its tables, outcome history, threshold and training state change before the next block is predicted, and not when the unit's writes land.
 
 The MPKI target is judged on the five trace programs of ``dv/tests/cases`` run to their end (``make test-full``). CI's ``make test`` cuts three of them at 60,000 instructions and reports their ratio as well. The BTB victim way follows the branch offset alone (BTB training rule), so the two sides replace alike wherever their sets agree. The TAGE allocation choice still comes from an LFSR that steps per attempt (direction note, Allocation choice).
 
