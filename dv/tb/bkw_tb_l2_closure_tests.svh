@@ -565,8 +565,9 @@
   endclass
 
   // BUFFER USE AND CLEARS
-  // The cold call chain of bkw_test_l2_cold_chain, with a maintenance operation accepted
-  // right after records were installed and stays in reduced mode in between.
+  // The call chain as chain_program builds it, with F's first jump eight windows on.
+  // Maintenance operations and stays in reduced mode take turns, each requested in a cycle in
+  // which records were installed.
   class bkw_test_l2_close_buffer extends bkw_test_l2_closure;
     maint_op_e ops[2] = '{MAINT_FLUSH_ASID, MAINT_FENCE_I};
     int issued = 0;

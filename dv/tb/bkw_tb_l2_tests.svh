@@ -469,8 +469,9 @@
       return generator.indirect_behaviour(targets);
     endfunction
 
-    // F jumps 8 windows on, calls G from window 14 and returns from window 15. G jumps to H,
-    // which returns. A second jump after F's first one is reached on the wrong path only.
+    // F jumps 8 windows on (bkw_test_l2_cold_chain moves the landing to window 13), calls G
+    // from window 14 and returns from window 15. G jumps to H, which returns. A second jump
+    // after F's first one is reached on the wrong path only.
     function vaddr_t chain_copy(bkw_program_generator generator, vaddr_t base, bit wrong_jump);
       vaddr_t callee = base + vaddr_t'(39'h400);
       vaddr_t leaf = base + vaddr_t'(39'h600);

@@ -126,8 +126,6 @@
     endfunction
   endclass
 
-  // Two windows 32 KiB apart share one BTB set, each with a long jump to the other. Window 0
-  // trains first and holds way 2, the way that a fill seeing no valid way takes.
   class bkw_sweep_fire;
     int                fire;
     vaddr_t            pc;
@@ -145,6 +143,8 @@
     END_SETTLE
   } end_phase_e;
 
+  // Two windows 32 KiB apart share one BTB set, each with a long jump to the other. Window 0
+  // trains first and holds way 2, the way that a fill seeing no valid way takes.
   class bkw_test_sweep_end extends bkw_test;
     localparam int Operations = 9;
     localparam int SettleCycles = 400;
