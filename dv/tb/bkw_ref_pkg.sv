@@ -231,7 +231,8 @@ package bkw_ref_pkg;
   } landed_t;
 
   // HELPERS
-  function automatic bit is_indirect(br_type_e t);
+  // Returns and indirect jumps and calls take their target from a register
+  function automatic bit has_register_target(br_type_e t);
     return t == BR_IND || t == BR_INDCALL || t == BR_RET;
   endfunction
 
@@ -253,10 +254,10 @@ package bkw_ref_pkg;
     return disp >= -(longint'(1) << 19) && disp <= (longint'(1) << 19) - 1;
   endfunction
 
-  // A far indirect target keeps its low bits, so indirect types always fit a long way
+  // A far register target keeps its low bits, so these types always fit a long way
   function automatic bit fits_way(br_type_e t, vaddr_t br_pc, vaddr_t target, int unsigned way);
     if (way < 2) return fits_short(br_pc, target);
-    return is_indirect(t) || fits_long_range(br_pc, target);
+    return has_register_target(t) || fits_long_range(br_pc, target);
   endfunction
 
   function automatic vaddr_t rebuild_target(vaddr_t br_pc, logic [BtbLongW-1:0] field,
@@ -3487,7 +3488,7 @@ package bkw_ref_pkg;
       ind_lookup_t lookup;
       meta = '0;
       for (int i = 1; i >= 0; i--)
-      if (slots[i].valid && bkw_ref_rules_pkg::is_indirect(slots[i].br_type)) ind_slot = i;
+      if (slots[i].valid && is_indirect(slots[i].br_type)) ind_slot = i;
       for (int i = 0; i < 2; i++)
       if (slots[i].valid && slots[i].br_type == BR_RET)
         slots[i].target = targets.ras_addr(ckpt.ras, s1_cycle);
@@ -3738,7 +3739,7 @@ package bkw_ref_pkg;
       int chosen;
       wr = '0;
       if (!final_branch(entry, br_type, br_pc, rvc, recorded, goal)) return;
-      if (!bkw_ref_rules_pkg::is_indirect(br_type) || !recorded) return;
+      if (!is_indirect(br_type) || !recorded) return;
       ind_trained++;
 
       lookup = ind_lookup(block.start_pc, block.priv, block.asid_hash, entry.ckpt, -1);
@@ -4467,7 +4468,7 @@ package bkw_ref_pkg;
           trace_provider.push_back(slot_idx >= 0 ? int'(entry.meta.tage.slot[slot_idx].provider) : 0);
           trace_ctr.push_back(slot_idx >= 0 ? entry.meta.tage.slot[slot_idx].provider_ctr : '0);
           if (rec.br_type == BR_RET && wrong) result.ret_misp++;
-          if (bkw_ref_rules_pkg::is_indirect(rec.br_type) && wrong) result.ind_misp++;
+          if (is_indirect(rec.br_type) && wrong) result.ind_misp++;
           next++;
 
           if (slot_idx >= 0) begin
