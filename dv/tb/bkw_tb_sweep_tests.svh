@@ -126,15 +126,23 @@
     endfunction
   endclass
 
+  // Block fired by S0, followed to its FTQ write and its commit
   class bkw_sweep_fire;
     int                fire;
     vaddr_t            pc;
-    bit                written = 0;
-    int                written_at;
+    bit                written = 0;  // cleared again once the back end holds the block
+    int                written_at = -1;
     bit                marked;  // meta.btb.swept at the FTQ write
     ftq_idx_t          idx;
     bkw_backend_block  block;
   endclass
+
+  // Block in flight, with its record when it is followed further
+  typedef struct {
+    int            fire;
+    vaddr_t        pc;
+    bkw_sweep_fire followed;
+  } bkw_in_flight_t;
 
   typedef enum {
     END_WARM,
@@ -143,16 +151,21 @@
     END_SETTLE
   } end_phase_e;
 
-  // Two windows 32 KiB apart share one BTB set, each with a long jump to the other. Window 0
-  // trains first and holds way 2, the way that a fill seeing no valid way takes.
+  // Two windows 32 KiB apart share one BTB set, each with a long jump to the other, which
+  // lands run windows ahead of it. In a flush by ASID the blocks fired at the end of the sweep
+  // are aimed at the window whose jump holds way 3, because a fill of that jump with a voided
+  // view would take way 2 and overwrite the other one. After fence.i window 1 is aimed at.
   class bkw_test_sweep_end extends bkw_test;
     localparam int Operations = 9;
     localparam int SettleCycles = 400;
-    localparam int HoldLead = 80;  // cycles before the release in which a mispredict is held
     maint_op_e        op;
     bkw_env           env;
     vaddr_t           window[2];
     off_t             jump_off[2] = '{4'd8, 4'd4};
+    int               run = 0;  // windows of plain code ahead of each window
+    int               hold_lead = 80;  // cycles before the release in which a mispredict is held
+    vaddr_t           landing[2];  // target of the jump into each window
+    int               aimed = 1;
     asid_hash_t       hash;
     end_phase_e       phase = END_WARM;
     int               next_at = 1500;
@@ -164,9 +177,10 @@
     int               sweep_first = -1;
     int               sweep_last = -1;
     int               planned_last = -1;
-    int               aim = 0;  // cycles before the last in which S0 should fire window 1
+    int               aim = 0;  // cycles before the last in which S0 should fire the aimed window
     bkw_resolve_item  held;
     int               fetched_before = 0;
+    bkw_in_flight_t   flight[$];  // fired and not yet written, oldest first
     bkw_sweep_fire    fires[$];
 
     // branches held in the set
@@ -175,10 +189,11 @@
     int               doubled = 0;
 
     // results
-    int               hits[3] = '{0, 0, 0};  // window 1 committed taken, per last cycle
+    int               hits[3] = '{0, 0, 0};  // aimed window committed taken, per last cycle
     int               set_fires[3] = '{0, 0, 0};  // blocks of the set fired, per last cycle
     int               after_sweep[3] = '{0, 0, 0};  // of the hits, written after the sweep
     int               unmarked[3] = '{0, 0, 0};  // of the hits, written without the sweep mark
+    int               held_hits[3] = '{0, 0, 0};  // of the hits, held in S1 or S2 past the sweep
     int               released = 0;
     int               missed = 0;
     int               length_wrong = 0;
@@ -207,12 +222,14 @@
         abort($sformatf("windows %h and %h do not share a BTB set with two tags", window[0],
                         window[1]));
       foreach (window[w]) begin
-        generator.cursor = window[w];
+        landing[w] = window[w] - vaddr_t'(run * 32);
+        generator.cursor = landing[w];
+        repeat (run) generator.fill_to(15);
         generator.fill_to(int'(jump_off[w]) - 1);
         jump[w] = generator.emit(BR_JUMP, 1'b0);
       end
-      generator.patch(jump[0], window[1]);
-      generator.patch(jump[1], window[0]);
+      generator.patch(jump[0], landing[1]);
+      generator.patch(jump[1], landing[0]);
       generator.image.boot_addr = window[0];
       return 1;
     endfunction
@@ -264,12 +281,13 @@
       end
     endfunction
 
-    // Way 2 holds window 0's jump and way 3 window 1's
+    // Ways 2 and 3 hold the two jumps, and the aim follows way 3
     function bit layout_ready();
       int way[2];
       for (int w = 0; w < 2; w++) if (held_ways(w, way[w]) != 1) return 0;
       if (op == MAINT_FENCE_I) return 1;
-      return way[0] == 2 && way[1] == 3;
+      aimed = way[1] == 3 ? 1 : 0;
+      return way[0] + way[1] == 5 && way[0] >= 2;
     endfunction
 
     function int last_index(int fire);
@@ -283,6 +301,7 @@
       env = env_now;
       hash = asid_hash(env.backend.user_ctx.asid);
       fetched_before = int'(env.backend.blocks_fetched);
+      if (!seen.rst_n) flight.delete();
       if (!seen.rst_n || seen.since_release < 2) return;
 
       // Sweep of the operation
@@ -308,31 +327,52 @@
       end
       was_active = active;
 
-      // Blocks that S0 fires near the end, followed to the FTQ and to commit
-      if (phase == END_SWEEP && now >= planned_last - 8 &&
-          (seen.early_rd.valid || seen.bim_rd.valid)) begin
-        bkw_sweep_fire fire = new();
-        fire.fire = now;
-        fire.pc = seen.early_rd.valid ? seen.early_rd.pc : seen.bim_rd.pc;
-        fires.push_back(fire);
-      end
-      if (seen.ftq_wr.valid && !seen.be_redirect.valid)
-        foreach (fires[f])
-        if (!fires[f].written && fires[f].fire == now - 2 &&
-            fires[f].pc == seen.ftq_wr.entry.block.start_pc) begin
-          fires[f].written = 1;
-          fires[f].written_at = now;
-          fires[f].idx = seen.ftq_wr.idx;
-          fires[f].marked = seen.ftq_wr.entry.meta.btb.swept;
+      // Blocks in flight, with the squash rules of the redirect nets. The bimodal group stays
+      // open in these sweeps, so bim_rd shows every block that S0 fires. Records are made only
+      // near the end, because each new object advances the random generator of the stimulus.
+      if (seen.early_rd.valid || seen.bim_rd.valid) begin
+        bkw_in_flight_t block = '{
+            fire: now,
+            pc: seen.early_rd.valid ? seen.early_rd.pc : seen.bim_rd.pc,
+            followed: null
+        };
+        if (phase == END_SWEEP && now >= planned_last - 8) begin
+          block.followed = new();
+          block.followed.fire = block.fire;
+          block.followed.pc = block.pc;
+          fires.push_back(block.followed);
         end
+        flight.push_back(block);
+      end
+      if (seen.be_redirect.valid) begin
+        flight.delete();
+      end else begin
+        if (seen.ftq_wr.valid && flight.size() > 0 && flight[0].fire <= now - 2) begin
+          bkw_in_flight_t block = flight.pop_front();
+          if (block.followed != null && block.pc == seen.ftq_wr.entry.block.start_pc) begin
+            block.followed.written = 1;
+            block.followed.written_at = now;
+            block.followed.idx = seen.ftq_wr.idx;
+            block.followed.marked = seen.ftq_wr.entry.meta.btb.swept;
+          end
+        end
+        if (seen.s2_redirect) flight.delete();
+        else if (seen.s1_redirect && (seen.early_rd.valid || seen.bim_rd.valid) &&
+                 flight.size() > 0)
+          void'(flight.pop_back());
+      end
+
+      // Blocks fired near the end, followed to commit
       foreach (env.backend.committed[c])
       foreach (fires[f])
       if (fires[f].block == env.backend.committed[c]) begin
         bkw_backend_block block = env.backend.committed[c];
         int k = last_index(fires[f].fire);
-        if (k >= 0 && window_base(fires[f].pc) == window[1] && block.taken && !block.trap) begin
+        if (k >= 0 && window_base(fires[f].pc) == window[aimed] && block.taken && !block.trap) begin
           hits[k]++;
           if (fires[f].written_at > sweep_last) after_sweep[k]++;
+          if (fires[f].written_at > sweep_last && fires[f].written_at > fires[f].fire + 2)
+            held_hits[k]++;
           if (!fires[f].marked) unmarked[k]++;
         end
         fires[f].block = null;
@@ -362,7 +402,17 @@
       endcase
     endfunction
 
-    // Redirect to window 1, sent in the cycle before the aimed fire
+    // Back-end cycle in which the held mispredict is sent
+    function int release_cycle();
+      return planned_last - aim - 1 - run;
+    endfunction
+
+    // The fetch port is held low in these cycles
+    virtual function bit fetch_held(int cycle);
+      return 0;
+    endfunction
+
+    // Redirect to the landing, sent so that S0 fires the aimed window in the aimed cycle
     virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
       int next = backend.cycle;
       int release_at;
@@ -379,14 +429,17 @@
         end
       end
 
+      if ((phase == END_SWEEP || phase == END_SETTLE) && fetch_held(next + 1))
+        env.fetch.burst = 1;
+
       if (phase != END_SWEEP) return;
-      release_at = planned_last - aim - 1;
+      release_at = release_cycle();
       if (held != null && (held.sent || held.cancelled)) held = null;
-      if (held == null && next >= release_at - HoldLead && next <= release_at)
+      if (held == null && next >= release_at - hold_lead && next <= release_at)
         foreach (backend.pending[k]) begin
           bkw_resolve_item item = backend.pending[k];
           if (!item.wrong && !item.sent && !item.cancelled && item.resolve.mispredict &&
-              item.resolve.target == window[1]) begin
+              item.resolve.target == landing[aimed]) begin
             held = item;
             break;
           end
@@ -411,6 +464,8 @@
                after_sweep[2]);
       $display("METRIC sweep_end_hits_unmarked %0d %0d %0d", unmarked[0], unmarked[1],
                unmarked[2]);
+      $display("METRIC sweep_end_hits_held %0d %0d %0d", held_hits[0], held_hits[1],
+               held_hits[2]);
       $display("METRIC sweep_end_set_fires %0d %0d %0d", set_fires[0], set_fires[1],
                set_fires[2]);
       $display("METRIC sweep_end_released %0d missed %0d", released, missed);
@@ -422,14 +477,42 @@
       foreach (hits[k])
       check(hits[k] > 0, $sformatf(
             "no block of window %h fired by S0 in the %s sweep cycle committed taken",
-            window[1], names[k]));
+            window[aimed], names[k]));
       foreach (unmarked[k])
       check(unmarked[k] == 0, $sformatf(
             "%0d blocks of window %h fired by S0 in the %s sweep cycle were written unmarked",
-            unmarked[k], window[1], names[k]));
+            unmarked[k], window[aimed], names[k]));
       check(lost == 0 && doubled == 0, $sformatf(
             "a jump of the set was lost %0d times and held twice %0d times", lost, doubled));
       check(armed[0] && armed[1], "a jump of the set is not held at the end");
+    endfunction
+  endclass
+
+  // Each jump lands 48 windows ahead of its target window, and the fetch port is held low from
+  // the cycle in which the mispredict is released. The FTQ then fills with the plain windows
+  // in between and keeps the aimed window's block in S1 or S2 until fetch resumes.
+  class bkw_test_sweep_end_held extends bkw_test_sweep_end;
+    function new(string name);
+      super.new(name, MAINT_FLUSH_ASID);
+      run = FtqEntries;
+      hold_lead = 200;  // longer than one pass of the loop
+    endfunction
+
+    // Fetch resumes one cycle before the planned last cycle, and two and five cycles after it,
+    // once for each aim. The held block is written a few cycles later, as the first entries
+    // commit and train.
+    virtual function bit fetch_held(int cycle);
+      int resume = planned_last - 1 + 3 * ((issued - 1) / 3);
+      return cycle >= release_cycle() && cycle < resume;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      string names[3] = '{"last", "second-to-last", "third-to-last"};
+      super.final_checks(backend, scoreboard);
+      foreach (held_hits[k])
+      check(held_hits[k] > 0, $sformatf(
+            "no block of window %h fired by S0 in the %s sweep cycle waited past the sweep",
+            window[aimed], names[k]));
     endfunction
   endclass
 
@@ -440,6 +523,7 @@
       "random_high": test = bkw_test_random_high::new(name);
       "sweep_end_flush_asid": test = bkw_test_sweep_end::new(name, MAINT_FLUSH_ASID);
       "sweep_end_fence_i": test = bkw_test_sweep_end::new(name, MAINT_FENCE_I);
+      "sweep_end_held": test = bkw_test_sweep_end_held::new(name);
       default: test = null;
     endcase
     return test;
