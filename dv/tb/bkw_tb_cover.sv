@@ -3,7 +3,7 @@
 /* verilator lint_off BLKSEQ */
 module bkw_tb_cover
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::IndTgtW, bkw_pkg::RasSpecIdxW, bkw_pkg::br_type_e,
-      bkw_pkg::bkw_block_t, bkw_pkg::bkw_extra_outcome_t, bkw_pkg::bkw_ind_meta_t,
+      bkw_pkg::bkw_block_t, bkw_pkg::bkw_final_branch_t, bkw_pkg::bkw_ind_meta_t,
       bkw_pkg::bkw_ras_ckpt_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_ind_wr_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_upd_src_t,
@@ -320,40 +320,11 @@ module bkw_tb_cover
   bit btb_sweep_asid;  // the last sweep of the BTB group was a flush by ASID
 
   function automatic bit btb_fit(bkw_ftq_entry_t entry);
-    bkw_block_t block = entry.block;
-    bkw_extra_outcome_t extra = entry.outcome.extra;
-    bit found = 0;
-    br_type_e br_type;
-    vaddr_t br_pc;
-    vaddr_t target;
-    if (entry.outcome.trap || !block.taken) return 0;
-
-    if (!entry.outcome.truncated) begin
-      found = entry.outcome.slot[block.taken_slot].valid &&
-          entry.outcome.slot[block.taken_slot].taken;
-      br_type = block.slot[block.taken_slot].br_type;
-      br_pc = slot_pc(block.start_pc, block.slot[block.taken_slot].off);
-      target = entry.outcome.slot[block.taken_slot].target;
-    end else begin
-      foreach (block.slot[s])
-        if (!found && block.slot[s].valid && block.slot[s].off == block.end_off &&
-            entry.outcome.slot[s].valid && entry.outcome.slot[s].taken) begin
-          found = 1;
-          br_type = block.slot[s].br_type;
-          br_pc = slot_pc(block.start_pc, block.slot[s].off);
-          target = entry.outcome.slot[s].target;
-        end
-      if (!found && extra.valid && extra.taken && extra.off == block.end_off) begin
-        found = 1;
-        br_type = extra.br_type;
-        br_pc = slot_pc(block.start_pc, extra.off);
-        target = extra.target;
-      end
-    end
-    if (!found) return 0;
-
-    return bkw_ref_pkg::fits_short(br_pc, target) ||
-        bkw_ref_pkg::fits_way(br_type, br_pc, target, 2);
+    bkw_final_branch_t branch = find_final_branch(entry.block, entry.outcome);
+    vaddr_t br_pc = slot_pc(entry.block.start_pc, entry.block.end_off);
+    if (!branch.found) return 0;
+    return bkw_ref_pkg::fits_short(br_pc, branch.target) ||
+        bkw_ref_pkg::fits_way(branch.br_type, br_pc, branch.target, 2);
   endfunction
 
   always @(posedge clk_i) begin
