@@ -51,6 +51,7 @@ module bkw_tb_cover
     BIM_TRAIN_BTB_SWEEP,
     BTB_TRAIN_SWEPT,
     BTB_TRAIN_SWEPT_ASID,
+    BTB_SWEPT_HELD,
     PWR_REQUEST,
     PWR_ACK_RISE,
     PWR_RELEASE,
@@ -242,7 +243,7 @@ module bkw_tb_cover
     end
   end
 
-  // BIMODAL READ IN A BTB SWEEP
+  // BIMODAL READ IN A BTB SWEEP, AND MARKS HELD IN S1 AND S2
   // Every block that S0 fires while the bimodal group is open shows bim_rd, so the reads are
   // followed to the FTQ with the squash rules of the observation nets. A write that finds no
   // read at least two cycles old, or a read of another pc, is left unmarked.
@@ -255,6 +256,7 @@ module bkw_tb_cover
   bim_read_t bim_reads[$];
   bit        bim_read_in_sweep[FtqDepth];
   longint    cycle;
+  longint    btb_swept_at;  // last cycle of a sweep of the BTB group
   int        train_idx;
 
   function automatic bit trains_bimodal(bkw_ftq_entry_t entry);
@@ -274,6 +276,7 @@ module bkw_tb_cover
       bim_reads.delete();
       foreach (bim_read_in_sweep[e]) bim_read_in_sweep[e] = 0;
       cycle = 0;
+      btb_swept_at = -1;
       train_idx = 0;
     end else begin
       automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
@@ -294,8 +297,12 @@ module bkw_tb_cover
         if (ftq_wr.valid) begin
           automatic bit marked = 0;
           if (bim_reads.size() > 0 && bim_reads[0].cycle <= cycle - 2) begin
-            marked = bim_reads[0].btb_sweep && bim_reads[0].pc == ftq_wr.entry.block.start_pc;
-            void'(bim_reads.pop_front());
+            automatic bim_read_t read = bim_reads.pop_front();
+            automatic bit same = read.pc == ftq_wr.entry.block.start_pc;
+            marked = read.btb_sweep && same;
+            if (same && read.cycle < cycle - 2 && ftq_wr.entry.meta.btb.swept &&
+                !sweep.active[GRP_BTB] && btb_swept_at >= read.cycle)
+              count[BTB_SWEPT_HELD]++;
           end
           bim_read_in_sweep[ftq_wr.idx] = marked;
         end
@@ -303,6 +310,7 @@ module bkw_tb_cover
         else if (tb_bpu.dut.s1_redirect && bim_rd.valid && bim_reads.size() > 0)
           void'(bim_reads.pop_back());
       end
+      if (sweep.active[GRP_BTB]) btb_swept_at = cycle;
 
       // Training takes the entries in FTQ order
       if (tb_bpu.dut.train_valid && tb_bpu.dut.train_ready) begin
