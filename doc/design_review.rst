@@ -289,7 +289,7 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - A block that S0 fires in the last cycles of a flush-by-ASID sweep reads no way, reaches the FTQ after the recorded allocate position and trains as if its set were empty, so its fill overwrites a kept branch or holds it in a second way (``top_bim_keep_flush_asid_3``)
      - high
      - The entry carries ``meta.btb.swept`` when a sweep voided its BTB read, and a marked entry forms no BTB write and gives the L2 no victim
-     - ``top_sweep_end_flush_asid`` (fails without the mark), ``top_sweep_end_fence_i``, ``top_bim_keep_flush_asid``, ``top_bim_keep_flush_asid_3``, ``top_l2_random_pm_1``, ``update_rule``, ``a_swept_mark``, ``a_swept_no_btb_record``, cover points ``btb_train_swept`` and ``btb_train_swept_asid``
+     - ``top_sweep_end_flush_asid`` (fails without the mark), ``top_sweep_end_fence_i``, ``top_sweep_end_held``, ``top_bim_keep_flush_asid``, ``top_bim_keep_flush_asid_3``, ``top_l2_random_pm_1``, ``update_rule``, ``a_swept_mark``, ``a_swept_no_btb_record``, cover points ``btb_train_swept``, ``btb_train_swept_asid`` and ``btb_swept_held``
    * - F3
      - The reference model, the unit testbenches and the formal harnesses called the package's hash and rule functions, so a fault in one changed the design and its expected values together and no test could see it
      - high
