@@ -3,7 +3,7 @@
 /* verilator lint_off BLKSEQ */
 module bkw_tb_cover
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::IndTgtW, bkw_pkg::RasSpecIdxW, bkw_pkg::br_type_e,
-      bkw_pkg::bkw_block_t, bkw_pkg::bkw_extra_outcome_t, bkw_pkg::bkw_ind_meta_t,
+      bkw_pkg::bkw_block_t, bkw_pkg::bkw_final_branch_t, bkw_pkg::bkw_ind_meta_t,
       bkw_pkg::bkw_ras_ckpt_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_ind_wr_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_upd_src_t,
@@ -51,6 +51,7 @@ module bkw_tb_cover
     BIM_TRAIN_BTB_SWEEP,
     BTB_TRAIN_SWEPT,
     BTB_TRAIN_SWEPT_ASID,
+    BTB_SWEPT_HELD,
     PWR_REQUEST,
     PWR_ACK_RISE,
     PWR_RELEASE,
@@ -242,7 +243,7 @@ module bkw_tb_cover
     end
   end
 
-  // BIMODAL READ IN A BTB SWEEP
+  // BIMODAL READ IN A BTB SWEEP, AND MARKS HELD IN S1 AND S2
   // Every block that S0 fires while the bimodal group is open shows bim_rd, so the reads are
   // followed to the FTQ with the squash rules of the observation nets. A write that finds no
   // read at least two cycles old, or a read of another pc, is left unmarked.
@@ -255,6 +256,7 @@ module bkw_tb_cover
   bim_read_t bim_reads[$];
   bit        bim_read_in_sweep[FtqDepth];
   longint    cycle;
+  longint    btb_swept_at;  // last cycle of a sweep of the BTB group
   int        train_idx;
 
   function automatic bit trains_bimodal(bkw_ftq_entry_t entry);
@@ -274,6 +276,7 @@ module bkw_tb_cover
       bim_reads.delete();
       foreach (bim_read_in_sweep[e]) bim_read_in_sweep[e] = 0;
       cycle = 0;
+      btb_swept_at = -1;
       train_idx = 0;
     end else begin
       automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
@@ -294,8 +297,12 @@ module bkw_tb_cover
         if (ftq_wr.valid) begin
           automatic bit marked = 0;
           if (bim_reads.size() > 0 && bim_reads[0].cycle <= cycle - 2) begin
-            marked = bim_reads[0].btb_sweep && bim_reads[0].pc == ftq_wr.entry.block.start_pc;
-            void'(bim_reads.pop_front());
+            automatic bim_read_t read = bim_reads.pop_front();
+            automatic bit same = read.pc == ftq_wr.entry.block.start_pc;
+            marked = read.btb_sweep && same;
+            if (same && read.cycle < cycle - 2 && ftq_wr.entry.meta.btb.swept &&
+                !sweep.active[GRP_BTB] && btb_swept_at >= read.cycle)
+              count[BTB_SWEPT_HELD]++;
           end
           bim_read_in_sweep[ftq_wr.idx] = marked;
         end
@@ -303,6 +310,7 @@ module bkw_tb_cover
         else if (tb_bpu.dut.s1_redirect && bim_rd.valid && bim_reads.size() > 0)
           void'(bim_reads.pop_back());
       end
+      if (sweep.active[GRP_BTB]) btb_swept_at = cycle;
 
       // Training takes the entries in FTQ order
       if (tb_bpu.dut.train_valid && tb_bpu.dut.train_ready) begin
@@ -320,40 +328,11 @@ module bkw_tb_cover
   bit btb_sweep_asid;  // the last sweep of the BTB group was a flush by ASID
 
   function automatic bit btb_fit(bkw_ftq_entry_t entry);
-    bkw_block_t block = entry.block;
-    bkw_extra_outcome_t extra = entry.outcome.extra;
-    bit found = 0;
-    br_type_e br_type;
-    vaddr_t br_pc;
-    vaddr_t target;
-    if (entry.outcome.trap || !block.taken) return 0;
-
-    if (!entry.outcome.truncated) begin
-      found = entry.outcome.slot[block.taken_slot].valid &&
-          entry.outcome.slot[block.taken_slot].taken;
-      br_type = block.slot[block.taken_slot].br_type;
-      br_pc = slot_pc(block.start_pc, block.slot[block.taken_slot].off);
-      target = entry.outcome.slot[block.taken_slot].target;
-    end else begin
-      foreach (block.slot[s])
-        if (!found && block.slot[s].valid && block.slot[s].off == block.end_off &&
-            entry.outcome.slot[s].valid && entry.outcome.slot[s].taken) begin
-          found = 1;
-          br_type = block.slot[s].br_type;
-          br_pc = slot_pc(block.start_pc, block.slot[s].off);
-          target = entry.outcome.slot[s].target;
-        end
-      if (!found && extra.valid && extra.taken && extra.off == block.end_off) begin
-        found = 1;
-        br_type = extra.br_type;
-        br_pc = slot_pc(block.start_pc, extra.off);
-        target = extra.target;
-      end
-    end
-    if (!found) return 0;
-
-    return bkw_ref_pkg::fits_short(br_pc, target) ||
-        bkw_ref_pkg::fits_way(br_type, br_pc, target, 2);
+    bkw_final_branch_t branch = find_final_branch(entry.block, entry.outcome);
+    vaddr_t br_pc = slot_pc(entry.block.start_pc, entry.block.end_off);
+    if (!branch.found) return 0;
+    return bkw_ref_pkg::fits_short(br_pc, branch.target) ||
+        bkw_ref_pkg::fits_way(branch.br_type, br_pc, branch.target, 2);
   endfunction
 
   always @(posedge clk_i) begin
