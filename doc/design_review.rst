@@ -281,15 +281,15 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - fix
      - covered by
    * - F1
-     - The tag was ``pc[32:25] ^ {2'b0, pc[38:33]}`` and the set ``pc[14:5] ^ pc[24:15]``, so windows W and W ^ 0x8020 of one program share set and tag and predict each other's branches, also at plain instructions. Most of trace_large_footprint's MPKI ratio of 1.098 came from it
+     - The tag was ``pc[32:25] ^ {2'b0, pc[38:33]}`` and the set ``pc[14:5] ^ pc[24:15]``, so windows W and W ^ 0x8020 of one program share set and tag and predict each other's branches, also at plain instructions. Most of trace_large_footprint's MPKI ratio of 1.101 on its full run came from it
      - high
      - The tag folds in ``pc[22:15]``, so set and tag name one window of any aligned 8 MiB region
-     - ``top_btb_tag_alias`` (fails on a copy with the old tag by its own redirect count), ``unit-btb``, ``unit-l2btb``, ``top_random_high``, ``trace_large_footprint``
+     - ``top_btb_tag_alias`` (fails on a copy with the old tag by its own redirect count), ``unit-btb``, ``unit-l2btb``, ``top_random_high``, the full run of ``trace_large_footprint`` (``make test-full``)
    * - F2
      - A block that S0 fires in the last cycles of a flush-by-ASID sweep reads no way, reaches the FTQ after the recorded allocate position and trains as if its set were empty, so its fill overwrites a kept branch or holds it in a second way (``top_bim_keep_flush_asid_3``)
      - high
      - The entry carries ``meta.btb.swept`` when a sweep voided its BTB read, and a marked entry forms no BTB write and gives the L2 no victim
-     - ``top_sweep_end_flush_asid`` (fails without the mark), ``top_sweep_end_fence_i``, ``top_sweep_end_held``, ``top_bim_keep_flush_asid``, ``top_bim_keep_flush_asid_3``, ``top_l2_random_pm_1``, ``update_rule``, ``a_swept_mark``, ``a_swept_no_btb_record``, cover points ``btb_train_swept``, ``btb_train_swept_asid`` and ``btb_swept_held``
+     - ``top_sweep_end_flush_asid`` (fails without the mark), ``top_sweep_end_fence_i``, ``top_sweep_end_held`` (fails when the mark is not carried through S2), ``top_bim_keep_flush_asid``, ``top_bim_keep_flush_asid_3``, ``top_l2_random_pm_1``, ``update_rule``, the assertion ``a_swept_no_btb_record`` in every simulation, cover points ``btb_train_swept``, ``btb_train_swept_asid`` and ``btb_swept_held``, mutant row M116
    * - F3
      - The reference model, the unit testbenches and the formal harnesses called the package's hash and rule functions, so a fault in one changed the design and its expected values together and no test could see it
      - high

@@ -1,7 +1,7 @@
 Results
 =======
 
-The trace-suite, bubble and veto tables below are the measured figures of release 1.0. The L2 section and the known issues give those of release 1.1, whose RTL gives the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). Unless another target is named, they come from the logs of one ``make test`` run of the final RTL in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The README gives the summary against the targets of the requirement.
+The trace-suite, bubble and veto tables below are the measured figures of release 1.0. The L2 section gives those of release 1.1, whose RTL gives the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the current RTL, after the fixes that followed release 1.1, and the known issues are those of the current RTL. Unless another target is named, they come from the logs of one ``make test`` run of the final RTL in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The README gives the summary against the targets of the requirement.
 
 The trace suite is the five programs of ``dv/tests/cases``. nested_loops, dispatch and random_branches are cut at 60,000 instructions in ``make test``, and ``make test-full`` runs every program to its end. Suite figures pool the five traces.
 
@@ -329,6 +329,103 @@ The share removed is one minus the unit's figure over that of the model without 
 
 The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. The synthesis, layout, netlist-proof and gate-level figures of the release RTL are in the README.
 
+Faults of the released block
+----------------------------
+
+After release 1.1 the main-BTB tag took in ``pc[22:15]``, an entry whose BTB read a sweep voided stopped training the BTB, and the testbench got its own rules and hashes (design review, Faults of the released block). The table compares one ``make test`` run of commit 6cb1570, the release 1.1 RTL, with one of the fixed RTL, and adds ``make test-full`` of the fixed RTL. The five-trace suite figures pool nested_loops, outer_history, recursion, dispatch and random_branches as the README's do.
+
+.. list-table:: MPKI ratio and bubbles per taken branch
+   :header-rows: 1
+
+   * - trace
+     - ratio, release 1.1 (``make test``)
+     - ratio (``make test``)
+     - ratio (``make test-full``)
+     - bubbles (``make test``)
+     - bubbles (``make test-full``)
+   * - nested_loops
+     - 1.025
+     - 1.011
+     - 1.002
+     - 0.699
+     - 0.757
+   * - outer_history
+     - 0.985
+     - 1.009
+     - 1.009
+     - 0.685
+     - 0.685
+   * - recursion
+     - 1.042
+     - 1.042
+     - 1.042
+     - 0.439
+     - 0.439
+   * - dispatch
+     - 1.069
+     - 0.989
+     - 0.989
+     - 0.317
+     - 0.320
+   * - random_branches
+     - 0.982
+     - 0.994
+     - 0.975
+     - 0.646
+     - 0.647
+   * - large_footprint
+     - 1.033
+     - 1.034
+     - 1.032
+     - 0.356
+     - 0.363
+   * - large_spread
+     - 1.037
+     - 1.039
+     - 1.042
+     - 0.351
+     - 0.372
+   * - five-trace suite
+     - 0.997
+     - 1.005
+     - 0.990
+     - 0.555
+     - 0.583
+
+Release 1.1 gave 0.545 bubbles per taken branch over the five traces in the same ``make test`` setting, and tagged writes per trained conditional branch move from 0.264 to 0.259 (``make test``, 0.266 in ``make test-full``). Dispatch is back within the 4% target (0.989 against 1.068 in release 1.1's ``make test-full``). The baseline changed too, because it now leaves the BTB untrained for the records of the entries that the post-reset sweep marks (prediction note, Accuracy baseline), one to three records per trace (``METRIC mpki_model_marked_records``). The tag change shows on the full run of trace_large_footprint, where the aliasing starts after the cut of ``make test``. Release 1.1 gave an MPKI ratio of 1.101 there, with 27,037 redirects of aliased ways (``METRIC alias_mispredicts``) and 53,491 mispredicts of branches unknown to the main BTB against 22,941 of the model. The fixed RTL gives 1.032, no aliased redirect and 26,262 such mispredicts against 26,413 of the model without the L2 (``make test-full`` of both, the release 1.1 run of the two large-footprint traces only). The README of release 1.1 gives 1.098 for trace_large_footprint under ``make test``, which the rerun of commit 6cb1570 does not reproduce (1.033). The L2's share of the mispredicts of branches unknown to the main BTB is unchanged, 0.011 on trace_large_spread (16,390 against 16,578 without the L2, ``make test``) and 0.022 on its full run (31,648 against 32,368, ``make test-full``).
+
+The new directed tests were each run once on a copy with the fault they target (deliberate test bugs, outside the repository):
+
+- ``top_btb_tag_alias`` runs two pairs of windows W and W ^ 0x8020, which shared set and tag under the old hash, and requires that no redirect hits them in the second half of the run. On a copy with the old tag it failed on its own count (133 redirects at one window). The reference model followed the copy there, because it still used the package's hash at the time.
+- ``top_sweep_end_flush_asid`` and ``top_sweep_end_fence_i`` fire a block in each of the last three cycles of a flush-by-ASID and a fence.i sweep, three times each, with a kept branch in its set. Without the mark the flush-by-ASID test failed on the model's check that no set holds a branch twice (a fill into a second way at cycle 2554) and on its own check that the kept jump stays. The fence.i test failed only on its check of the mark, because after a fence.i no branch can land in the set before the marked block trains.
+- ``top_random_high`` places the random program above 8 GiB, so that ``pc[38:33]`` reaches the tag. ``top_trap_after_resolve`` takes an interrupt at a conditional branch after its resolve, so a trapped entry holds an outcome at its trap offset.
+
+One-line faults in copies of the package's functions were run against the tests that use the testbench's own rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - fault
+     - caught by
+     - first message
+   * - ``btb_tag``
+     - ``{2'b00, pc[38:33]}`` left out
+     - ``top_random_high`` (no other top-level test places code above 8 GiB)
+     - BTB write whose tag matches no trained entry, then ``btb_wr.tag`` mismatch
+   * - ``rebuild_target``
+     - short form, borrow case takes the branch's upper bits unchanged
+     - trace_large_footprint, trace_large_spread (top_random_1 and trace_recursion pass)
+     - ``pf_rec`` target mismatch
+   * - ``trained_off``
+     - trap offset trained
+     - ``top_trap_after_resolve``, ``unit-bimodal``, ``unit-tage``, ``unit-sc`` (every other top-level test passes)
+     - ``sc_wr`` enable mismatch
+   * - ``imli_vec_apply``
+     - second write left out
+     - top_random_1, trace_recursion
+     - ``ftq_wr.meta.sc`` and ``ftq_wr.ckpt.imli_vec`` mismatches
+
 Known issues
 ------------
 
@@ -338,8 +435,6 @@ Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``; 1.2% before the victim wait rule), and 2.2% on the full run, its best figure (``make test-full``). The model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
-- The dispatch trace's MPKI ratio moved from 1.034 to 1.069 with the L2 (``make test``, 1.068 in ``make test-full``), past the 4% target. The victim read holds a replacing fill back until the read has been made, and on dispatch 216 of 390 replacing fills lost their victim at the forced write in an earlier run, so fills land later than before.
-- A block that S0 fires in the last cycles of a flush by ASID reads no BTB way, because the BTB group is still swept, and reaches the FTQ after the sweep's last cycle. The drop rule (interface note, Maintenance) covers only entries written up to that cycle, so the entry trains with all ways seen invalid. Its fill takes way 0 with ``replace`` clear, which overwrites a branch of another ASID that the flush kept, without a victim, and can leave a kept branch in two valid ways. The reference model follows the same rule, and its check that no set holds a branch twice fails (top_bim_keep_flush_asid_3, cycle 5565, and top_bim_keep_flush_asid and top_l2_random_pm_1 in the coverage build, all three listed as known). The effect is a lost or doubled BTB entry after a flush by ASID, which later training corrects. A fix would drop the BTB writes of entries whose BTB read fell in a sweep, either by a flag in the block's metadata or by moving the recorded position past the blocks still in S1 and S2 when the sweep ends. It is not made in this release.
 - top_l2_victim_held, which holds commits back 30 to 60 cycles while victims queue, never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. It is listed as known. top_l2_victim_drop and top_l2_close_victims fill the queue with commits right behind their resolves.
 
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
@@ -350,11 +445,12 @@ Missed targets and failing tests
 Accuracy, bubbles and write rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- The dispatch trace's MPKI ratio, 1.068 in release 1.1's ``make test-full`` with the L2's victim reads holding fills back, is 0.989 after the fixes of the released block (``make test-full``). Which of the fixes moved it was not measured, and the victim reads still hold fills back, so the figure can move again with the L2 rework.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose) in ``make test``. The baseline does not model those events. The target applies to the trace suite.
 - The offset rule of BTB replacement makes two returns of dispatch's four-function window share a victim way, and they evict each other on every pass. Between ``make test-full`` runs without and with the rule, return MPKI on the full dispatch run rose from 1.68 to 4.33, while its conditional MPKI fell from 2.09 to 1.05 (direction note, Allocation choice).
 - The causes of the branch report are judged in the monitor's model when the unit trains the entry. ``allocation`` and ``write_rule`` name the first difference found, not a proven cause, and its re-prediction reads the use-alternate counter as it stands, without the rule for the first cycle of a TAGE sweep.
-- Bubbles per taken branch meet the 0.6 target over the suite (0.549 in ``make test``), but nested_loops (0.72), outer_history (0.70) and random_branches (0.61) miss it alone. Of the 25,697 S2 overrides of the suite, 12,507 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped, mostly to not taken at a loop exit or a data-dependent branch. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 1,553 of the 5,460 vetoes on the traces, which the bubble bounds count as overrides of a micro-BTB miss (prediction note, Micro-BTB).
-- Tagged writes meet the 0.3 target over the trace suite (0.268 in ``make test``), but not on nested_loops (0.32), outer_history (0.32) and random_branches (0.35) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy. In earlier ``make test`` runs, before the corrector was added, conditional MPKI with the rules was 1.9% higher over the suite than without them, 5.2% higher on nested_loops and 6.6% higher on dispatch.
+- Bubbles per taken branch meet the 0.6 target over the suite (0.555 in ``make test``), but nested_loops (0.70), outer_history (0.69) and random_branches (0.65) miss it alone. Of the 25,697 S2 overrides of the suite, 12,507 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped, mostly to not taken at a loop exit or a data-dependent branch. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 1,553 of the 5,460 vetoes on the traces, which the bubble bounds count as overrides of a micro-BTB miss (prediction note, Micro-BTB).
+- Tagged writes meet the 0.3 target over the trace suite (0.259 in ``make test``), but not on nested_loops (0.33) and outer_history (0.33) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy. In earlier ``make test`` runs, before the corrector was added, conditional MPKI with the rules was 1.9% higher over the suite than without them, 5.2% higher on nested_loops and 6.6% higher on dispatch.
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model, ``make test``). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A loop-aware counter that keeps counting through such branches removed most of outer_history's mispredicts in a study of the reference model alone. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
 - The early-correction buffer is left out. Built with its reference model and run through the whole top-level suite in an earlier ``make test``, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).
@@ -362,7 +458,7 @@ Accuracy, bubbles and write rate
 Specification gaps
 ~~~~~~~~~~~~~~~~~~
 
-- The prediction note does not say which BTB writes a block takes into its saved ways when S0 fired it without a BTB read, during a sweep of the BTB group. The reference model applies those that land from two cycles before the block's FTQ write, and no run disagreed with the design. Such entries drop their BTB writes when they train, so training does not depend on it.
+- The prediction note does not say which BTB writes a block takes into its saved ways when S0 fired it without a BTB read, during a sweep of the BTB group. The reference model applies those that land from two cycles before the block's FTQ write, and no run disagreed with the design. Such entries carry the sweep mark and form no BTB write, so training does not depend on it.
 - Training sees every earlier write to the values an entry saved, with three exceptions stated in the prediction note (Training). The corrector and the indirect predictor read their tables at training and have no such exception.
 - An entry committed after an operation was accepted and trained before its sweep starts is not dropped, so for a flush by ASID its BTB fill of another hash survives the flush. Fills of the flushed hash from such entries are swept.
 - A power controller that lowers its request during the post-reset sweep gets no acknowledge, and the groups parked at reset are swept from the idle state (interface note, Reset). ``unit-pm`` checks this case, but no top-level test produces it, and the sweep controller's proof assumes that a request high during reset stays high until the acknowledge, so the proof does not reach the case.
@@ -387,12 +483,13 @@ Verification limits
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - A top-level run that fails ends on ``$fatal`` and writes no coverage data. The known-issue runs that fail therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
-- Mutant M30 is waived (``dv/mutants/README.rst``). M72 is proved equivalent only for the entries the FTQ can record.
-- The shared rule for the entry's final taken branch is a function of ``bkw_pkg``, which has no mutant rows. It is exercised through the tests of the BTB, indirect and return-stack training.
+- The model's own final-branch rule for return-stack and indirect training (``final_branch`` in ``dv/tb/bkw_ref_pkg.sv``) takes the predicted taken slot when the entry is not truncated and prefers a slot over the extra outcome, where the prediction note finds the branch by the end offset and lets the extra outcome win. The model agreed with the design in every run, so no run produced an entry on which the two rules differ, and the rule was not changed.
+- Mutants M30 and M117 are waived (``dv/mutants/README.rst``), both reset values that no read sees, which is the limit of two. M72 is proved equivalent only for the entries the FTQ can record.
+- The package's functions carry six mutant rows (M110 to M115), two of them in the rule for the entry's final taken branch. Faults in ``btb_tag``'s upper term and in ``trained_off`` were caught only once ``top_random_high`` and ``top_trap_after_resolve`` were added (Faults of the released block), so other package functions may hold terms that no test reaches.
 - The epoch compares of the L2's trigger intake, of its record install and of the buffer lookup never decide alone. ``l2_hold`` is high in the transfer cycle and the epoch advances at its end, so the hold already stops every trigger, install and use that the epoch would stop. No stimulus reaches them, the coverage points for records dropped by the epoch count the hold's drops instead (``dv/coverage/README.rst``), and the L2 and buffer proofs still pass with the install compare removed. The compares are kept, so that the rule does not rest on the hold's timing alone.
 - The top-level model accepts a pending L2 group that goes unread when a victim is queued and groups were read in each of the two cycles before, without knowing banks or the read-modify-write state. Only ``unit-l2btb`` and the L2 proofs check the wait rule exactly.
 - The L2 and buffer proofs (``make formal``) take the L2's RAM data as free, so the way choice and the target rebuild are checked there only as far as the properties need, and they run the design on a free-running clock without its clock gate. The victim bound is proved at the shipped queue depth.
-- No rule removes a BTB way that predicts a branch at a plain instruction. An aliased window (trace_large_footprint) is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
+- No rule removes a BTB way that predicts a branch at a plain instruction. Since the tag folds in ``pc[22:15]``, two windows alias only when they lie in different aligned 8 MiB regions, or in two contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect (``METRIC alias_mispredicts`` 0 on both large-footprint traces, ``make test`` and ``make test-full``, where release 1.1 gave 27,037 on the full run of trace_large_footprint). Where windows still alias, the alias is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
 - The L2 tests were each run on a copy with one matching fault (deliberate test bugs, outside the repository). top_l2_cold_chain failed with the buffer's epoch compare inverted, top_l2_redirects without the cancel of pending groups, top_l2_fill_collide without the bank check of BTB writes against S0, top_l2_victim_chain with the victim taken from the side output in the wrong cycle, and top_l2_maint_fence_i with records installed whatever the epoch and hold (top_l2_maint_flush_asid and top_l2_maint_flush_all passed that copy). top_l2_buf_train passed three copies that treat a buffer slot as a slot of way 0 (in the training rule's way choice, in its way contents and in the FTQ's landed-write patches), because no way of a block with buffer slots hits its window, so the faults stay hidden. No test is shown to catch them.
 

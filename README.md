@@ -53,6 +53,10 @@ The specification is in `doc/`: `interface.rst` (ports, timing, ordering rules, 
 
 This is release 1.1 of Bakewell-BPU. It adds the L2 BTB and its prefetch buffer to release 1.0, with their own tests, proofs, cover points and mutant rows, and the layout of the whole design with the L2's macros. The L2 removes far fewer of the mispredicts of unknown branches than its goal, and, as in release 1.0, the MPKI target is missed on one trace and the next-cycle restart in one directed test. A flush by ASID can leave one branch in two BTB ways, and a directed test shows it. The layout meets timing at both corners, and the routed netlist is proved equal to the RTL unit by unit. Each miss, each failing test and every limit of the verification is described in `doc/results.rst` (Known issues).
 
+### Since release 1.1
+
+Three faults of the released block are fixed. The main-BTB tag folds in `pc[22:15]`, so set and tag name one window of any aligned 8 MiB region and the windows of a program that fits such a region no longer predict each other's branches. An entry whose BTB read a sweep voided carries a mark and trains no BTB way, so a flush by ASID no longer loses or doubles a kept branch. The testbench computes every rule and hash with its own package, written from the specification, so a fault in the design package's functions now shows as a mismatch. The figures that moved are given below (After release 1.1) and in `doc/results.rst` (Faults of the released block).
+
 ## Features
 
 | feature | state |
@@ -161,6 +165,19 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 | routed netlist equal to the RTL | met: all 16 proofs pass, the 15 units (the L2 BTB among them) against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). Each unit is proved without the output bits that nothing outside it reads (3,115 bits in all, the same in both netlists, `dropped.txt` of each proof), and the top proof ties 369 unit input bits that the layout left without a source, and that their units do not read, to their sources in the synthesized netlist (`ties.txt`). The synthesized netlist passes the same 16 proofs | `make pnr-equiv`, `make synth-equiv` |
 | synthesized netlist passes a top-level test, and leaves reset from unknown state with every control output known | top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (467,479 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it, on the synthesized and on the routed netlist | `make gate-test`, `make gate-reset` (with `GATE_NETLIST` for the routed one) |
 
+### After release 1.1
+
+Measured on the RTL with the three fixes, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Synthesis, layout, netlist proofs and gate-level runs were not repeated on this RTL.
+
+| target (requirement) | measured | make target |
+|---|---|---|
+| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 0.989, random_branches 0.975) | `make test-full` |
+| the same ratio on the cut runs of CI | recursion 1.042, nested_loops 1.011, outer_history 1.009, dispatch 0.989, random_branches 0.994 | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.555 over the five traces (0.583 on the full runs) | `make test`, `make test-full` |
+| tagged writes at most 0.3 per committed conditional branch | 0.259 over the five traces | `make test` |
+| MPKI ratio on the two L2 traces | trace_large_spread 1.039, trace_large_footprint 1.034 (1.042 and 1.032 on the full runs), with no aliased redirect | `make test`, `make test-full` |
+| predictions and table writes agree with the reference model | MUTANT_PLACEHOLDER | `make test` |
+
 ### L2 BTB
 
 | target | measured | make target |
@@ -178,9 +195,8 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
 
 - The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread (2.2% on the full run) against the goal of a third. The L2 indexes like the main BTB, so the main BTB's conflict misses are the L2's too.
-- The MPKI ratio misses 4% on recursion (1.042) and, since the L2's victim reads hold fills back, on dispatch (1.068 on the full run).
+- The MPKI ratio misses 4% on recursion (1.042). Dispatch, which the L2's victim reads had taken to 1.068 in release 1.1, is at 0.989 after the fixes of the released block.
 - Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect, and top_l2_victim_held once).
-- A block that S0 fires in the last cycles of a BTB sweep reads no way, reaches the FTQ after the sweep and trains as if the set were empty. After a flush by ASID its fill can overwrite a kept branch or hold a kept branch in a second way (top_bim_keep_flush_asid, top_bim_keep_flush_asid_3, top_l2_random_pm_1).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
-- No rule removes a BTB way that predicts a branch at a plain instruction, which costs the aliasing trace trace_large_footprint its MPKI ratio of 1.098.
+- No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
 - The epoch compares of the L2 never decide alone, because the maintenance hold covers the same cycles, and one arm of the L2's refused-step count is never taken.
