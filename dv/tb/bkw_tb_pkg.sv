@@ -4684,6 +4684,7 @@ package bkw_tb_pkg;
     int              most_calls = 0;
     longint          episodes = 0;
     longint          overflows = 0;  // held episodes with more than 32 wrong-path calls
+    bkw_scoreboard   board;
 
     function new(string name);
       super.new(name);
@@ -4728,7 +4729,28 @@ package bkw_tb_pkg;
       watch.crowd_limit = 4;
     endfunction
 
+    virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
+      super.on_cycle(env_now, seen);
+      board = env_now.scoreboard;
+    endfunction
+
+    function bit is_call(bkw_block_t block);
+      return block.taken && block.slot[block.taken_slot].br_type inside {BR_CALL, BR_INDCALL};
+    endfunction
+
+    // Fetch can trail S2 by most of the FTQ, so many wrong-path calls are already written when
+    // the mispredicting block reaches the back end. They are counted from the live entries.
+    function int calls_behind(ftq_idx_t idx);
+      int position = board.find_record(idx);
+      int count = 0;
+      if (position < 0) return 0;
+      for (int k = position + 1; k < board.alloc.size(); k++)
+        if (is_call(board.alloc[k].block)) count++;
+      return count;
+    endfunction
+
     virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      bit started = 0;
       super.observe_cycle(seen, backend);
       if (!seen.rst_n) return;
       if (seen.be_redirect.valid && backend.winner != null && backend.winner == to_mark) begin
@@ -4743,20 +4765,20 @@ package bkw_tb_pkg;
           if (!item.wrong && item.resolve.mispredict && !item.sent && item != released) begin
             held = item;
             holding = 1;
+            started = 1;
             hold_start = backend.cycle;
             last_write = backend.cycle;
-            wrong_calls = 0;
+            wrong_calls = calls_behind(item.block.fetch.ftq_idx);
           end
         end
       end
       if (!holding) return;
 
-      // Every FTQ write from now on is younger than the held entry
+      // Later FTQ writes are younger than the held entry. The write of the first cycle is
+      // already among the live entries.
       if (seen.ftq_wr.valid && !seen.be_redirect.valid) begin
-        bkw_block_t block = seen.ftq_wr.entry.block;
         last_write = backend.cycle;
-        if (block.taken && block.slot[block.taken_slot].br_type inside {BR_CALL, BR_INDCALL})
-          wrong_calls++;
+        if (!started && is_call(seen.ftq_wr.entry.block)) wrong_calls++;
       end
       if (wrong_calls >= 48 || backend.cycle - last_write > 20 || backend.cycle - hold_start > 400) begin
         holding = 0;
