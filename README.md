@@ -176,7 +176,10 @@ Measured on the RTL with the three fixes, in one `make test` and one `make test-
 | bubbles per taken branch, suite average at most 0.6 | met: 0.555 over the five traces (0.583 on the full runs) | `make test`, `make test-full` |
 | tagged writes at most 0.3 per committed conditional branch | 0.259 over the five traces | `make test` |
 | MPKI ratio on the two L2 traces | trace_large_spread 1.039, trace_large_footprint 1.034 (1.042 and 1.032 on the full runs), with no aliased redirect | `make test`, `make test-full` |
-| predictions and table writes agree with the reference model | MUTANT_PLACEHOLDER | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in 90 of the 91 top-level runs that run the model. top_triple_redirect reports its 31 late restarts (known issues) | `make test` |
+| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,850 of 1,854) and 99.3% of branches (813 of 819), with all 90 cover points reached | `make coverage` |
+| mutants killed or proved equivalent | 68 killed, 12 proved equivalent and 2 waived (M30, M117) of 82 rows | `make mutants` |
+| formal checks at small sizes | 15 of 15 jobs pass, the harnesses now with the testbench's own rules | `make formal` |
 
 ### L2 BTB
 
