@@ -197,7 +197,7 @@ Maintenance
 
 Operations run one at a time with a valid/ready handshake. ``maint_ready_o`` is high while the unit is idle: no sweep runs, no operation is pending and reduced mode is neither being entered nor left. An accepted operation records the commit position, waits until every entry committed before it has been trained and its table writes have landed, then sweeps the tables concerned and pulses ``maint_done_o`` in the cycle after the sweep ends. It never waits for uncommitted entries.
 
-Entries allocated before the sweep ends write nothing to the swept tables. Those trained during the sweep are dropped by the sweep itself, and for the others the unit records the allocate position at the end of the sweep and drops the swept groups' writes of every entry before it. The swept tables give no prediction to blocks that read them during the sweep (the prediction note, Sweeps, gives the reads that straddle its start). A block that S0 fires in the last cycles of a sweep of the BTB group reaches the FTQ after the recorded allocate position. Its entry is marked as one whose BTB read the sweep voided, and it writes nothing to the BTB when it trains, so a branch that a flush by ASID kept is never overwritten or held in a second way.
+Entries allocated before the sweep ends write nothing to the swept tables. Those trained during the sweep are dropped by the sweep itself, and for the others the unit records the allocate position at the end of the sweep and drops the swept groups' writes of every entry before it. The swept tables give no prediction to blocks that read them during the sweep (the prediction note, Sweeps, gives the reads that straddle its start). A block that S0 fires in the last cycles of a sweep of the BTB group reaches the FTQ after the recorded allocate position, and the sweep mark of the prediction note (Sweeps) keeps it from writing the BTB.
 
 .. list-table::
    :header-rows: 1
