@@ -167,7 +167,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the RTL with the three fixes, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Synthesis, layout, netlist proofs and gate-level runs were not repeated on this RTL.
+Measured on the RTL with the three fixes, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Layout, netlist proofs and gate-level runs were not repeated on this RTL.
 
 | target (requirement) | measured | make target |
 |---|---|---|
@@ -180,6 +180,7 @@ Measured on the RTL with the three fixes, in one `make test` and one `make test-
 | line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,850 of 1,854) and 99.3% of branches (813 of 819), with all 90 cover points reached | `make coverage` |
 | mutants killed or proved equivalent | 68 killed, 12 proved equivalent and 2 waived (M30, M117) of 82 rows | `make mutants` |
 | formal checks at small sizes | 15 of 15 jobs pass, the harnesses now with the testbench's own rules | `make formal` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 5.8 ps to spare, 737,806 cells, 135,420 um2, on the same path as in release 1.1, from the FTQ's repair-port register into S1's block register | `make synth` |
 
 ### L2 BTB
 
