@@ -497,7 +497,7 @@ Verification limits
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
+- Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
 - Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
 - The refused-step count of the L2 (``bkw_l2btb``, VICTIM WAIT) increments only when the region read does not wait, but in a wait cycle no bank is claimed, so no step is refused and the count clears in the arm before. The condition is therefore always true where it is tested, and its other arm is never taken (``make coverage``). It costs one gate and was found after the layout of the release RTL, so it was left in.
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
