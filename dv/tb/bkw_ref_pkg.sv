@@ -35,7 +35,7 @@ package bkw_ref_pkg;
       bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
       bkw_pkg::MAINT_FLUSH_ALL, bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM,
       bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC, bkw_pkg::GRP_IND, bkw_pkg::GRP_RAS, bkw_pkg::GRP_L2,
-      bkw_pkg::bkw_sc_wr_t;
+      bkw_pkg::bkw_sc_wr_t, bkw_pkg::bkw_final_branch_t;
   import bkw_ref_rules_pkg::*;
 
   // TRACE RECORD
@@ -3652,42 +3652,13 @@ package bkw_ref_pkg;
     // TARGET TRAINING
     // Final taken branch of an entry with its type, address and recorded target
     function bit final_branch(bkw_ftq_entry_t entry, output br_type_e br_type, output vaddr_t br_pc,
-                              output bit rvc, output bit recorded, output vaddr_t target);
-      bkw_block_t block = entry.block;
-      bkw_extra_outcome_t extra = entry.outcome.extra;
-      br_type = BR_NONE;
-      br_pc = '0;
-      rvc = 1'b0;
-      recorded = 1'b0;
-      target = '0;
-      if (entry.outcome.trap || !block.taken) return 1'b0;
-      if (entry.outcome.truncated) begin
-        for (int i = 0; i < 2; i++)
-        if (block.slot[i].valid && block.slot[i].off == block.end_off &&
-            entry.outcome.slot[i].valid && entry.outcome.slot[i].taken) begin
-          br_type = block.slot[i].br_type;
-          br_pc = slot_pc(block.start_pc, block.slot[i].off);
-          rvc = block.slot[i].rvc;
-          recorded = 1'b1;
-          target = entry.outcome.slot[i].target;
-          return 1'b1;
-        end
-        if (extra.valid && extra.taken && extra.off == block.end_off) begin
-          br_type = extra.br_type;
-          br_pc = slot_pc(block.start_pc, extra.off);
-          rvc = extra.rvc;
-          recorded = 1'b1;
-          target = extra.target;
-          return 1'b1;
-        end
-        return 1'b0;
-      end
-      br_type = block.slot[block.taken_slot].br_type;
-      br_pc = slot_pc(block.start_pc, block.slot[block.taken_slot].off);
-      rvc = block.slot[block.taken_slot].rvc;
-      recorded = entry.outcome.slot[block.taken_slot].valid;
-      target = entry.outcome.slot[block.taken_slot].target;
-      return 1'b1;
+                              output bit rvc, output vaddr_t target);
+      bkw_final_branch_t branch = find_final_branch(entry.block, entry.outcome);
+      br_type = branch.found ? branch.br_type : BR_NONE;
+      br_pc = slot_pc(entry.block.start_pc, entry.block.end_off);
+      rvc = branch.rvc;
+      target = branch.target;
+      return branch.found;
     endfunction
 
     function bkw_ras_train_t train_ras(bkw_ftq_entry_t entry);
@@ -3695,9 +3666,8 @@ package bkw_ref_pkg;
       br_type_e br_type;
       vaddr_t br_pc;
       bit rvc;
-      bit recorded;
       vaddr_t target;
-      bit call = final_branch(entry, br_type, br_pc, rvc, recorded, target) && is_call(br_type);
+      bit call = final_branch(entry, br_type, br_pc, rvc, target) && is_call(br_type);
       wr.valid  = 1'b1;
       wr.oldest = entry.ckpt.ras.wr + ras_spec_idx_t'(call);
       wr.write  = call;
@@ -3724,7 +3694,6 @@ package bkw_ref_pkg;
       br_type_e br_type;
       vaddr_t br_pc;
       bit rvc;
-      bit recorded;
       vaddr_t goal;
       ind_lookup_t lookup;
       int base_idx;
@@ -3738,8 +3707,7 @@ package bkw_ref_pkg;
       int alt;
       int chosen;
       wr = '0;
-      if (!final_branch(entry, br_type, br_pc, rvc, recorded, goal)) return;
-      if (!is_indirect(br_type) || !recorded) return;
+      if (!final_branch(entry, br_type, br_pc, rvc, goal) || !is_indirect(br_type)) return;
       ind_trained++;
 
       lookup = ind_lookup(block.start_pc, block.priv, block.asid_hash, entry.ckpt, -1);
