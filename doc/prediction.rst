@@ -244,7 +244,7 @@ An entry holds the block as S2 predicted it, the context of the block, the metad
 * one extra outcome for a branch that the BTB did not know (offset, type, compressed, taken, target);
 * a truncated flag and a trap flag.
 
-A mispredict resolve at a slot of the same branch type records the slot's outcome. At any other offset, or at a slot of another type (an aliased BTB entry), it records the extra outcome, so training uses the resolved type. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot.
+A mispredict resolve at a slot of the same branch type records the slot's outcome. At any other offset, or at a slot of another type (an aliased BTB entry), it records the extra outcome, so training uses the resolved type. A ``BR_NONE`` redirect records no outcome and sets the trap and truncated flags, at a slot offset too. A later truncation by a branch clears the trap flag. A plain resolve at the end offset of an entry truncated by a branch is recorded, because that instruction is inside the entry. Truncation sets the end offset, the taken flag and the target of the entry's block to those of the resolve. The entry's final taken branch is the resolve that truncated it, when taken, or else the predicted taken slot with its recorded outcome, as defined below.
 
 The final taken branch (``find_final_branch``) is found by the end offset ``e`` rather than by the taken slot, because a truncation at slot 0 moves the end of the block but can leave the taken slot as predicted.
 
