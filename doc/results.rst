@@ -483,7 +483,7 @@ Verification limits
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.
 - A top-level run that fails ends on ``$fatal`` and writes no coverage data. The known-issue runs that fail therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
-- The model's BTB training keeps a final-branch search of its own, which lets a slot win over the extra outcome where the prediction note lets the extra outcome win. The two differ only when the extra outcome and a slot, or both slots, are taken at the end offset, which no test produces. Return-stack and indirect training take the note's rule from the testbench's rules package, and in one ``make test`` run no trained entry reached a case in which the two rules differ.
+- The model's BTB, return-stack and indirect training take the final taken branch from the note's rule in the testbench's rules package. Their earlier searches let a slot win over the extra outcome and took the predicted taken slot of an entry that was not truncated. In one ``make test`` run no trained entry reached a case in which the rules differ, and the check counts of ``make test`` did not change when the BTB training moved to the note's rule.
 - Every top-level test draws its knobs (fetch-ready share, resolve latency, commit delay, wrong-path resolves) with ``randomize()``, whose solver picks other values in the Verilator build than in the simulator for the same seed. The coverage runs therefore drive other stimulus than ``make test`` does, for example fetch ready 58% against 90% and resolve latency up to 17 against 6 cycles in ``top_ras_wrong_path``. That test counted only the wrong-path calls written after its hold started, so under the slower fetch of the Verilator build it saw 8 overflowing wrong paths where the design repaired 78, and failed its bound of 10. It now also counts the calls already live when the hold starts (151 in the simulator, 78 in the Verilator build).
 - Mutants M30 and M117 are waived (``dv/mutants/README.rst``), both reset values that no read sees, which is the limit of two. M72 is proved equivalent only for the entries the FTQ can record.
 - The package's functions carry six mutant rows (M110 to M115), two of them in the rule for the entry's final taken branch. Faults in ``btb_tag``'s upper term and in ``trained_off`` were caught only once ``top_random_high`` and ``top_trap_after_resolve`` were added (Faults of the released block), so other package functions may hold terms that no test reaches.

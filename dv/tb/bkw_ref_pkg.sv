@@ -2775,7 +2775,7 @@ package bkw_ref_pkg;
     function bkw_btb_wr_t train_btb(bkw_ftq_entry_t entry, bit use_queue);
       bkw_btb_wr_t wr = '0;
       bkw_block_t block = entry.block;
-      bit found = 1'b0;
+      bkw_final_branch_t branch;
       bit is_slot = 1'b0;
       int slot_idx = 0;
       off_t off;
@@ -2788,36 +2788,14 @@ package bkw_ref_pkg;
       bkw_btb_entry_t next;
 
       // Final taken branch, none for a trapped entry or one whose BTB view a sweep voided
-      if (entry.outcome.trap || entry.meta.btb.swept || !block.taken) return wr;
-      if (entry.outcome.truncated) begin
-        for (int i = 0; i < 2; i++)
-        if (block.slot[i].valid && block.slot[i].off == block.end_off &&
-              entry.outcome.slot[i].valid && entry.outcome.slot[i].taken) begin
-          found = 1'b1;
-          is_slot = 1'b1;
-          slot_idx = i;
-        end
-        if (!found && entry.outcome.extra.valid && entry.outcome.extra.taken &&
-            entry.outcome.extra.off == block.end_off) begin
-          found = 1'b1;
-          off = entry.outcome.extra.off;
-          br_type = entry.outcome.extra.br_type;
-          rvc = entry.outcome.extra.rvc;
-          target = entry.outcome.extra.target;
-        end
-      end else if (entry.outcome.slot[block.taken_slot].valid &&
-                   entry.outcome.slot[block.taken_slot].taken) begin
-        found = 1'b1;
-        is_slot = 1'b1;
-        slot_idx = block.taken_slot;
-      end
-      if (!found) return wr;
-      if (is_slot) begin
-        off = block.slot[slot_idx].off;
-        br_type = block.slot[slot_idx].br_type;
-        rvc = block.slot[slot_idx].rvc;
-        target = entry.outcome.slot[slot_idx].target;
-      end
+      branch = find_final_branch(block, entry.outcome);
+      if (entry.meta.btb.swept || !branch.found) return wr;
+      is_slot = !branch.extra;
+      slot_idx = branch.slot;
+      off = block.end_off;
+      br_type = branch.br_type;
+      rvc = branch.rvc;
+      target = branch.target;
       br_pc = slot_pc(block.start_pc, off);
 
       for (int w = 0; w < BKW_CFG.btb_ways; w++) view[w] = view_way(entry, w, use_queue);
