@@ -4734,7 +4734,7 @@ package bkw_tb_pkg;
       board = env_now.scoreboard;
     endfunction
 
-    function bit is_call(bkw_block_t block);
+    function bit ends_in_call(bkw_block_t block);
       return block.taken && block.slot[block.taken_slot].br_type inside {BR_CALL, BR_INDCALL};
     endfunction
 
@@ -4745,7 +4745,7 @@ package bkw_tb_pkg;
       int count = 0;
       if (position < 0) return 0;
       for (int k = position + 1; k < board.alloc.size(); k++)
-        if (is_call(board.alloc[k].block)) count++;
+        if (ends_in_call(board.alloc[k].block)) count++;
       return count;
     endfunction
 
@@ -4778,7 +4778,7 @@ package bkw_tb_pkg;
       // already among the live entries.
       if (seen.ftq_wr.valid && !seen.be_redirect.valid) begin
         last_write = backend.cycle;
-        if (!started && is_call(seen.ftq_wr.entry.block)) wrong_calls++;
+        if (!started && ends_in_call(seen.ftq_wr.entry.block)) wrong_calls++;
       end
       if (wrong_calls >= 48 || backend.cycle - last_write > 20 || backend.cycle - hold_start > 400) begin
         holding = 0;
