@@ -212,7 +212,7 @@ Entries allocated before the sweep ends write nothing to the swept tables. Those
    * - fence.i
      - invalidates the micro-BTB, the BTB and the L2, and clears the indirect tables
 
-Every operation empties the prefetch buffer, the L2's victim queue, recent-region filter and pending region reads, and takes no prefetch trigger from its transfer cycle until ``maint_done_o`` (prediction note, L2 BTB and prefetch buffer).
+From its transfer cycle until ``maint_done_o`` every operation closes the L2's activity window, so no block reads the L2, and its sweep empties the L2's victim queue (prediction note, L2 BTB).
 
 The operation is accepted at the rising edge at which ``maint_valid_i`` and ``maint_ready_o`` are both high. The recorded commit position is the commit pointer in the cycle after the transfer, so entries that commit in the transfer cycle count as earlier ones. The sweep starts eight cycles after the first cycle, counted from the cycle after the transfer, in which the train pointer has reached the recorded position, because an entry taken by training in cycle e has every write landed by e+8 and the train pointer moves in cycle e+1. The groups of an operation stay swept for its whole length, so the indirect group is closed for all 1,024 cycles of a flush by ASID. ``maint_ready_o`` is low in the cycle after a transfer and in the cycle before the unit starts to enter or leave reduced mode, so a transfer never meets the start of either. It is also low in the cycle in which ``maint_done_o`` pulses and in the cycle in which ``pwr_ack_o`` changes, and rises in the cycle after. When a maintenance request and a power request both wait for a sweep to end, ``maint_ready_o`` rises in the first cycle after the sweep and the operation runs first.
 
@@ -224,7 +224,7 @@ Reduced mode
 ~~~~~~~~~~~~
 
 1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector, indirect and L2 groups (the power-down groups). From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it powers the macros down, gates the power-down groups' clocks and raises ``pwr_ack_o``. The controller may then remove their power.
-2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the power-down groups. While the L2 is parked the prefetch buffer is empty and no victim reaches the L2.
+2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the power-down groups. While the L2 is parked no block reads it and no victim reaches it.
 3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the power-down groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the power-down groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
 
 A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops. In simulation they lose their contents too, and the wake sweep rewrites them before any stage reads them.
@@ -260,10 +260,14 @@ Meeting requests
      - the transfer completes. The fetch unit discards entries younger than the redirect, as the back end flushes it
    * - a victim read and the prediction read of S0 or a table write on one BTB bank
      - the victim read waits. A victim read of the bank that S1's block read leaves that block's data in place
-   * - a record installed and a lookup of its window in one cycle
-     - the lookup misses. The record is seen from the next cycle
-   * - a prefetch trigger in the transfer cycle of a maintenance operation, or until its ``maint_done_o``
-     - the trigger is dropped
+   * - a BTB write that replaces a valid way before its victim is known
+     - the write lands and the victim is lost and counted
+   * - an L2 victim step and S0's L2 read on one L2 bank
+     - the read proceeds and the step waits, unless the step has been refused twice in a row. Then the step takes the bank and the block goes without its L2 read, counted as a yield
+   * - an L2 victim write and an L2 read of the same set in the next cycle
+     - the read sees the written entry
+   * - a trigger or an L2 slot while ``l2_hold`` is high or the L2 group is closed
+     - the window stays closed
    * - a forced table write and a prediction read of the same bank
      - the write takes the bank and the stage that reads stalls one cycle. The read follows the write and sees the new value
    * - a table write and a prediction read of the other bank of the same table
@@ -286,7 +290,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Reset empties the prefetch buffer and the L2's queues and clears the maintenance epoch. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Reset empties the L2's victim queue and closes its activity window. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------
@@ -329,7 +333,7 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
    * - ``ftq_wr``
      - ``bkw_ftq_wr_t``: S2 writes entry ``idx`` with the block and its metadata
    * - ``btb_wr``, ``bim_wr``, ``tage_wr``
-     - table writes as they reach the bank, one per table and cycle (``tage_wr`` is ``bkw_tage_wr_t [7:0]``, index 0 for table 1)
+     - table writes as they reach the bank, one per table and cycle (``btb_wr`` is a row write with a lane per way) (``tage_wr`` is ``bkw_tage_wr_t [7:0]``, index 0 for table 1)
    * - ``train_valid``, ``train_ready``, ``train_entry``
      - the update engine takes the entry at the train pointer when both are high. ``train_entry`` shows the saved table values with the writes that landed after the entry's reads (prediction note, Training), up to two cycles before the first cycle in which ``train_valid`` is high for that entry. Later writes reach training through the training queue
    * - ``sc_wr``, ``imli_wr``
@@ -338,20 +342,18 @@ The testbench watches a few nets of the top-level wiring in ``bkw_bpu``. They ar
      - ``bkw_ind_wr_t`` and ``bkw_ras_train_t``: indirect table writes and return-stack training of the rule stage, which land at the end of the cycle
    * - ``sweep``
      - ``bkw_sweep_t``: groups being swept (``active``) or parked (``off``), and the groups whose writes the entry offered for training drops (``drop``). An entry taken by training while one of these is set for a group writes nothing to that group
-   * - ``epoch``, ``l2_hold``
-     - the maintenance epoch and the hold of the L2 from the transfer cycle of an operation to its ``maint_done_o``
-   * - ``l2_trig``
-     - ``bkw_l2_trig_t``: the prefetch trigger registered in the cycle of a back-end redirect, seen by the L2 in this cycle
+   * - ``l2_hold``
+     - the hold of the L2 from the transfer cycle of a maintenance operation to its ``maint_done_o``
+   * - ``l2_trig``, ``l2_load``
+     - the trigger registered in the cycle of a back-end redirect and seen by the L2 in this cycle, and the slot load of a block whose S1 slots include an L2 slot, in the cycle after its L2 read
+   * - ``l2_rd``
+     - ``bkw_l2_rd_t``: S0's block reads L2 set ``set`` in this cycle (``valid``), or goes without the read because a victim step takes the bank (``yield``)
    * - ``vic_rd``
-     - ``bkw_vic_rd_t``: the update engine reads a main-BTB way as a victim in this cycle
+     - ``bkw_vic_rd_t``: the update engine reads a main-BTB row on the side port in this cycle
    * - ``l2_vic``, ``vic_lost``
-     - ``bkw_l2_victim_t``: the victim offered to the L2 in the cycle in which its fill lands on ``btb_wr``, and a pulse for a fill with ``replace`` set that lands without its victim
+     - ``bkw_l2_victim_t``: the victims offered to the L2, by main-BTB way, in the cycle in which their record's write lands on ``btb_wr``, and a mask of the replaced ways of that write whose victim is lost
    * - ``l2_wr``, ``l2_vic_drop``
-     - ``bkw_l2_wr_t``: a victim written into the L2 at the end of this cycle, and a pulse for a victim dropped at the full queue. Sweep writes are not shown
-   * - ``l2_rd``, ``l2_filtered``
-     - ``bkw_l2_rd_t``: the region group read in this cycle, and the number of regions that the filter skipped in this cycle (0 to 2)
-   * - ``pf_rec``
-     - ``bkw_pf_rec_t [3:0]``: records installed in the prefetch buffer at the end of this cycle, indexed by the lane of the group read
+     - ``bkw_l2_wr_t``: a victim written into the L2 at the end of this cycle, and the mask of offered victims dropped at the full queue, by main-BTB way. Sweep writes are not shown
 
 A block's early, bimodal and late reads see every table write of earlier cycles and none of later ones. A read takes place in every cycle in which ``early_rd``, ``bim_rd`` or ``late_rd`` is set, also when a back-end redirect or an S2 override squashes the block in that cycle, and it counts as a read. A read and a write of the same SRAM table in one cycle always use different banks. The flop tables (corrector, outcome history, indirect, S1 direction table) are read and written in the same cycle, and the read sees the entry as it was before the write. Writes of the post-reset sweep are not shown on these nets.
 

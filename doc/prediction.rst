@@ -55,7 +55,7 @@ S0 forms the operation from the micro-BTB's view, which holds no vector writes. 
 Main BTB
 --------
 
-The BTB has 1,024 sets of 4 ways, in two banks by set parity. A block whose window hits no way can take its slots from the prefetch buffer (L2 BTB and prefetch buffer).
+The BTB has 1,024 sets of 4 ways, in two banks by set parity. While the L2's activity window is open, the L2 ways of the block's set are further candidates of the slot rule below (L2 BTB).
 
 .. list-table::
    :header-rows: 1
@@ -260,17 +260,17 @@ The train pointer follows the commit pointer. In each cycle at most one committe
 
 Training starts from the values that the entry saved at prediction, which the FTQ keeps current. Every table write that lands after the read that gave a saved value replaces that value. A read in cycle r sees the writes of earlier cycles, so the writes of cycle r and later count (the early read for the BTB, the bimodal read for the bimodal table, the late read for the tagged tables). This holds from the read until the entry trains, for blocks in S1 and S2 as well as in the FTQ. The writes are those on ``btb_wr``, ``bim_wr`` and ``tage_wr``, and a write replaces saved values as follows:
 
-* A BTB write to the set of the entry's block, way w, gives way w the written valid flag and offset, and a hit flag that compares the written tag, privilege and ASID hash with the block's. A predicted slot of way w takes the written compressed flag and target field (target bits 12:1 in ways 0 and 1, bits 20:1 in ways 2 and 3) when the written entry hits the block at the slot's offset with the slot's type. Otherwise the slot keeps its fields.
+* A BTB write to the set of the entry's block acts on every way w that it writes. It gives way w the written valid flag and offset, and a hit flag that compares the written tag, privilege and ASID hash with the block's. A main slot of way w (not an L2 slot) takes the written compressed flag and target field (target bits 12:1 in ways 0 and 1, bits 20:1 in ways 2 and 3) when the written entry hits the block at the slot's offset with the slot's type. Otherwise the slot keeps its fields.
 * A bimodal write to the row of the entry's block replaces every lane that it enables.
 * A write of tagged table t at the entry's row index for table t acts on each slot s whose low column it enables, for an entry that read the tagged tables. It replaces the useful bit of lane s in table t, and the provider or alternate counter of slot s when that is table t. High columns are not applied.
 
 A sweep is not a write. A block written to the FTQ in or after the first cycle of a sweep of a table takes none of that table's writes from before the sweep. An entry written before the sweep takes the writes that land after it.
 
-Then, where a record in the queue writes the same table row (for the BTB, the same set and way, for lane tables the same lane), the newest such record's value replaces the value. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls in cycle c while a write is still waiting from one of the 14th to 16th newest records formed before cycle c-2. With the bound of eight cycles below this cannot happen.
+Then, where a record in the queue writes the same table row (for the BTB, the same set and a written way, for lane tables the same lane), the newest such record's value replaces the value. Records stay in the queue after their writes land, until a new record needs their place, so the queue always holds the 16 newest records since the last sweep of the table. Training stalls in cycle c while a write is still waiting from one of the 14th to 16th newest records formed before cycle c-2. With the bound of eight cycles below this cannot happen.
 
 Training thus sees every earlier write to the values that an entry saves, whether the write has landed or is still queued. The corrector and the IMLI outcome history are outside this scheme: training reads the corrector's counters from the tables themselves and writes both in the rule stage (direction note, "Statistical corrector"). Where the entry saved nothing it does not see the current contents of a table:
 
-* The BTB rule knows the type, compressed flag and target of a way only through a predicted slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
+* The BTB rule knows the type, compressed flag and target of a way only through a main slot of that way or a queued record. It keeps an in-place update of any other way even when the update changes nothing.
 * The TAGE rule knows a counter only for the slot's provider and alternate or through a queued record. It finds the provider or alternate gone only through a queued record, and a landed write with another tag replaces the saved counter like any other.
 * Where the alternate is the bimodal table, TAGE training takes its direction from the saved row as ``train_entry`` shows it, so a write that lands in the cycle before the entry is first offered for training, or later, is not seen there, and queued records are not applied.
 
@@ -282,13 +282,23 @@ A branch of an entry is trained when it has a recorded outcome and lies at or be
 BTB training rule
 ~~~~~~~~~~~~~~~~~
 
-Only the entry's final taken branch ``b`` trains the BTB, and not for a trapped entry or an entry marked ``meta.btb.swept`` (Sweeps). Not-taken branches never allocate. An entry that forms no BTB write gives the L2 no victim.
+An entry forms at most one BTB record, a row write of the block's set with a lane per way (``bkw_btb_wr_t``). It places the entry's final taken branch ``b`` first and then moves its L2 slots (L2 BTB, Moves). An entry marked ``meta.btb.swept`` (Sweeps) forms no BTB record. Not-taken branches never allocate, except for the moves of not-taken L2 slots. An entry that forms no BTB record gives the L2 no victim.
 
-1. When ``b`` is a slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way. The write is kept only if the entry changes.
-2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it.
+The final taken branch trains the BTB when it is found and the entry is not trapped:
+
+1. When ``b`` is a main slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way.
+2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it. An L2 slot is held in no way, so it starts here.
 3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, the branch's offset ``off`` in the window gives ``r = off[1:0] ^ off[3:2]``, and way r (short fit) or way ``{1, r[0]}`` (long only) is replaced. A branch therefore always replaces the same way of a full set, whatever was filled before it.
 
-The new entry takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
+Then every L2 slot s of the entry that is moved and is not the final taken branch is placed, slot 0 before slot 1. Its entry holds the slot's type and compressed flag and its predicted target (the slot's rebuilt target, since a not-taken branch records no target of its own). Among the ways that the record has not used yet, it takes
+
+* a way that hits the block at the slot's offset, if the target fits it, else
+* the lowest invalid allowed way, else
+* its own replacement way, way r or ``{1, r[0]}`` as in rule 3 with the slot's offset,
+
+and is skipped when none of these is left. Two placements of one record therefore never use the same way.
+
+Every way of the record takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. A placement by rule 3 or by a slot's own replacement way sets ``replace`` for the way when it was valid, and its old entry becomes a victim (L2 BTB, Victims). ``move`` is set for every way that takes an L2 slot, the final taken branch included. A placement in place (rule 1, rule 2 or a hitting way) is kept only if it changes the way, and a placement into a way whose content training does not know is always kept. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
 
 Bimodal training rule
 ~~~~~~~~~~~~~~~~~~~~~
@@ -322,15 +332,15 @@ Maintenance sweeps and the wake sweep of reduced mode act the same way, with two
 
 The corrector tables and the IMLI outcome history are flops. A sweep of the corrector group clears entry ``row`` of every lane of every corrector table and of the outcome history in each of its first 256 cycles, and holds the threshold and its counter at 12 and 0.
 
-L2 BTB and prefetch buffer
---------------------------
+L2 BTB
+------
 
-The L2 BTB keeps branches that the main BTB evicts and brings them back when the predictor enters cold code. It is never read for a prediction. Region reads copy its entries into a 32-record prefetch buffer that belongs to the main BTB, and S1 takes a record's slots for a block whose window hits no main-BTB way. Training then fills the block's taken branch into the main BTB by the normal fill rule. Prefetching never writes the main BTB's ways.
+The L2 BTB keeps the branches that the main BTB evicts and hands them back while the predictor runs through code that the main BTB has lost. While its activity window is open, S0 reads one L2 set beside the main BTB for every block it fires, and S1 forms the block's slots from the main BTB's ways and the L2's together. Training then moves the block's resolved L2 slots into the main BTB, not-taken conditional slots included, so the window's branches are back in the main BTB before their next use. The L2 never stalls a stage.
 
 L2 organization
 ~~~~~~~~~~~~~~~
 
-The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. It uses the main BTB's own set and tag hashes, because a victim read from the main BTB carries only its set and its 8-bit tag and its window address cannot be rebuilt from them.
+The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. Its set is a one-to-one remap of the main BTB's set and tag, so it can be formed both from a window address and from a victim's set and tag. Windows that share a main-BTB set but not its tag fall into different L2 sets of the same bank.
 
 .. list-table::
    :header-rows: 1
@@ -339,9 +349,9 @@ The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. It us
    * - quantity
      - definition
    * - set
-     - ``btb_set(pc)``, as the main BTB
+     - ``l2_set = btb_set(pc) ^ {btb_tag(pc), 2'b00}``, or from a main-BTB set ``s`` and tag ``t``, ``s ^ {t, 2'b00}``
    * - bank, row
-     - ``set[1:0]``, ``set[9:2]``
+     - ``l2_set[1:0]`` (equal to ``btb_set(pc)[1:0]``), ``l2_set[9:2]``
    * - tag
      - ``btb_tag(pc)``, 8 bits
    * - entry
@@ -349,91 +359,77 @@ The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. It us
    * - target field
      - the main-BTB way's stored target field as it was evicted: ``target[20:1]`` with the long flag set (ways 2 and 3), or ``target[12:1]`` zero-extended with the flag clear (ways 0 and 1)
 
-An L2 entry hits a window ``W`` in context (priv, asid hash) when it is valid in set ``btb_set(W)`` and its tag, privilege and ASID hash equal ``btb_tag(W)`` and the context. Windows that share set and tag alias, as they do in the main BTB.
+An L2 entry hits a block when it is valid in the block's L2 set and its tag, privilege and ASID hash equal ``btb_tag(pc)`` and the block's context. Windows that share main set and tag alias in the L2 as they do in the main BTB.
+
+Activity window
+~~~~~~~~~~~~~~~
+
+A 7-bit count of blocks decides when the L2 is read.
+
+* A trigger is a back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and is no valid slot of the entry's block with its offset and type. The FTQ registers it in the cycle of the redirect, and the L2 sees it in the next cycle (``l2_trig``), in which S0 fires the first block after the redirect.
+* A slot load (``l2_load``) is raised in the cycle after a block's L2 read when S1 takes at least one of the block's slots from the L2 (``slot_l2`` not zero).
+* The window is open in a cycle when the count is not zero or ``l2_trig`` is high.
+* At the end of a cycle the count becomes 0 when ``l2_hold`` is high or the L2 group is swept or parked, else 64 when ``l2_trig`` or ``l2_load`` is high, else one less when S0 fires a block and the count is not zero. Reset clears it.
+
+A block that S0 fires reads the L2 (``l2_rd``) when its early read is made (``early_rd``), the window is open, the L2 group is open, ``l2_hold`` is low and no victim step takes the block's L2 bank at its bound (Victim writes). A block that goes without the read for the last reason is counted (``l2_rd.yield``). On code that fits the main BTB no trigger or L2 slot occurs and the L2 is idle.
+
+S1 slots from eight candidates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L2 ways that a block read are compared in S1 beside the main BTB's ways, in the cycle after the read. An L2 way hits under the rule of L2 organization, and its target is rebuilt from the branch address as a main way's (Main BTB), with ``k = 20`` when the long flag is set and ``k = 12`` otherwise. The hitting L2 ways at or after the start offset are four further candidates of the slot rule:
+
+1. A main way at the same offset as an L2 way wins over it. Between two main ways, or two L2 ways, at the same offset the higher way wins.
+2. Slot 0 is the remaining candidate with the lowest offset and slot 1 the next. The block is cut when a candidate with a third, higher offset exists.
+
+A slot taken from an L2 way has ``slot_l2`` set in the block's metadata and way 0, and no main way holds it. ``l2_read`` is set for a block whose L2 read was made. The saved way metadata (valid, hit, offset) is that of the main-BTB set. The L2 slots of a block in S1 vanish from the first cycle of a sweep of the BTB group or of the L2 group, as its main ways do. Direction tables and the tagged tables follow L2 slots as they follow main slots, so a block with a conditional L2 slot reads the tagged tables.
+
+Moves
+~~~~~
+
+A move writes an L2 slot of a trained entry into the main BTB. It is part of the entry's BTB record (BTB training rule). The slot is moved when it has a recorded outcome, which a resolve of the slot's type at its offset gives, and it is a trained branch of the entry (Branches trained), so lies before the trap offset of a trapped entry. An entry marked ``meta.btb.swept`` moves nothing. A slot without a resolve, such as a phantom branch of another process whose ASID shares the hash, is never moved.
 
 Victims
 ~~~~~~~
 
-The BTB training rule marks a fill that replaces a valid way (``replace`` of ``bkw_btb_wr_t``), which is rule 3 with no allowed way invalid. The update engine reads the way that such a fill will replace, so that its old entry can be written to the L2.
+A BTB record way with ``replace`` set evicts a valid branch. The update engine offers the evicted entry to the L2 in the cycle in which the record's write lands on ``btb_wr`` (``l2_vic``), with the record's set, and with the long flag set for ways 2 and 3. For a record formed in cycle e (the cycle of its rule stage), the entry of a replaced way w of set X is known:
 
-1. The engine reads a victim only for a record with ``replace`` set that is the oldest one with a BTB write, and only while the BTB and L2 groups are open. The read may take place in the rule stage, in the cycle in which the record is formed, when no older BTB write is queued, and otherwise from the queue once every older BTB write has landed.
-2. The read takes the BTB bank of the record's set in a cycle in which S0 holds no block that reads that bank (``s0_blk``) and no BTB write takes the bank. The read goes to a side output of the RAM wrapper, so the data that S1's block read from the same bank stays in place.
-3. While the read has not taken place and both groups are open, the record's BTB write is not made by bank steering. It is made once the read has taken place, in the next cycle in which steering allows it, or as a forced write at its bound (Update engine), whichever comes first.
-4. In the cycle in which the write lands, the engine offers the entry read to the L2 (``l2_vic``) with the record's set and the long flag equal to bit 1 of the way. When the read has not taken place and both groups are open, nothing is offered and the victim is counted as lost (``vic_lost``). An entry read as invalid is not offered, and nothing is offered or counted while either group is closed. A read made before a group closes is forgotten.
+1. from the newest older record in the training queue, at cycle e, that writes way w of set X. The victim is that record's entry for way w. Or else
+2. from a read of set X made in a cycle r with e ≤ r and r before the landing cycle of the record's write, by S0 for a block (``early_rd``, not voided by a sweep) or by the update engine on the BTB's side port (``vic_rd``). The victim is way w of the row read. The data of a read in cycle r is taken in cycle r + 1, also when that is the landing cycle. Reads are taken only for the record that the engine serves in cycle r + 1 (below).
 
-BTB writes land in record order, so no other write can reach the set between the read and the write. An assertion checks this.
+A replaced way whose entry is not known when the write lands is lost and counted (``vic_lost``). The write is never held back for its victim. No victim is offered or counted while the BTB or L2 group is closed.
 
-The L2 keeps offered victims in an 8-entry queue, which counts the victim in flight until its write lands. A victim offered while the queue holds 8 at the start of the cycle is dropped and counted (``l2_vic_drop``). Victims are accepted while a maintenance operation waits for its sweep. The queue applies its oldest victim by a read-modify-write of the victim's set: the set is read in a cycle in which no region read takes its bank, compared in the next cycle, and written at the earliest in the cycle after, in a cycle in which no region read takes the bank, to
+The engine serves one record at a time: the oldest record in the training queue whose BTB write has not landed and that has a replaced way not yet known. When no queued record qualifies, the record in the rule stage is served. The engine reads the served record's set on the side port in a cycle in which its write does not land, S0 holds no block that reads that BTB bank (``s0_blk``), no BTB write takes the bank and both groups are open. The side port leaves the data that S1's block read from the same bank in place.
+
+Victim writes
+~~~~~~~~~~~~~
+
+The L2 takes the offered victims in way order into an 8-entry queue. A victim that finds the queue full, counting those taken before it in the same cycle, is dropped and counted (``l2_vic_drop``). Victims are taken while a maintenance operation waits for its sweep. The queue applies its oldest victim by a read-modify-write of its L2 set ``l2_set(set, tag)``: the set is read, compared in the next cycle, and written at the earliest in the cycle after, to
 
 * the way that holds the same tag, privilege, ASID hash and offset, else
 * the lowest invalid way, else
 * way ``off[1:0] ^ off[3:2]``.
 
-The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time.
+The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A due step takes its bank in a cycle in which S0's block does not read that L2 bank. A cycle in which a due step is refused because S0's block reads the bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the step takes the bank, and a block that S0 fires in that cycle and that would read that bank goes without its L2 read (``l2_rd.yield``).
 
-The read and the write are the two steps of the read-modify-write. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A cycle in which a due step is refused because a region read takes its bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due (the compare cycle, or an empty queue) and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the region read waits. No group is read (``l2_rd`` stays low), the oldest group stays pending, no bank is taken and the step is made. Triggers, chained regions, the compare register and the filter behave as in a cycle without a read. The count is a register, to keep the wait off the path from the region read to the compare register and the pending queue.
+Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
 
-Each step is therefore made at the latest in the third cycle in which it is due, and a victim is written within 7 cycles, counted from the cycle in which its read first becomes due. A victim accepted in cycle c (offered while the group is open and not dropped), with n victims in the queue at the start of cycle c, is written at the latest
-
-* in cycle c + 7n + 6 when n is at least 1,
-* in cycle c + 7 when the queue was empty,
-
-unless the L2 group closes first. With 7 victims queued the bound is c + 55.
-
-A victim costs a hint when it is lost, never a wrong prediction that training does not correct.
-
-Prefetch trigger
-~~~~~~~~~~~~~~~~
-
-A back-end mispredict whose resolved branch is taken, has a type other than ``BR_NONE`` and is no valid slot of the entry's block with its offset and type (the BTB or the buffer did not know it) raises a trigger. The FTQ registers it in the cycle of the redirect, so the L2 sees it in the next cycle (``l2_trig``). The trigger carries the entry's privilege and ASID hash, the resolved target, for a call (``BR_CALL``, ``BR_INDCALL``) the return address after the call, and the maintenance epoch of the redirect cycle.
-
-The L2 takes a trigger when its epoch equals the current epoch and the prefetch buffer is not being cleared (below), so never while a maintenance operation is in progress (``l2_hold``). Taking a trigger cancels every region group that is still pending and every chained region not yet opened, including those of a group read in the same cycle, and opens in this order:
-
-1. the target region, 8 windows from the target's window, as two groups of 4 windows;
-2. for a call, the return region, 4 windows from the window of the return address, one group.
-
-Region reads
-~~~~~~~~~~~~
-
-Before a region is opened its first window and context are looked up in an 8-entry recent-region filter. A region found there is skipped and counted (``l2_filtered``). Otherwise the region is written into the filter, replacing the oldest entry, and its groups join the pending queue of 8 groups. A region whose groups do not all fit is not opened, neither written into the filter nor counted. The group read in the same cycle counts as free room. The two regions of a trigger are checked in order, so a return region equal to the target region is skipped.
-
-Each cycle in which the buffer is not cleared and no victim step forces a wait (Victims), the L2 reads the oldest pending group, four consecutive windows ``G .. G+3``. Window ``G+k`` is read from bank ``btb_set(G+k)[1:0]``. Four consecutive windows fall in four banks unless the group crosses a multiple of 1,024 windows, and a window whose bank an earlier window of its group already takes is not read. Region reads take the banks before victim reads and writes, except that a victim step refused twice in a row makes the next region read wait.
-
-In the next cycle every read window with at least one hitting way becomes a record. The record holds the window, the region's context and epoch and, per way, the way's offset, type and compressed flag and its target field converted to ``target[20:1]`` (a short field is rebuilt against the branch address ``{W, off, 0}`` as in the main BTB). Ways that do not hit are invalid in the record. Records carry the epoch of their read and are installed at the end of the compare cycle (``pf_rec``), unless that epoch differs from the current epoch, ``l2_hold`` is high, or the L2 group is closed.
-
-Regions opened by a trigger chain one level deep. In the compare cycle of a group of the target or return region, the first two hitting ways of type ``BR_JUMP`` or ``BR_CALL``, in window and then way order, are registered with the group's context and epoch. In the next cycle each opens a chained region of 4 windows from the window of its target, through the filter, behind the pending groups, unless the compare cycle did not install the records, or a trigger is taken in the cycle of the group's read, of its compare or of this opening, or the buffer is cleared in the cycle of the opening. The register keeps the target rebuild off the compare path. Chained regions open no further regions, and a trigger's regions and chained regions never open in one cycle, so at most two regions meet the filter in a cycle.
-
-The filter and the pending queue are cleared in every cycle in which the prefetch buffer is cleared.
-
-Prefetch buffer
-~~~~~~~~~~~~~~~
-
-The buffer holds 32 records in flops, fully associative on window, privilege and ASID hash, replaced in FIFO order. A record installed in cycle c first invalidates a valid record with the same window and context, whatever its epoch, then takes the FIFO position, and can be looked up from cycle c+1. The records of one cycle take their positions in window order.
-
-When S0 fires a block (``early_rd``), the buffer is looked up with the block's window and context. Only records of the current epoch hit. On a hit the record's branches at or after the start offset form the buffer slots by the main BTB's slot rule (duplicate offsets go to the higher way, slot 0 the lowest offset, slot 1 the next, cut when a third follows), with targets rebuilt from ``target[20:1]`` as a long way's. The way field of a buffer slot is zero and means nothing. S1 takes the buffer slots in place of the main BTB's when no main-BTB way hits the block's window (``way_hit`` all clear) and the lookup hit, and the block's metadata then has ``pf`` set, even when the record holds no branch at or after the start offset and the block has no slot. The ways' valid, hit and offset metadata stay those of the main BTB. A block in S1 loses its buffer slots from the first cycle of a sweep of the BTB group, as it loses its ways.
-
-The buffer is cleared at the end of every cycle in which ``l2_hold`` is high, the BTB or L2 group is swept or the L2 group is parked, and by reset. A lookup in such a cycle still sees the records, and a clear in the cycle of an install wins. A block in S1 keeps the buffer slots it looked up over a clear, except from the first cycle of a sweep of the BTB group.
-
-Training of buffer slots
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-A buffer slot is held in no way. The BTB training rule, the landed-write patches of the saved slots and the forwarding of queued records treat every slot of an entry with ``pf`` set as a slot of no way. Its taken branch is therefore filled by rule 2 or 3 of the BTB training rule with the saved way metadata kept current, so one branch is never held in two valid ways of a set. Buffer slots that stay not taken are not filled. Direction tables follow buffer slots as they follow the main BTB's, and the tagged tables are read for a block whose conditional slot came from the buffer.
+A victim costs a hint when it is lost or dropped, never a wrong prediction that training does not correct.
 
 Maintenance, power and reset of the L2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel, so the L2 finishes within the main BTB's sweep. The whole sweep takes 256 cycles, the ASID sweep 512. Every cycle in which the L2 group is closed clears the victim queue and a read-modify-write in flight.
+The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel. The whole sweep takes 256 cycles and the ASID sweep 512, so the L2 sweep ends within the main BTB's. Every cycle in which the L2 group is closed clears the victim queue and a read-modify-write in flight. Because a maintenance sweep starts eight cycles after every earlier entry has trained, the queue has taken every victim of those entries by then, and what it still holds is cleared.
 
-The maintenance epoch is a 2-bit count that advances at the edge at which an operation is accepted. ``l2_hold`` is high from the transfer cycle of the operation up to and including the cycle of ``maint_done_o``. A trigger or region read from before the acceptance therefore installs no record after it, a record installed before it is neither used from the next cycle on nor kept, and no trigger is taken until the operation is done.
+``l2_hold`` is high from the transfer cycle of a maintenance operation up to and including the cycle of ``maint_done_o``. No L2 read is made while it is high and the count is cleared, so no block reads the L2 between acceptance and done. Blocks already in the pipeline follow the main BTB's rules (Sweeps): their L2 slots vanish at the sweep, and their entries carry the sweep mark.
 
-Reduced mode parks the L2 with the tagged, corrector and indirect groups. While it is parked the buffer is cleared, no trigger is taken, no victim read is made and the macros see no enable. The wake sweep reinitializes it. Reset sweeps it with the other tables and clears the buffer, the queues, the filter and the epoch.
+Reduced mode parks the L2 with the tagged, corrector and indirect groups. While it is parked no L2 read is made, no victim is offered, and the macros see no enable. The wake sweep reinitializes it. Reset sweeps it with the other tables and clears the count and the queue.
 
 Accuracy baseline with the L2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The baseline keeps its own L2, filter, pending queue and buffer with the rules above, and differs only in timing. A fill that replaces a valid way writes the old entry into the L2 at once by the victim rule, and no victim is lost or dropped. The L2 engine advances one step per predicted block. A trigger is taken at the step of the first block after its redirect, one pending group is read per step from the next step on, and the records of a group read at step s are installed before block s+2 is predicted, counted from 0 for the first block after the redirect, with the L2 content as it is then. This is the unit's best case, in which S0 predicts one block per cycle after the redirect. With the L2 option off, the baseline has no L2, trigger or buffer, which gives the reference of the L2 goal.
+The baseline keeps its own L2 with the rules above and differs only in timing. It counts blocks instead of cycles. A trigger opens the window for the next block predicted after the mispredict, a block with an L2 slot loads the count for the blocks after it, and every predicted block counts it down. Every predicted block reads the L2 while the window is open, and none yields. Moves are applied with the rest of the entry's training, before the next block is predicted, and a victim is written into the L2 at once by the victim write rule, so none is lost or dropped. With the L2 option off, the baseline has no L2, which gives the reference of the L2 goal.
 
-A mispredict of a branch unknown to the main BTB is a mispredict resolve, or in the baseline a mispredicted branch, at a branch that is no slot of its block taken from a main-BTB way: a branch that the block did not know, or a slot of a block with ``pf`` set.
+A mispredict of a branch unknown to the main BTB is a mispredict resolve, or in the baseline a mispredicted branch, at a branch that is no slot of its block taken from a main-BTB way: a branch that the block did not know, or an L2 slot.
 
 Accuracy baseline
 -----------------

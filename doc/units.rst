@@ -18,7 +18,7 @@ Units
    * - ``bkw_s1_dir``
      - 1,024-entry S1 direction table in flops with a stable bit per entry, read twice in S0 (for S1 and for the veto of a micro-BTB hit) and written by every block that S2 writes
    * - ``bkw_btb``, ``bkw_btb_train``
-     - main BTB lookup and slot selection, the 32-record prefetch buffer looked up in S0, victim reads on the RAM wrapper's side output, and the training rule
+     - main BTB lookup, slot selection from the main and L2 ways, row reads on the RAM wrapper's side output for victims, and the training rule with the moves of L2 slots
    * - ``bkw_bimodal``, ``bkw_bim_train``
      - bimodal table and its training rule
    * - ``bkw_tage``, ``bkw_tage_train``
@@ -36,11 +36,11 @@ Units
    * - ``bkw_ftq``, ``bkw_ftq_snoop``, ``bkw_ftq_record``, ``bkw_ftq_patch``
      - 48 entries, fetch port, resolve and commit ports, back-end redirect, training read-out, and the landed table writes that keep the saved values current
    * - ``bkw_update``, ``bkw_train_fwd``
-     - forwarding and rule stages of training, 16-entry training queue, bank steering and forced writes
+     - forwarding and rule stages of training, 16-entry training queue, bank steering and forced writes, victim capture for the L2
    * - ``bkw_l2btb``
-     - 4,096-entry L2 BTB in four banks, victim queue with read-modify-write, prefetch trigger, recent-region filter, pending region groups, region reads and record compare
+     - 4,096-entry L2 BTB in four banks, activity window, S0 read beside the main BTB, victim queue with read-modify-write
    * - ``bkw_pm``
-     - post-reset and maintenance sweeps, clock enables, maintenance and power handshakes, maintenance epoch and L2 hold
+     - post-reset and maintenance sweeps, clock enables, maintenance and power handshakes, L2 hold
    * - ``bkw_sram_1rw``, ``bkw_rf_1r1w``, ``bkw_clock_gate``, ``bkw_reset_sync``
      - wrappers for RAMs, clock gates and the reset synchronizer
 
@@ -135,30 +135,30 @@ Connections
      - ``bkw_btb_wr_t``, ``bkw_bim_wr_t``, ``bkw_tage_wr_t [7:0]``
      - update, tables, ftq
      - one write per table and cycle
-   * - ``vic_rd``, ``vic_entry``
-     - ``bkw_vic_rd_t``, ``bkw_btb_entry_t``
+   * - ``vic_rd``, ``side_row``, ``s1_row``
+     - ``bkw_vic_rd_t``, ``bkw_btb_row_t``, ``bkw_btb_row_t``
      - update, btb
-     - victim read of one way, and the way's stored entry in the next cycle
+     - side read of one main-BTB row, its data in the next cycle, and the row that S0's read of the last cycle gave S1
    * - ``l2_vic``, ``vic_lost``
-     - ``bkw_l2_victim_t``, ``logic``
+     - ``bkw_l2_victim_t``, ``logic [3:0]``
      - update, l2btb
-     - the victim of a fill landing in this cycle, and a fill that lost its victim
+     - the victims of a BTB write landing in this cycle, and the replaced ways whose victim is lost
    * - ``l2_trig``
-     - ``bkw_l2_trig_t``
+     - ``logic``
      - ftq, l2btb
-     - prefetch trigger, registered in the cycle of the back-end redirect
-   * - ``pf_rec``
-     - ``bkw_pf_rec_t [3:0]``
+     - trigger, registered in the cycle of the back-end redirect
+   * - ``l2_resp``, ``l2_load``
+     - ``bkw_l2_resp_t``, ``logic``
      - l2btb, btb
-     - records installed at the end of the cycle
-   * - ``l2_wr``, ``l2_rd``, ``l2_filtered``, ``l2_vic_drop``
-     - ``bkw_l2_wr_t``, ``bkw_l2_rd_t``, ``logic [1:0]``, ``logic``
+     - the L2 ways read in the last cycle, and the load of the activity window by a block with an L2 slot
+   * - ``l2_wr``, ``l2_rd``, ``l2_vic_drop``
+     - ``bkw_l2_wr_t``, ``bkw_l2_rd_t``, ``logic [3:0]``
      - l2btb, testbench
-     - victim writes, region reads, filtered regions and dropped victims
-   * - ``epoch``, ``l2_hold``
-     - ``epoch_t``, ``logic``
-     - pm, ftq, btb, l2btb
-     - maintenance epoch, and the hold from an operation's transfer cycle to its done pulse
+     - victim writes, S0's L2 reads and yields, and dropped victims by main-BTB way
+   * - ``l2_hold``
+     - ``logic``
+     - pm, l2btb
+     - the hold from an operation's transfer cycle to its done pulse
    * - ``tage_req``
      - ``bkw_tage_req_t``
      - pipe, tage
@@ -265,9 +265,9 @@ Ports of each unit
 
 ``bkw_s1_dir``: ``rd_i``, ``resp_o``, ``veto_rd_i``, ``veto_resp_o`` (two combinational reads, directions and stable bit zero without a hit), ``wr_i`` (registered, written at the end of the next cycle), ``sweep_i``. The registered write sets the entry's stable bit when it finds the entry valid with the same tag and directions, and clears it otherwise. Every cycle of a sweep of the BTB group, a flush by ASID included, clears every valid bit, and the registered write of that cycle is dropped.
 
-``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i``, ``sweep_i``, ``vic_rd_i``, ``vic_entry_o`` (the way's entry, target field as stored, in the cycle after the read), ``rec_i``, ``epoch_i``, ``hold_i``, ``busy_o``. ``resp_o`` carries the buffer slots and ``meta.pf`` when no way hits the window.
+``bkw_btb``: ``rd_i``, ``resp_o``, ``wr_i`` (a row write, one lane per way), ``sweep_i``, ``l2_i`` (``bkw_l2_resp_t``, the L2 ways of the block that S0 fired in the last cycle), ``l2_load_o`` (a slot of the S1 block came from the L2, in the cycle after the read), ``vic_rd_i``, ``side_row_o`` (the row read on the side port in the last cycle, targets as stored), ``s1_row_o`` (the row that S0's read of the last cycle gave S1, invalid from the first cycle of a BTB sweep), ``busy_o``. ``resp_o`` carries ``meta.l2_read`` and ``meta.slot_l2``.
 
-``bkw_btb_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_btb_wr_t [Cfg.updq_entries-1:0]``, newest first), ``accept_i`` (the record is queued this cycle), ``wr_o`` (with ``replace`` for a fill over a valid way). The update engine gives it six forwarded records.
+``bkw_btb_train``: ``entry_i``, ``fwd_i`` (``bkw_btb_wr_t [Cfg.updq_entries-1:0]``, newest first), ``wr_o`` (the row write with ``replace`` and ``move`` per way), ``vic_o`` (``bkw_btb_vic_fwd_t``, the victims found in the forwarded records). The update engine gives it six forwarded records.
 
 ``bkw_bimodal``: ``rd_i``, ``row_o``, ``wr_i``, ``sweep_i``, ``busy_o``.
 
@@ -279,7 +279,7 @@ Ports of each unit
 
 ``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o`` (with the repair applied), ``path_reg_o``, ``imli_reg_o`` (of the register, without it), ``leave_o``.
 
-``bkw_ftq``: ``trig_o``, ``epoch_i``, ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block), ``commit_ptr_o``, ``train_ptr_o``, ``alloc_ptr_o``. Between writes ``wr_i`` still shows the S2 block.
+``bkw_ftq``: ``trig_o``, ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block), ``commit_ptr_o``, ``train_ptr_o``, ``alloc_ptr_o``. Between writes ``wr_i`` still shows the S2 block.
 
 ``bkw_ftq_snoop``: ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i``, ``sweep_i``, ``s0_fire_i``, ``s1_fire_i``, ``s1_blk_i``, ``s1_slot_i``, ``write_i`` (the entry at the allocate pointer takes ``write_entry_i``), ``write_entry_i`` (the S2 block), ``btb_o``, ``bim_o``, ``tage_o`` (the writes of the last cycle), ``fresh_entry_o`` (the entry written in the last cycle with the writes applied that landed while its block was in S1 and S2).
 
@@ -289,7 +289,7 @@ Ports of each unit
 
 ``bkw_train_fwd``: ``load_i`` (the offered entry moves to the rule stage), ``entry_i`` (offered entry), ``rule_entry_i`` (entry in the rule stage), ``btb_q_i``, ``bim_q_i``, ``tage_q_i`` (the 17 queue slots, newest first), ``shifted_i`` (slot 0 holds a record), ``push_i`` (slot 0 takes a record at this edge), ``btb_fwd_o``, ``bim_fwd_o``, ``tage_fwd_o`` (the rule stage's forwarded records, newest first).
 
-``bkw_update``: ``vic_rd_o``, ``vic_entry_i``, ``l2_vic_o``, ``vic_lost_o``, ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``be_redirect_i`` (valid bit of the back-end redirect), ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``rule_entry_o``, ``sc_train_o``, ``group_busy_o``, ``busy_o``.
+``bkw_update``: ``vic_rd_o``, ``side_row_i``, ``s1_row_i``, ``l2_vic_o``, ``vic_lost_o``, ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``be_redirect_i`` (valid bit of the back-end redirect), ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``rule_entry_o``, ``sc_train_o``, ``group_busy_o``, ``busy_o``.
 
 ``bkw_sc``: ``rd_i``, ``s1_i``, ``s1_o`` (combinational from the held read data, S1's slots and the threshold), ``train_i``, ``entry_i`` (the rule stage's entry), ``wr_o``, ``sweep_i``, ``busy_o``.
 
@@ -299,9 +299,9 @@ Ports of each unit
 
 ``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i`` (the entry in the rule stage advances the training state, with or without a record), ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
 
-``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``commit_ptr_i``, ``train_ptr_i``, ``alloc_ptr_i``, ``s2_tage_i``, ``group_busy_i`` (per group), ``sweep_o``, ``tage_pwr_off_o``, ``l2_pwr_off_o``, ``epoch_o``, ``l2_hold_o``, ``clk_en_o`` (per group, low for parked groups once their macros are down).
+``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``commit_ptr_i``, ``train_ptr_i``, ``alloc_ptr_i``, ``s2_tage_i``, ``group_busy_i`` (per group), ``sweep_o``, ``tage_pwr_off_o``, ``l2_pwr_off_o``, ``l2_hold_o``, ``clk_en_o`` (per group, low for parked groups once their macros are down).
 
-``bkw_l2btb``: ``trig_i``, ``victim_i``, ``epoch_i``, ``hold_i``, ``sweep_i``, ``pwr_off_i``, ``rec_o``, ``wr_o``, ``rd_o``, ``filtered_o``, ``vic_drop_o``, ``busy_o``.
+``bkw_l2btb``: ``rd_i`` (``early_rd``), ``s0_fire_i``, ``trig_i``, ``load_i`` (``l2_load``), ``hold_i``, ``sweep_i``, ``pwr_off_i``, ``victim_i``, ``resp_o`` (the ways read in the last cycle), ``rd_o``, ``wr_o``, ``vic_drop_o``, ``busy_o``.
 
 Wrappers
 --------

@@ -42,16 +42,10 @@ package bkw_pkg;
     int unsigned      s1_dir_tag_bits;
     int unsigned      l2_sets;
     int unsigned      l2_ways;
-    int unsigned      l2_banks;            // one window of a region group per bank
+    int unsigned      l2_banks;
     int unsigned      l2_victim_entries;   // victim queue
-    int unsigned      l2_pending_groups;   // region groups waiting for a read
-    int unsigned      pf_records;          // prefetch buffer, flops
-    int unsigned      pf_filter_entries;   // recent-region filter
-    int unsigned      pf_target_windows;
-    int unsigned      pf_return_windows;
-    int unsigned      pf_chain_windows;
-    int unsigned      pf_chains;           // chained regions a compare cycle may open
-    int unsigned      epoch_bits;          // maintenance epoch
+    int unsigned      l2_window;           // blocks read after a trigger or an L2 slot
+    int unsigned      l2_refused;          // refused victim steps before a step takes its bank
   } bkw_cfg_t;
 
   localparam bkw_cfg_t BKW_CFG = '{
@@ -96,14 +90,8 @@ package bkw_pkg;
       l2_ways: 4,
       l2_banks: 4,
       l2_victim_entries: 8,
-      l2_pending_groups: 8,
-      pf_records: 32,
-      pf_filter_entries: 8,
-      pf_target_windows: 8,
-      pf_return_windows: 4,
-      pf_chain_windows: 4,
-      pf_chains: 2,
-      epoch_bits: 2
+      l2_window: 64,
+      l2_refused: 2
   };
 
   // DERIVED WIDTHS
@@ -170,8 +158,7 @@ package bkw_pkg;
   localparam int unsigned L2BankW = $clog2(BKW_CFG.l2_banks);
   localparam int unsigned L2RowW = L2SetW - L2BankW;
   localparam int unsigned L2WayW = $clog2(BKW_CFG.l2_ways);
-  localparam int unsigned PfRecIdxW = $clog2(BKW_CFG.pf_records);
-  localparam int unsigned EpochW = BKW_CFG.epoch_bits;
+  localparam int unsigned L2WindowW = $clog2(BKW_CFG.l2_window + 1);
 
   // SCALAR TYPES
   typedef logic [VaW-1:0] vaddr_t;
@@ -188,7 +175,6 @@ package bkw_pkg;
   typedef logic [AsidW-1:0] asid_t;
   typedef logic [AsidHashW-1:0] asid_hash_t;
   typedef logic [WindowW-1:0] window_t;  // pc[38:5]
-  typedef logic [EpochW-1:0] epoch_t;
 
   typedef enum logic [2:0] {
     BR_NONE    = 3'd0,  // not a branch, or an invalid BTB way
@@ -220,7 +206,7 @@ package bkw_pkg;
     GRP_SC   = 3'd3,  // corrector and IMLI-OH
     GRP_IND  = 3'd4,
     GRP_RAS  = 3'd5,
-    GRP_L2   = 3'd6   // L2 BTB, its queues and the prefetch buffer
+    GRP_L2   = 3'd6   // L2 BTB and its victim queue
   } table_grp_e;
   localparam int unsigned NumGroups = 7;
 
@@ -270,7 +256,8 @@ package bkw_pkg;
     logic [BKW_CFG.btb_ways-1:0] way_valid;
     logic [BKW_CFG.btb_ways-1:0] way_hit;  // tag and context match this block
     logic [BKW_CFG.btb_ways-1:0][OffW-1:0] way_off;
-    logic pf;  // the slots came from a prefetch record, no way holds them
+    logic l2_read;  // the block read the L2 beside the main BTB
+    logic [1:0] slot_l2;  // the slot came from an L2 way, no main way holds it
     logic swept;  // a sweep of the BTB group voided the block's read, so it trains no BTB write
   } bkw_btb_meta_t;
 
@@ -438,13 +425,28 @@ package bkw_pkg;
     logic [BtbLongW-1:0] target;     // ways 0 and 1 keep the low BtbShortW bits
   } bkw_btb_entry_t;
 
+  // One row write of the main BTB, with a lane per way
   typedef struct packed {
-    logic               valid;
-    logic [BtbSetW-1:0] set;    // bank is set[0]
-    logic [BtbWayW-1:0] way;
-    bkw_btb_entry_t     entry;
-    logic               replace;  // a fill over a valid way, whose old entry goes to the L2
+    logic                                  valid;    // some way is written
+    logic [BtbSetW-1:0]                    set;      // bank is set[0]
+    logic [BKW_CFG.btb_ways-1:0]           way_en;
+    logic [BKW_CFG.btb_ways-1:0]           replace;  // the way held another valid branch
+    logic [BKW_CFG.btb_ways-1:0]           move;     // the way takes an L2 slot of the entry
+    bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] entry;
   } bkw_btb_wr_t;
+
+  // Victims that the rule stage finds in older queued records, by way
+  typedef struct packed {
+    logic [BKW_CFG.btb_ways-1:0]           known;
+    bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] entry;
+  } bkw_btb_vic_fwd_t;
+
+  // A main-BTB row as read in the last cycle, short targets zero-extended
+  typedef struct packed {
+    logic                                  valid;
+    logic [BtbSetW-1:0]                    set;
+    bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] entry;
+  } bkw_btb_row_t;
 
   // L2 BTB
   typedef struct packed {
@@ -458,17 +460,17 @@ package bkw_pkg;
     logic [BtbLongW-1:0] target;
   } bkw_l2_entry_t;
 
-  // Victim read of one main-BTB way, data on the side output in the next cycle
+  // Victim read of one main-BTB row on the side port, data in the next cycle
   typedef struct packed {
     logic               valid;
     logic [BtbSetW-1:0] set;
-    logic [BtbWayW-1:0] way;
   } bkw_vic_rd_t;
 
+  // Victims of one landing BTB write, by main-BTB way
   typedef struct packed {
-    logic               valid;
-    logic [BtbSetW-1:0] set;
-    bkw_l2_entry_t      entry;
+    logic [BKW_CFG.btb_ways-1:0]          valid;
+    logic [BtbSetW-1:0]                   set;    // main-BTB set, the tag is in the entry
+    bkw_l2_entry_t [BKW_CFG.btb_ways-1:0] entry;
   } bkw_l2_victim_t;
 
   typedef struct packed {
@@ -478,44 +480,18 @@ package bkw_pkg;
     bkw_l2_entry_t      entry;
   } bkw_l2_wr_t;
 
+  // L2 read beside the main BTB for the block that S0 fires
   typedef struct packed {
-    logic       valid;
-    epoch_t     epoch;
-    priv_t      priv;
-    asid_hash_t asid_hash;
-    vaddr_t     target;
-    logic       call;
-    vaddr_t     ret_addr;  // instruction after the call
-  } bkw_l2_trig_t;
-
-  // One region group read in a cycle
-  typedef struct packed {
-    logic                             valid;
-    logic [BKW_CFG.l2_banks-1:0]      win_valid;  // window read, its bank not taken by an earlier one
-    window_t                          first;      // window of lane 0, lane k reads first + k
-    priv_t                            priv;
-    asid_hash_t                       asid_hash;
-    epoch_t                           epoch;
-    logic                             chained;
+    logic              valid;
+    logic              yield;  // the block goes without the read, a victim step takes the bank
+    logic [L2SetW-1:0] set;
   } bkw_l2_rd_t;
 
-  // PREFETCH BUFFER
+  // L2 ways read in the last cycle, for S1
   typedef struct packed {
-    logic                valid;
-    off_t                off;
-    br_type_e            br_type;
-    logic                rvc;
-    logic [BtbLongW-1:0] target;  // target[20:1]
-  } bkw_pf_branch_t;
-
-  typedef struct packed {
-    logic                                   valid;
-    window_t                                window;
-    priv_t                                  priv;
-    asid_hash_t                             asid_hash;
-    epoch_t                                 epoch;
-    bkw_pf_branch_t [BKW_CFG.l2_ways-1:0]   branch;  // by L2 way
-  } bkw_pf_rec_t;
+    logic                                valid;
+    bkw_l2_entry_t [BKW_CFG.l2_ways-1:0] entry;
+  } bkw_l2_resp_t;
 
   typedef struct packed {
     logic                valid;
@@ -807,6 +783,12 @@ package bkw_pkg;
 
   function automatic vaddr_t window_pc(window_t window);
     return {window, {WinLsb{1'b0}}};
+  endfunction
+
+  // L2 set of a main-BTB set and tag. The tag is shifted past the bank bits, so windows that
+  // share a main set spread over L2 sets of the same bank, and the map can be undone.
+  function automatic logic [L2SetW-1:0] l2_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
+    return set ^ {tag, 2'b00};
   endfunction
 
   // L2 way that a victim replaces in a full set
