@@ -1,4 +1,4 @@
-// Main BTB with slot selection and target rebuild for S1, victim reads and the prefetch buffer.
+// Main BTB with S1 slot selection over the main and L2 ways, and whole-row side reads.
 module bkw_btb
   import bkw_pkg::*;
 #(
@@ -7,21 +7,23 @@ module bkw_btb
     parameter type resp_t = bkw_btb_resp_t,
     parameter type wr_req_t = bkw_btb_wr_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  rd_req_t                           rd_i,
-    output resp_t                             resp_o,
-    input  wr_req_t                           wr_i,
-    input  bkw_sweep_t                        sweep_i,
-    input  bkw_vic_rd_t                       vic_rd_i,     // from the update engine
-    output bkw_btb_entry_t                    vic_entry_o,  // in the cycle after the read
-    input  bkw_pf_rec_t    [Cfg.l2_banks-1:0] rec_i,        // installed at the end of the cycle
-    input  epoch_t                            epoch_i,
-    input  logic                              hold_i,
-    output logic                              busy_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  rd_req_t      rd_i,
+    output resp_t        resp_o,
+    input  wr_req_t      wr_i,
+    input  bkw_sweep_t   sweep_i,
+    input  bkw_l2_resp_t l2_i,        // ways of the block that S0 fired in the last cycle
+    output logic         l2_load_o,
+    input  bkw_vic_rd_t  vic_rd_i,    // from the update engine
+    output bkw_btb_row_t side_row_o,  // in the cycle after the side read
+    output bkw_btb_row_t s1_row_o,    // in the cycle after S0's read
+    output logic         busy_o
 );
 
   localparam int unsigned NumWays = Cfg.btb_ways;
+  localparam int unsigned NumL2Ways = Cfg.l2_ways;
+  localparam int unsigned NumCands = NumL2Ways + NumWays;
   localparam int unsigned NumBanks = 2;
   localparam int unsigned WaysPerRam = 2;
   localparam int unsigned NumRams = NumWays / WaysPerRam;
@@ -42,6 +44,7 @@ module bkw_btb
   logic sweep_all;  // every way of the row is cleared
   logic sweep_asid;  // rows are read, then the matching ways cleared
   logic sweep_second_q;
+  logic l2_sweep;
   logic read_en;
   logic write_en;
   set_t rd_set;
@@ -56,6 +59,7 @@ module bkw_btb
   assign sweep_on = sweep_i.active[GRP_BTB];
   assign sweep_all = sweep_on && !sweep_i.asid_only;
   assign sweep_asid = sweep_on && sweep_i.asid_only;
+  assign l2_sweep = sweep_i.active[GRP_L2];
   assign read_en = rd_i.valid && !sweep_on;
   assign write_en = wr_i.valid && !sweep_on;
   assign rd_set = btb_set(rd_i.pc);
@@ -74,23 +78,24 @@ module bkw_btb
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
     logic bank_read;
     logic bank_write;
+    logic bank_side;  // side read of the whole row
 
     assign bank_read  = read_en && (rd_bank == 1'(bank));
     assign bank_write = write_en && (wr_bank == 1'(bank));
+    assign bank_side  = vic_rd_i.valid && (vic_bank == 1'(bank));
 
     for (genvar ram = 0; ram < NumRams; ram++) begin : gen_ram
       localparam int unsigned LaneW = (ram == 0) ? ShortLaneW : LongLaneW;
       localparam int unsigned TargetW = (ram == 0) ? ShortW : LongW;
 
       logic ram_write;
-      logic ram_side;  // victim read of a way in this RAM
       logic ram_ce;
       logic addr_from_rd;
       row_t other_addr;
       row_t ram_addr;
+      logic [WaysPerRam-1:0] way_en;
       logic [WaysPerRam-1:0] lane_en;
       logic [WaysPerRam-1:0] lane_match;
-      logic [LaneW-1:0] lane_wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] wdata;
       logic [WaysPerRam-1:0][LaneW-1:0] rdata;
       logic [WaysPerRam-1:0][LaneW-1:0] side_rdata;
@@ -100,22 +105,20 @@ module bkw_btb
         assign lane_match[lane] =
             (bank_entry[bank][ram*WaysPerRam+lane].br_type != BR_NONE) &&
             (bank_entry[bank][ram*WaysPerRam+lane].asid_hash == sweep_i.asid_hash);
+        assign way_en[lane] = wr_i.way_en[ram*WaysPerRam+lane];
       end
 
       assign ram_write = sweep_all || (sweep_asid && sweep_second_q && (lane_match != '0)) ||
-          (bank_write && (wr_i.way[BtbWayW-1] == 1'(ram)));
-      assign ram_side = vic_rd_i.valid && (vic_bank == 1'(bank)) &&
-          (vic_rd_i.way[BtbWayW-1] == 1'(ram));
-      assign ram_ce = bank_read || ram_write || ram_side || (sweep_asid && !sweep_second_q);
+          (bank_write && (way_en != '0));
+      assign ram_ce = bank_read || ram_write || bank_side || (sweep_asid && !sweep_second_q);
 
       // Only one mux level is left on the S0 row, because the other sources come from registers
-      assign addr_from_rd = !sweep_on && !bank_write && !ram_side;
+      assign addr_from_rd = !sweep_on && !bank_write && !bank_side;
       assign other_addr = sweep_on ? sweep_row : (bank_write ? wr_row : vic_row);
       assign ram_addr = addr_from_rd ? rd_row : other_addr;
 
       always_comb begin
-        lane_en = '0;
-        lane_en[wr_i.way[0]] = 1'b1;
+        lane_en = way_en;
         if (sweep_all) begin
           lane_en = '1;
         end else if (sweep_asid) begin
@@ -123,9 +126,12 @@ module bkw_btb
         end
       end
 
-      assign lane_wdata = sweep_on ? '0 :
-          {wr_i.entry[EntryW-1:LongW], wr_i.entry.target[TargetW-1:0]};
-      assign wdata = {WaysPerRam{lane_wdata}};
+      for (genvar lane = 0; lane < WaysPerRam; lane++) begin : gen_pack
+        assign wdata[lane] = sweep_on ? '0 : {
+          wr_i.entry[ram*WaysPerRam+lane][EntryW-1:LongW],
+          wr_i.entry[ram*WaysPerRam+lane].target[TargetW-1:0]
+        };
+      end
 
       bkw_sram_1rw #(
           .Depth(BankRows),
@@ -136,7 +142,7 @@ module bkw_btb
           .rst_ni      (rst_ni),
           .ce_i        (ram_ce),
           .we_i        (ram_write),
-          .side_i      (ram_side),
+          .side_i      (bank_side),
           .addr_i      (ram_addr),
           .lane_en_i   (lane_en),
           .wdata_i     (wdata),
@@ -157,54 +163,32 @@ module bkw_btb
     end
   end
 
-  // VICTIM READ
-  logic vic_bank_q;
-  logic [BtbWayW-1:0] vic_way_q;
+  // SIDE READ
+  logic side_valid_q;
+  set_t side_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vic_bank_q <= 1'b0;
-      vic_way_q  <= '0;
-    end else if (vic_rd_i.valid) begin
-      vic_bank_q <= vic_bank;
-      vic_way_q  <= vic_rd_i.way;
+      side_valid_q <= 1'b0;
+      side_set_q   <= '0;
+    end else begin
+      side_valid_q <= vic_rd_i.valid;
+      if (vic_rd_i.valid) begin
+        side_set_q <= vic_rd_i.set;
+      end
     end
   end
 
-  assign vic_entry_o = side_entry[vic_bank_q][vic_way_q];
-
-  // PREFETCH BUFFER
-  logic pf_clear;
-  logic pf_hit;
-  bkw_slot_t [1:0] pf_slot;
-  logic pf_cut;
-  logic pf_busy;
-
-  assign pf_clear = hold_i || sweep_on || sweep_i.active[GRP_L2] || sweep_i.off[GRP_L2];
-
-  bkw_pf_buf #(
-      .Cfg(Cfg)
-  ) u_pf_buf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .lookup_i   (read_en),
-      .window_i   (rd_i.pc[VaW-1:WinLsb]),
-      .start_off_i(rd_i.pc[WinLsb-1:HalfW]),
-      .priv_i     (rd_i.priv),
-      .asid_hash_i(rd_i.asid_hash),
-      .epoch_i    (epoch_i),
-      .rec_i      (rec_i),
-      .clear_i    (pf_clear),
-      .hit_o      (pf_hit),
-      .slot_o     (pf_slot),
-      .cut_o      (pf_cut),
-      .busy_o     (pf_busy)
-  );
+  assign side_row_o.valid = side_valid_q;
+  assign side_row_o.set = side_set_q;
+  assign side_row_o.entry = side_entry[side_set_q[0]];
 
   // REQUEST REGISTER
   logic       rd_seen_q;
+  logic       first_q;  // first cycle after the read
   logic       resp_valid_q;
-  logic       bank_q;
+  logic       l2_open_q;  // no L2 sweep since the read
+  set_t       set_q;
   vaddr_t     pc_q;
   priv_t      priv_q;
   asid_hash_t asid_hash_q;
@@ -212,21 +196,27 @@ module bkw_btb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_seen_q      <= 1'b0;
+      first_q        <= 1'b0;
       sweep_second_q <= 1'b0;
       resp_valid_q   <= 1'b0;
-      bank_q         <= 1'b0;
+      l2_open_q      <= 1'b0;
+      set_q          <= '0;
       pc_q           <= '0;
       priv_q         <= '0;
       asid_hash_q    <= '0;
     end else begin
       rd_seen_q <= rd_i.valid;
+      first_q <= read_en;
       sweep_second_q <= sweep_asid && !sweep_second_q;
       // Any sweep cycle voids the held response because swept ways must not predict.
       if (rd_i.valid || sweep_on) begin
         resp_valid_q <= read_en;
       end
+      if (rd_i.valid || l2_sweep) begin
+        l2_open_q <= !l2_sweep;
+      end
       if (read_en) begin
-        bank_q      <= rd_bank;
+        set_q       <= rd_set;
         pc_q        <= rd_i.pc;
         priv_q      <= rd_i.priv;
         asid_hash_q <= rd_i.asid_hash;
@@ -234,128 +224,159 @@ module bkw_btb
     end
   end
 
-  assign busy_o = rd_i.valid || wr_i.valid || vic_rd_i.valid || sweep_on || rd_seen_q || pf_busy;
+  assign busy_o = rd_i.valid || wr_i.valid || vic_rd_i.valid || sweep_on || rd_seen_q ||
+      side_valid_q;
 
   // The register voids the response from the second sweep cycle on. In the first one the block
   // held in S1 read before the sweep, and it must see no valid way either.
   logic resp_live;
+  logic l2_live;
 
   assign resp_live = resp_valid_q && !sweep_on;
+  assign l2_live = resp_live && l2_i.valid && l2_open_q && !l2_sweep;
 
-  // WAY MATCH
+  // S1 ROW
   bkw_btb_entry_t [NumWays-1:0] way_entry;
-  logic [NumWays-1:0] way_valid;
+
+  assign way_entry = set_q[0] ? bank_entry[1] : bank_entry[0];
+
+  assign s1_row_o.valid = first_q && !sweep_on;
+  assign s1_row_o.set = set_q;
+  assign s1_row_o.entry = way_entry;
+
+  // CANDIDATES
+  // L2 ways take the low indices and main ways the high ones, so the higher index wins every
+  // tie at one offset, main over L2 included.
+  logic [NumCands-1:0] cand_valid;
+  logic [NumCands-1:0] cand_hit;
+  logic [NumCands-1:0][OffW-1:0] cand_off;
+  logic [NumCands-1:0][BtbLongW-1:0] cand_field;
+  logic [NumCands-1:0] cand_long;
+  br_type_e [NumCands-1:0] cand_type;
+  logic [NumCands-1:0] cand_rvc;
+  logic [NumCands-1:0] candidate;
   logic [NumWays-1:0] way_hit;
-  logic [NumWays-1:0][OffW-1:0] way_off;
-  logic [NumWays-1:0] candidate;
-  logic [NumWays-1:0] kept;
+  logic [NumWays-1:0] way_valid;
   logic [BtbTagW-1:0] req_tag;
   off_t start_off;
 
-  assign way_entry = bank_q ? bank_entry[1] : bank_entry[0];
   assign req_tag   = btb_tag(pc_q);
   assign start_off = pc_q[WinLsb-1:HalfW];
 
   always_comb begin
+    for (int l = 0; l < NumL2Ways; l++) begin
+      cand_valid[l] = l2_live && (l2_i.entry[l].br_type != BR_NONE);
+      cand_hit[l] = cand_valid[l] && (l2_i.entry[l].tag == req_tag) &&
+          (l2_i.entry[l].priv == priv_q) && (l2_i.entry[l].asid_hash == asid_hash_q);
+      cand_off[l] = l2_i.entry[l].off;
+      cand_field[l] = l2_i.entry[l].target;
+      cand_long[l] = l2_i.entry[l].long_form;
+      cand_type[l] = l2_i.entry[l].br_type;
+      cand_rvc[l] = l2_i.entry[l].rvc;
+    end
     for (int w = 0; w < NumWays; w++) begin
-      way_valid[w] = resp_live && (way_entry[w].br_type != BR_NONE);
-      way_hit[w] = way_valid[w] && (way_entry[w].tag == req_tag) &&
-                   (way_entry[w].priv == priv_q) && (way_entry[w].asid_hash == asid_hash_q);
-      way_off[w] = way_entry[w].off;
-      candidate[w] = way_hit[w] && (way_off[w] >= start_off);
+      cand_valid[NumL2Ways+w] = resp_live && (way_entry[w].br_type != BR_NONE);
+      cand_hit[NumL2Ways+w] = cand_valid[NumL2Ways+w] && (way_entry[w].tag == req_tag) &&
+          (way_entry[w].priv == priv_q) && (way_entry[w].asid_hash == asid_hash_q);
+      cand_off[NumL2Ways+w] = way_entry[w].off;
+      cand_field[NumL2Ways+w] = way_entry[w].target;
+      cand_long[NumL2Ways+w] = (w >= WaysPerRam);
+      cand_type[NumL2Ways+w] = way_entry[w].br_type;
+      cand_rvc[NumL2Ways+w] = way_entry[w].rvc;
+    end
+    for (int c = 0; c < NumCands; c++) begin
+      candidate[c] = cand_hit[c] && (cand_off[c] >= start_off);
     end
   end
 
-  // Duplicate offsets go to the higher way
+  assign way_valid = cand_valid[NumCands-1:NumL2Ways];
+  assign way_hit = cand_hit[NumCands-1:NumL2Ways];
+
+  // DUPLICATES
+  logic [NumCands-1:0] kept;
+
   always_comb begin
-    for (int w = 0; w < NumWays; w++) begin
-      kept[w] = candidate[w];
-      for (int v = w + 1; v < NumWays; v++) begin
-        if (candidate[v] && (way_off[v] == way_off[w])) begin
-          kept[w] = 1'b0;
+    for (int c = 0; c < NumCands; c++) begin
+      kept[c] = candidate[c];
+      for (int d = c + 1; d < NumCands; d++) begin
+        if (candidate[d] && (cand_off[d] == cand_off[c])) begin
+          kept[c] = 1'b0;
         end
       end
     end
   end
 
   // SLOT ORDER
-  logic [NumWays-1:0][BtbWayW-1:0] rank;
-  logic [NumWays-1:0] slot0_sel;
-  logic [NumWays-1:0] slot1_sel;
+  // Kept offsets are distinct, so a candidate's slot follows from which kept ones lie below it.
+  logic [NumCands-1:0][NumCands-1:0] below;
+  logic [NumCands-1:0] slot0_sel;
+  logic [NumCands-1:0] slot1_sel;
   logic cut;
 
   always_comb begin
-    cut = 1'b0;
-    for (int w = 0; w < NumWays; w++) begin
-      rank[w] = '0;
-      for (int v = 0; v < NumWays; v++) begin
-        if (v != w && kept[v] && (way_off[v] < way_off[w])) begin
-          rank[w] = rank[w] + 1'b1;
-        end
+    for (int c = 0; c < NumCands; c++) begin
+      for (int d = 0; d < NumCands; d++) begin
+        below[c][d] = (d != c) && kept[d] && (cand_off[d] < cand_off[c]);
       end
-      slot0_sel[w] = kept[w] && (rank[w] == BtbWayW'(0));
-      slot1_sel[w] = kept[w] && (rank[w] == BtbWayW'(1));
-      if (kept[w] && (rank[w] == BtbWayW'(2))) begin
-        cut = 1'b1;
-      end
+      slot0_sel[c] = kept[c] && (below[c] == '0);
+      slot1_sel[c] = kept[c] && $onehot(below[c]);
     end
+    cut = (kept & ~slot0_sel & ~slot1_sel) != '0;
   end
 
   // TARGET REBUILD
-  vaddr_t [NumWays-1:0] way_target;
+  vaddr_t [NumCands-1:0] cand_target;
 
-  for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild
-    assign way_target[w] = rebuild_target(
-        pc_q[VaW-1:WinLsb], way_off[w], way_entry[w].target, 1'(w >= WaysPerRam)
+  for (genvar c = 0; c < NumCands; c++) begin : gen_rebuild
+    assign cand_target[c] = rebuild_target(
+        pc_q[VaW-1:WinLsb], cand_off[c], cand_field[c], cand_long[c]
     );
   end
 
-  // WAY SLOTS
-  bkw_slot_t [1:0] way_slot;
+  // SLOT SELECT
+  bkw_slot_t [1:0] slot;
+  logic [1:0] slot_l2;
+  logic [NumCands-1:0][1:0] sel;
 
   always_comb begin
-    way_slot = '0;
-    for (int w = 0; w < NumWays; w++) begin
-      if (slot0_sel[w]) begin
-        way_slot[0].valid   = 1'b1;
-        way_slot[0].off     = way_off[w];
-        way_slot[0].br_type = way_entry[w].br_type;
-        way_slot[0].rvc     = way_entry[w].rvc;
-        way_slot[0].way     = BtbWayW'(w);
-        way_slot[0].target  = way_target[w];
-      end
-      if (slot1_sel[w]) begin
-        way_slot[1].valid   = 1'b1;
-        way_slot[1].off     = way_off[w];
-        way_slot[1].br_type = way_entry[w].br_type;
-        way_slot[1].rvc     = way_entry[w].rvc;
-        way_slot[1].way     = BtbWayW'(w);
-        way_slot[1].target  = way_target[w];
+    slot = '0;
+    slot_l2 = '0;
+    for (int c = 0; c < NumCands; c++) begin
+      sel[c] = {slot1_sel[c], slot0_sel[c]};
+      for (int s = 0; s < 2; s++) begin
+        slot[s].valid = slot[s].valid | sel[c][s];
+        slot[s].off = slot[s].off | ({OffW{sel[c][s]}} & cand_off[c]);
+        slot[s].br_type = br_type_e'(slot[s].br_type | ({$bits(br_type_e){sel[c][s]}} & cand_type[c]));
+        slot[s].rvc = slot[s].rvc | (sel[c][s] & cand_rvc[c]);
+        slot[s].target = slot[s].target | ({VaW{sel[c][s]}} & cand_target[c]);
+        if (c >= NumL2Ways) begin
+          slot[s].way = slot[s].way | ({BtbWayW{sel[c][s]}} & BtbWayW'(c - NumL2Ways));
+        end else begin
+          slot_l2[s] = slot_l2[s] | sel[c][s];
+        end
       end
     end
   end
 
   // RESPONSE
-  // Buffer slots come formed from their register and pass only the final select
-  logic use_pf;
-
-  assign use_pf = resp_live && pf_hit && (way_hit == '0);
-
   always_comb begin
     resp_o = '0;
     resp_o.valid = resp_live;
-    resp_o.slot = use_pf ? pf_slot : way_slot;
-    resp_o.cut = use_pf ? pf_cut : cut;
+    resp_o.slot = slot;
+    resp_o.cut = cut;
     resp_o.meta.way_valid = way_valid;
     resp_o.meta.way_hit = way_hit;
-    resp_o.meta.way_off = way_off;
-    resp_o.meta.pf = use_pf;
+    resp_o.meta.way_off = cand_off[NumCands-1:NumL2Ways];
+    resp_o.meta.l2_read = resp_live && l2_i.valid;
+    resp_o.meta.slot_l2 = slot_l2;
   end
+
+  assign l2_load_o = first_q && (slot_l2 != '0);
 
   // Parking, training and victim fields are for the pipeline and the update engine
   logic unused_fields;
 
-  assign unused_fields = ^{sweep_i.off, sweep_i.drop, wr_i.replace};
+  assign unused_fields = ^{sweep_i.off, sweep_i.drop, wr_i.replace, wr_i.move};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -368,13 +389,23 @@ module bkw_btb
     else $fatal(1, "BTB target widths must match the package's, which the rebuild uses");
   end
 
-  for (genvar w = 0; w < NumWays; w++) begin : gen_target_assert
+  for (genvar c = 0; c < NumCands; c++) begin : gen_cand_assert
     a_target_rebuild :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) kept[w] |->
-      (way_target[w] == field_target(
-        {pc_q[VaW-1:WinLsb], way_off[w], 1'b0}, way_entry[w].target, 1'(w >= WaysPerRam)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) kept[c] |->
+      (cand_target[c] == field_target(
+        {pc_q[VaW-1:WinLsb], cand_off[c], 1'b0}, cand_field[c], cand_long[c]
     )))
     else $error("BTB target rebuild differs from field_target");
+
+    if (c < NumL2Ways) begin : gen_l2
+      for (genvar w = 0; w < NumWays; w++) begin : gen_main
+        a_main_wins :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (candidate[NumL2Ways+w] && (cand_off[NumL2Ways+w] == cand_off[c])) |->
+            !slot0_sel[c] && !slot1_sel[c])
+        else $error("BTB L2 way takes a slot beside a main way at the same offset");
+      end
+    end
   end
 
   a_vic_bank_free :
@@ -404,10 +435,19 @@ module bkw_btb
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot1_sel))
   else $error("BTB slot 1 select is not one-hot");
 
+  a_slot_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot0_sel & slot1_sel) == '0)
+  else $error("BTB candidate selected for both slots");
+
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_o.slot[1].valid |-> resp_o.slot[0].valid && (resp_o.slot[0].off < resp_o.slot[1].off))
   else $error("BTB slots out of order");
+
+  a_l2_slot_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(slot_l2[0] && (resp_o.slot[0].way != '0)) && !(slot_l2[1] && (resp_o.slot[1].way != '0)))
+  else $error("BTB L2 slot with a way other than 0");
 
   a_cut_needs_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_o.cut |-> resp_o.slot[1].valid)
