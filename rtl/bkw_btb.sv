@@ -180,7 +180,7 @@ module bkw_btb
   end
 
   assign side_row_o.valid = side_valid_q;
-  assign side_row_o.set = side_set_q;
+  assign side_row_o.set   = side_set_q;
   assign side_row_o.entry = side_entry[side_set_q[0]];
 
   // REQUEST REGISTER
@@ -233,7 +233,7 @@ module bkw_btb
   logic l2_live;
 
   assign resp_live = resp_valid_q && !sweep_on;
-  assign l2_live = resp_live && l2_i.valid && l2_open_q && !l2_sweep;
+  assign l2_live   = resp_live && l2_i.valid && l2_open_q && !l2_sweep;
 
   // S1 ROW
   bkw_btb_entry_t [NumWays-1:0] way_entry;
@@ -290,7 +290,7 @@ module bkw_btb
   end
 
   assign way_valid = cand_valid[NumCands-1:NumL2Ways];
-  assign way_hit = cand_hit[NumCands-1:NumL2Ways];
+  assign way_hit   = cand_hit[NumCands-1:NumL2Ways];
 
   // DUPLICATES
   logic [NumCands-1:0] kept;
@@ -346,7 +346,8 @@ module bkw_btb
       for (int s = 0; s < 2; s++) begin
         slot[s].valid = slot[s].valid | sel[c][s];
         slot[s].off = slot[s].off | ({OffW{sel[c][s]}} & cand_off[c]);
-        slot[s].br_type = br_type_e'(slot[s].br_type | ({$bits(br_type_e){sel[c][s]}} & cand_type[c]));
+        slot[s].br_type =
+            br_type_e'(slot[s].br_type | ({$bits(br_type_e) {sel[c][s]}} & cand_type[c]));
         slot[s].rvc = slot[s].rvc | (sel[c][s] & cand_rvc[c]);
         slot[s].target = slot[s].target | ({VaW{sel[c][s]}} & cand_target[c]);
         if (c >= NumL2Ways) begin

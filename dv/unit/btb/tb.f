@@ -2,9 +2,7 @@
 ../../../rtl/bkw_pkg.sv
 ../../tb/bkw_ref_rules_pkg.sv
 ../../../rtl/bkw_sram_1rw.sv
-../../../rtl/bkw_pf_buf.sv
 ../../../rtl/bkw_btb.sv
-../../../rtl/bkw_btb_train.sv
 ../../../rtl/bkw_pred_form.sv
 +incdir+../common
 tb_btb.sv

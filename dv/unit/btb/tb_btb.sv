@@ -1,24 +1,22 @@
-// Main BTB, prefetch buffer, victim reads and training rule against a model and directed cases.
+// Main BTB with its L2 candidates, row writes and side reads against a model and directed cases.
 module tb_btb;
   import bkw_pkg::BKW_CFG, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
-      bkw_pkg::epoch_t, bkw_pkg::br_type_e, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_spec_op_t,
-      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
-      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_pf_branch_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_rd_req_t,
-      bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND,
-      bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL,
-      bkw_pkg::GRP_BTB, bkw_pkg::GRP_L2;
+      bkw_pkg::br_type_e, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_spec_op_t, bkw_pkg::bkw_btb_entry_t,
+      bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_btb_row_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_entry_t,
+      bkw_pkg::bkw_l2_resp_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_sweep_t,
+      bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
+      bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::GRP_BTB, bkw_pkg::GRP_L2;
   import bkw_ref_rules_pkg::*;
 
   localparam int RandomCycles = 20000;
-  localparam int WatchdogCycles = 70000;
+  localparam int WatchdogCycles = 90000;
   localparam int MaxReports = 20;
   localparam int NumSets = BKW_CFG.btb_sets;
   localparam int NumWays = BKW_CFG.btb_ways;
-  localparam int NumFwd = BKW_CFG.updq_entries;
+  localparam int NumL2Ways = BKW_CFG.l2_ways;
   localparam int SweepRows = NumSets / 2;
-  localparam int NumRecords = BKW_CFG.pf_records;
-  localparam int NumLanes = BKW_CFG.l2_banks;
-  localparam int NumBranches = BKW_CFG.l2_ways;
+
+  typedef bkw_btb_entry_t row_t[NumWays];
 
   // DUT
   logic clk = 1'b0;
@@ -27,38 +25,26 @@ module tb_btb;
   bkw_btb_resp_t resp;
   bkw_btb_wr_t wr;
   bkw_sweep_t sweep;
+  bkw_l2_resp_t l2;
+  logic l2_load;
   bkw_vic_rd_t vic_rd;
-  bkw_btb_entry_t vic_entry;
-  bkw_pf_rec_t [NumLanes-1:0] rec;
-  epoch_t epoch;
-  logic hold;
+  bkw_btb_row_t side_row;
+  bkw_btb_row_t s1_row;
   logic busy;
 
   bkw_btb dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_ni),
-      .rd_i       (rd),
-      .resp_o     (resp),
-      .wr_i       (wr),
-      .sweep_i    (sweep),
-      .vic_rd_i   (vic_rd),
-      .vic_entry_o(vic_entry),
-      .rec_i      (rec),
-      .epoch_i    (epoch),
-      .hold_i     (hold),
-      .busy_o     (busy)
-  );
-
-  bkw_ftq_entry_t train_entry;
-  bkw_btb_wr_t [NumFwd-1:0] train_fwd;
-  bkw_btb_wr_t train_wr;
-
-  bkw_btb_train train (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .entry_i (train_entry),
-      .fwd_i   (train_fwd),
-      .wr_o    (train_wr)
+      .clk_i     (clk),
+      .rst_ni    (rst_ni),
+      .rd_i      (rd),
+      .resp_o    (resp),
+      .wr_i      (wr),
+      .sweep_i   (sweep),
+      .l2_i      (l2),
+      .l2_load_o (l2_load),
+      .vic_rd_i  (vic_rd),
+      .side_row_o(side_row),
+      .s1_row_o  (s1_row),
+      .busy_o    (busy)
   );
 
   // Block formation from the slots of the held response
@@ -108,10 +94,20 @@ module tb_btb;
       return (way < 2) ? 12 : 20;
     endfunction
 
+    // Every enabled lane of the row, short ways keeping 12 target bits
     function void write(bkw_btb_wr_t w);
-      bkw_btb_entry_t e = w.entry;
-      if (w.way < 2) e.target[19:12] = '0;
-      mem[w.set][w.way] = e;
+      for (int way = 0; way < NumWays; way++) begin
+        bkw_btb_entry_t e = w.entry[way];
+        if (!w.way_en[way]) continue;
+        if (way < 2) e.target[19:12] = '0;
+        mem[w.set][way] = e;
+      end
+    endfunction
+
+    function row_t row(int set);
+      row_t r;
+      foreach (r[w]) r[w] = mem[set][w];
+      return r;
     endfunction
 
     function void sweep(int row);
@@ -140,132 +136,109 @@ module tb_btb;
       if (d >= (64'd1 << (k - 1))) disp -= longint'(64'd1 << k);
       return vaddr_t'(longint'(br_pc) + 2 * disp);
     endfunction
-
-    function bkw_btb_resp_t lookup(vaddr_t pc, priv_t priv, asid_hash_t ah);
-      bkw_btb_resp_t r = '0;
-      int set = set_of(pc);
-      int start = int'(pc[4:1]);
-      int order[$];
-      r.valid = 1'b1;
-      for (int w = 0; w < NumWays; w++) begin
-        bkw_btb_entry_t e = mem[set][w];
-        r.meta.way_valid[w] = e.br_type != BR_NONE;
-        r.meta.way_hit[w] = r.meta.way_valid[w] && e.tag == tag_of(pc) && e.priv == priv &&
-            e.asid_hash == ah;
-        r.meta.way_off[w] = e.off;
-      end
-      // walk offsets upward, the highest hitting way at each offset wins
-      for (int o = 0; o < 16; o++) begin
-        int pick = -1;
-        if (o < start) continue;
-        for (int w = 0; w < NumWays; w++) begin
-          if (r.meta.way_hit[w] && int'(mem[set][w].off) == o) pick = w;
-        end
-        if (pick >= 0) order.push_back(pick);
-      end
-      for (int s = 0; s < 2 && s < order.size(); s++) begin
-        bkw_btb_entry_t e = mem[set][order[s]];
-        vaddr_t br_pc = {pc[38:5], e.off, 1'b0};
-        r.slot[s].valid = 1'b1;
-        r.slot[s].off = e.off;
-        r.slot[s].br_type = e.br_type;
-        r.slot[s].rvc = e.rvc;
-        r.slot[s].way = 2'(order[s]);
-        r.slot[s].target = rebuild(br_pc, e.target, target_bits(order[s]));
-      end
-      r.cut = order.size() > 2;
-      return r;
-    endfunction
   endclass
 
   btb_model model = new();
 
-  // PREFETCH BUFFER MODEL
-  class pf_model;
-    bkw_pf_rec_t recs[NumRecords];
-    int next;
-
-    function new();
-      clear();
-    endfunction
-
-    function void clear();
-      foreach (recs[r]) recs[r] = '0;
-      next = 0;
-    endfunction
-
-    function bit empty();
-      if (next != 0) return 0;
-      foreach (recs[r]) if (recs[r].valid) return 0;
-      return 1;
-    endfunction
-
-    static function bit same_place(bkw_pf_rec_t a, bkw_pf_rec_t b);
-      return a.window == b.window && a.priv == b.priv && a.asid_hash == b.asid_hash;
-    endfunction
-
-    // Lanes in order, each first dropping its old copy
-    function void install(bkw_pf_rec_t [NumLanes-1:0] lanes);
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if (!lanes[lane].valid) continue;
-        foreach (recs[r]) if (recs[r].valid && same_place(recs[r], lanes[lane])) recs[r].valid = 0;
-        recs[next] = lanes[lane];
-        next = (next + 1) % NumRecords;
-      end
-    endfunction
-
-    function int find(vaddr_t pc, priv_t priv, asid_hash_t ah, epoch_t ep);
-      foreach (recs[r]) begin
-        if (recs[r].valid && recs[r].window == pc[38:5] && recs[r].priv == priv &&
-            recs[r].asid_hash == ah && recs[r].epoch == ep)
-          return r;
-      end
-      return -1;
-    endfunction
-
-    // Slots of a hit record from the start offset on, every target a 20-bit field
-    function void slots(int r, vaddr_t pc, output bkw_slot_t [1:0] slot, output logic cut);
-      int order[$];
-      int start = int'(pc[4:1]);
-      slot = '0;
-      for (int o = start; o < 16; o++) begin
-        int pick = -1;
-        for (int b = 0; b < NumBranches; b++) begin
-          if (recs[r].branch[b].valid && int'(recs[r].branch[b].off) == o) pick = b;
-        end
-        if (pick >= 0) order.push_back(pick);
-      end
-      for (int k = 0; k < 2 && k < order.size(); k++) begin
-        bkw_pf_branch_t br = recs[r].branch[order[k]];
-        slot[k].valid = 1'b1;
-        slot[k].off = br.off;
-        slot[k].br_type = br.br_type;
-        slot[k].rvc = br.rvc;
-        slot[k].way = '0;
-        slot[k].target = btb_model::rebuild({pc[38:5], br.off, 1'b0}, br.target, 20);
-      end
-      cut = order.size() > 2;
-    endfunction
-  endclass
-
-  pf_model pf = new();
-
-  // The main BTB's response, with the buffer slots when no way hits
-  function automatic bkw_btb_resp_t expect_resp(vaddr_t pc, priv_t priv, asid_hash_t ah,
-                                                epoch_t ep);
-    bkw_btb_resp_t r = model.lookup(pc, priv, ah);
-    int hit = pf.find(pc, priv, ah, ep);
-    if (r.meta.way_hit == '0 && hit >= 0) begin
-      pf.slots(hit, pc, r.slot, r.cut);
-      r.meta.pf = 1'b1;
+  // SLOT MODEL
+  // Walks the offsets upward from the start. At each offset the highest hitting main way is
+  // used, else the highest hitting L2 way when the L2 ways count.
+  function automatic bkw_btb_resp_t lookup(vaddr_t pc, priv_t priv, asid_hash_t ah, row_t row,
+                                           bkw_l2_resp_t l2_resp, bit use_l2);
+    bkw_btb_resp_t r = '0;
+    int start = int'(pc[4:1]);
+    int order[$];
+    bit from_l2[$];
+    r.valid = 1'b1;
+    r.meta.l2_read = l2_resp.valid;
+    for (int w = 0; w < NumWays; w++) begin
+      r.meta.way_valid[w] = row[w].br_type != BR_NONE;
+      r.meta.way_hit[w] = r.meta.way_valid[w] && row[w].tag == btb_model::tag_of(pc) &&
+          row[w].priv == priv && row[w].asid_hash == ah;
+      r.meta.way_off[w] = row[w].off;
     end
+    for (int o = start; o < 16; o++) begin
+      int pick = -1;
+      int l2_pick = -1;
+      for (int w = 0; w < NumWays; w++) begin
+        if (r.meta.way_hit[w] && int'(row[w].off) == o) pick = w;
+      end
+      for (int w = 0; w < NumL2Ways; w++) begin
+        bkw_l2_entry_t e = l2_resp.entry[w];
+        if (use_l2 && l2_resp.valid && e.br_type != BR_NONE && e.tag == btb_model::tag_of(pc) &&
+            e.priv == priv && e.asid_hash == ah && int'(e.off) == o) begin
+          l2_pick = w;
+        end
+      end
+      if (pick >= 0) begin
+        order.push_back(pick);
+        from_l2.push_back(0);
+      end else if (l2_pick >= 0) begin
+        order.push_back(l2_pick);
+        from_l2.push_back(1);
+      end
+    end
+    for (int s = 0; s < 2 && s < order.size(); s++) begin
+      logic [19:0] field;
+      int k;
+      r.slot[s].valid = 1'b1;
+      if (from_l2[s]) begin
+        bkw_l2_entry_t e = l2_resp.entry[order[s]];
+        r.slot[s].off = e.off;
+        r.slot[s].br_type = e.br_type;
+        r.slot[s].rvc = e.rvc;
+        r.slot[s].way = '0;
+        field = e.target;
+        k = e.long_form ? 20 : 12;
+        r.meta.slot_l2[s] = 1'b1;
+      end else begin
+        bkw_btb_entry_t e = row[order[s]];
+        r.slot[s].off = e.off;
+        r.slot[s].br_type = e.br_type;
+        r.slot[s].rvc = e.rvc;
+        r.slot[s].way = 2'(order[s]);
+        field = e.target;
+        k = btb_model::target_bits(order[s]);
+      end
+      r.slot[s].target = btb_model::rebuild({pc[38:5], r.slot[s].off, 1'b0}, field, k);
+    end
+    r.cut = order.size() > 2;
     return r;
+  endfunction
+
+  // MIRRORS OF THE HELD STATE
+  bit held_valid = 0;  // the response register
+  bit held_first = 0;  // first cycle after the read
+  bit l2_open = 0;  // no L2 sweep since the read
+  vaddr_t held_pc = '0;
+  priv_t held_priv = '0;
+  asid_hash_t held_ah = '0;
+  int held_set = 0;
+  row_t held_row;
+  bit busy_prev_read = 0;
+  bit side_valid = 0;
+  int side_set = 0;
+  row_t side_snap;
+
+  function automatic void clear_mirrors();
+    held_valid = 0;
+    held_first = 0;
+    l2_open = 0;
+    busy_prev_read = 0;
+    side_valid = 0;
+    l2 = '0;
+  endfunction
+
+  function automatic bkw_btb_resp_t expect_resp();
+    bkw_btb_resp_t r = '0;
+    if (!held_valid || sweep.active[GRP_BTB]) return r;
+    return lookup(held_pc, held_priv, held_ah, held_row, l2, l2_open && !sweep.active[GRP_L2]);
   endfunction
 
   function automatic void compare_resp(bkw_btb_resp_t exp, string what);
     bit ok = resp.valid == exp.valid && resp.cut == exp.cut &&
              resp.meta.way_valid == exp.meta.way_valid && resp.meta.way_hit == exp.meta.way_hit &&
-             resp.meta.pf == exp.meta.pf;
+             resp.meta.l2_read == exp.meta.l2_read && resp.meta.slot_l2 == exp.meta.slot_l2;
     for (int w = 0; w < NumWays; w++) begin
       if (exp.meta.way_valid[w] && resp.meta.way_off[w] != exp.meta.way_off[w]) ok = 0;
     end
@@ -278,6 +251,40 @@ module tb_btb;
       $display("  exp %p", exp);
     end
     check(ok, what);
+  endfunction
+
+  function automatic bit row_equal(bkw_btb_row_t got, row_t exp);
+    for (int w = 0; w < NumWays; w++) begin
+      if (got.entry[w] != exp[w]) return 0;
+    end
+    return 1;
+  endfunction
+
+  int l2_slots_seen = 0;
+  int l2_beaten_seen = 0;
+  int l2_loads_seen = 0;
+  int side_checks = 0;
+  int s1_row_checks = 0;
+
+  // Every output against the mirrors, in the cycle's current inputs
+  function automatic void check_outputs(string when);
+    bkw_btb_resp_t exp = expect_resp();
+    bit s1_valid = held_first && !sweep.active[GRP_BTB];
+    compare_resp(exp, {"BTB response ", when});
+    check(l2_load == (held_first && exp.meta.slot_l2 != '0), {"l2_load_o ", when});
+    check(s1_row.valid == s1_valid, {"s1_row_o valid ", when});
+    if (s1_valid) begin
+      check(int'(s1_row.set) == held_set && row_equal(s1_row, held_row), {"s1_row_o row ", when});
+      s1_row_checks++;
+    end
+    check(side_row.valid == side_valid, {"side_row_o valid ", when});
+    if (side_valid) begin
+      check(int'(side_row.set) == side_set && row_equal(side_row, side_snap),
+            $sformatf("side_row_o row of set %0d %s", side_set, when));
+      side_checks++;
+    end
+    check(busy == (rd.valid || wr.valid || vic_rd.valid || sweep.active[GRP_BTB] ||
+                   busy_prev_read || side_valid), {"busy_o ", when});
   endfunction
 
   // BLOCK FORMATION MODEL
@@ -372,60 +379,58 @@ module tb_btb;
   endfunction
 
   // CYCLE DRIVER
-  // Inputs change at the falling edge. The response of a read is checked at the falling edge
-  // after it, and the model takes the writes of a cycle after its read was predicted.
-  bkw_btb_resp_t held_exp = '0;
-  bit read_pending = 0;
+  // Inputs change at the falling edge, and the L2 ways of a read arrive just after the rising
+  // edge that ends it, as a RAM output does. The outputs are checked before and after each
+  // rising edge, and the model takes the writes of a cycle after its reads were taken.
   bkw_rd_req_t next_rd = '0;
   bkw_btb_wr_t next_wr = '0;
   bkw_sweep_t next_sweep = '0;
   bkw_vic_rd_t next_vic = '0;
-  bkw_pf_rec_t [NumLanes-1:0] next_rec = '0;
-  epoch_t next_epoch = '0;
-  logic next_hold = 1'b0;
-  int vic_checks = 0;
-  int pf_slots_used = 0;
-  bit busy_prev_read = 0;
+  bkw_l2_resp_t next_l2 = '0;
   bit asid_second = 0;  // second cycle of a row of the ASID sweep
-  vaddr_t held_pc = '0;
+  vaddr_t form_base = '0;
 
   task automatic step();
-    bkw_btb_resp_t exp;
-    bkw_btb_entry_t exp_vic;
     bit sweeping;
-    bit pf_clear;
-    bit pf_install;
+    bit l2_sweeping;
+    bit read_en;
+    row_t rd_snap;
+    row_t vic_snap;
+    bkw_btb_resp_t exp;
     @(negedge clk);
     rd = next_rd;
     wr = next_wr;
     sweep = next_sweep;
     vic_rd = next_vic;
-    rec = next_rec;
-    epoch = next_epoch;
-    hold = next_hold;
     sweeping = sweep.active[GRP_BTB];
-    pf_clear = hold || sweeping || sweep.active[GRP_L2] || sweep.off[GRP_L2];
-    pf_install = 0;
-    foreach (rec[lane]) if (rec[lane].valid) pf_install = 1;
-    if (vic_rd.valid) exp_vic = model.mem[vic_rd.set][vic_rd.way];
+    l2_sweeping = sweep.active[GRP_L2];
+    read_en = rd.valid && !sweeping;
     #1;
-    check(busy == (rd.valid || wr.valid || vic_rd.valid || sweeping || busy_prev_read ||
-                   pf_install || (pf_clear && !pf.empty())), "busy_o");
-    // a block held in S1 sees no valid way from the first sweep cycle on
-    if (sweeping) begin
-      check(!resp.valid && resp.meta.way_valid == '0 && !resp.slot[0].valid,
-            "no valid way while the BTB group is swept");
-    end
-    if (rd.valid && !sweeping) exp = expect_resp(rd.pc, rd.priv, rd.asid_hash, epoch);
+    check_outputs("before the edge");
+    exp = expect_resp();
+    if (exp.meta.slot_l2 != '0) l2_slots_seen++;
+    if (held_first && exp.meta.slot_l2 != '0) l2_loads_seen++;
+    if (read_en) rd_snap = model.row(btb_model::set_of(rd.pc));
+    if (vic_rd.valid) vic_snap = model.row(int'(vic_rd.set));
     @(posedge clk);
-    #1;
+    if (rd.valid || sweeping) held_valid = read_en;
+    if (rd.valid || l2_sweeping) l2_open = !l2_sweeping;
+    held_first = read_en;
+    if (read_en) begin
+      held_pc = rd.pc;
+      held_priv = rd.priv;
+      held_ah = rd.asid_hash;
+      held_set = btb_model::set_of(rd.pc);
+      held_row = rd_snap;
+      l2 = next_l2;
+    end else if (rd.valid) begin
+      l2 = '0;
+    end
     busy_prev_read = rd.valid;
-    if (pf_clear) pf.clear();
-    else pf.install(rec);
+    side_valid = vic_rd.valid;
     if (vic_rd.valid) begin
-      check(vic_entry == exp_vic, $sformatf("victim read of set %0d way %0d", vic_rd.set,
-                                            vic_rd.way));
-      vic_checks++;
+      side_set = int'(vic_rd.set);
+      side_snap = vic_snap;
     end
     if (sweeping && sweep.asid_only) begin
       if (asid_second) model.sweep_asid(int'(sweep.row), sweep.asid_hash);
@@ -435,13 +440,10 @@ module tb_btb;
       model.write(wr);
     end
     asid_second = sweeping && sweep.asid_only && !asid_second;
-    if (rd.valid || sweeping) begin
-      held_exp = (rd.valid && !sweeping) ? exp : '0;
-    end
-    compare_resp(held_exp, "BTB response");
-    if (resp.meta.pf && resp.slot[0].valid) pf_slots_used++;
-    if (rd.valid && !sweeping) held_pc = rd.pc;
-    form_pc   = held_pc;
+    #1;
+    check_outputs("after the edge");
+    if (read_en) form_base = rd.pc;
+    form_pc   = form_base;
     form_slot = resp.slot;
     form_cut  = resp.cut;
     form_dir  = 2'($urandom());
@@ -451,9 +453,39 @@ module tb_btb;
     next_wr = '0;
     next_sweep = '0;
     next_vic = '0;
-    next_rec = '0;
-    next_hold = 1'b0;
+    next_l2 = '0;
   endtask
+
+  function automatic bkw_btb_entry_t make_entry(vaddr_t pc, int off, br_type_e kind, logic rvc,
+                                                vaddr_t target, priv_t priv, asid_hash_t ah);
+    return '{
+        tag: btb_model::tag_of(pc),
+        priv: priv,
+        asid_hash: ah,
+        off: 4'(off),
+        br_type: kind,
+        rvc: rvc,
+        target: target[20:1]
+    };
+  endfunction
+
+  // A row write of one to four ways, mostly in the common context
+  function automatic bkw_btb_wr_t random_row_write(vaddr_t pc, bit odd_context);
+    bkw_btb_wr_t w = '0;
+    w.valid = 1'b1;
+    w.set = 10'(btb_model::set_of(pc));
+    w.way_en = 4'($urandom_range(1, 15));
+    for (int way = 0; way < NumWays; way++) begin
+      w.entry[way].tag = btb_model::tag_of(pc);
+      w.entry[way].priv = (odd_context && $urandom_range(0, 9) == 0) ? 2'($urandom()) : 2'd1;
+      w.entry[way].asid_hash = (odd_context && $urandom_range(0, 9) == 0) ? 4'($urandom()) : 4'h5;
+      w.entry[way].off = 4'($urandom());
+      w.entry[way].br_type = br_type_e'($urandom_range(0, 6));
+      w.entry[way].rvc = 1'($urandom());
+      w.entry[way].target = 20'($urandom());
+    end
+    return w;
+  endfunction
 
   task automatic full_sweep();
     for (int row = 0; row < SweepRows; row++) begin
@@ -468,14 +500,8 @@ module tb_btb;
     next_wr = '0;
     next_wr.valid = 1'b1;
     next_wr.set = 10'(btb_model::set_of(pc));
-    next_wr.way = 2'(way);
-    next_wr.entry.tag = btb_model::tag_of(pc);
-    next_wr.entry.priv = priv;
-    next_wr.entry.asid_hash = ah;
-    next_wr.entry.off = 4'(off);
-    next_wr.entry.br_type = kind;
-    next_wr.entry.rvc = rvc;
-    next_wr.entry.target = target[20:1];
+    next_wr.way_en[way] = 1'b1;
+    next_wr.entry[way] = make_entry(pc, off, kind, rvc, target, priv, ah);
     step();
   endtask
 
@@ -832,9 +858,7 @@ module tb_btb;
     end
     rd = '0;
     rst_ni = 1'b1;
-    held_exp = '0;
-    busy_prev_read = 0;
-    pf.clear();
+    clear_mirrors();
 
     // first cycle after reset: a read meets the first sweep row and is dropped
     next_rd = '{valid: 1'b1, pc: WinB, priv: 2'd2, asid_hash: 4'hA};
@@ -861,8 +885,8 @@ module tb_btb;
     next_sweep.row = 9'(row);
     next_wr.valid = 1'b1;
     next_wr.set = 10'(btb_model::set_of(WinB));
-    next_wr.way = 2'd1;
-    next_wr.entry = '{
+    next_wr.way_en[1] = 1'b1;
+    next_wr.entry[1] = '{
         tag: btb_model::tag_of(WinB),
         priv: 2'd2,
         asid_hash: 4'hA,
@@ -878,12 +902,8 @@ module tb_btb;
     next_sweep.row = 9'(row ^ 1);
     next_wr.valid = 1'b1;
     next_wr.set = 10'(btb_model::set_of(WinB));
-    next_wr.way = 2'd1;
-    next_wr.entry.off = 4'd7;
-    next_wr.entry.br_type = BR_JUMP;
-    next_wr.entry.tag = btb_model::tag_of(WinB);
-    next_wr.entry.priv = 2'd2;
-    next_wr.entry.asid_hash = 4'hA;
+    next_wr.way_en[1] = 1'b1;
+    next_wr.entry[1] = make_entry(WinB, 7, BR_JUMP, 1'b0, WinB + 39'h60, 2'd2, 4'hA);
     step();
     get_at(0);
     check(resp.meta.way_valid == '0, "fill in a sweep of another row is dropped too");
@@ -918,16 +938,7 @@ module tb_btb;
       end
       if ($urandom_range(0, 1) == 0) begin
         vaddr_t wpc = pool[$urandom_range(0, 7)];
-        next_wr.valid = 1'b1;
-        next_wr.set = 10'(btb_model::set_of(wpc));
-        next_wr.way = 2'($urandom());
-        next_wr.entry.tag = btb_model::tag_of(wpc);
-        next_wr.entry.priv = ($urandom_range(0, 9) == 0) ? 2'($urandom()) : 2'd1;
-        next_wr.entry.asid_hash = ($urandom_range(0, 9) == 0) ? 4'($urandom()) : 4'h5;
-        next_wr.entry.off = 4'($urandom());
-        next_wr.entry.br_type = br_type_e'($urandom_range(0, 6));
-        next_wr.entry.rvc = 1'($urandom());
-        next_wr.entry.target = 20'($urandom());
+        next_wr = random_row_write(wpc, 1);
         // a write never shares a bank with the read of its cycle
         if (next_rd.valid && next_wr.set[0] == btb_model::set_of(next_rd.pc) % 2) begin
           next_wr.valid = 1'b0;
@@ -946,222 +957,221 @@ module tb_btb;
           "random lookups reached two slots (%0d) and cuts (%0d)", two_slots, cuts));
   endtask
 
-  // PREFETCH BUFFER CASES
-  localparam vaddr_t WinP = 39'h2A_1357_9BC0;
-  localparam vaddr_t WinQ = 39'h05_0000_0400;
+  // ROW WRITES
+  // One write fills all four ways of a set, both RAMs of the bank at once, and a later write
+  // changes only its enabled lanes.
+  localparam vaddr_t WinR = 39'h0B_5A5A_3320;
 
-  function automatic bkw_pf_rec_t pf_rec(vaddr_t pc, priv_t priv, asid_hash_t ah, epoch_t ep);
-    bkw_pf_rec_t r = '0;
-    r.valid = 1'b1;
-    r.window = pc[38:5];
-    r.priv = priv;
-    r.asid_hash = ah;
-    r.epoch = ep;
-    return r;
+  task automatic directed_row_write();
+    bkw_btb_wr_t w = '0;
+    w.valid = 1'b1;
+    w.set = 10'(btb_model::set_of(WinR));
+    w.way_en = 4'b1111;
+    w.entry[0] = make_entry(WinR, 1, BR_COND, 1'b0, WinR + 39'h40, 2'd1, 4'h7);
+    w.entry[1] = make_entry(WinR, 4, BR_COND, 1'b1, WinR - 39'h40, 2'd1, 4'h7);
+    w.entry[2] = make_entry(WinR, 8, BR_CALL, 1'b0, WinR + 39'h4_0000, 2'd1, 4'h7);
+    w.entry[3] = make_entry(WinR, 12, BR_JUMP, 1'b0, WinR - 39'h4_0000, 2'd1, 4'h7);
+    next_wr = w;
+    step();
+    get(WinR, 2'd1, 4'h7);
+    check(resp.meta.way_hit == 4'b1111 && resp.slot[0].off == 4'd1 && resp.slot[1].off == 4'd4 &&
+          resp.cut && s1_row.valid, "a four-way row write fills both RAMs of the bank");
+    get(WinR | 39'(5 << 1), 2'd1, 4'h7);
+    check(resp.slot[0].target == slot_pc(WinR, 4'd8) + 39'h4_0000 - 39'd16 &&
+          resp.slot[1].way == 2'd3, "long ways of the row write rebuild their targets");
+
+    // ways 0 and 3 change, 1 and 2 keep their entries
+    w.way_en = 4'b1001;
+    w.entry[0] = make_entry(WinR, 2, BR_JUMP, 1'b0, WinR + 39'h80, 2'd1, 4'h7);
+    w.entry[1] = '0;
+    w.entry[2] = '0;
+    w.entry[3] = make_entry(WinR, 14, BR_RET, 1'b1, WinR, 2'd1, 4'h7);
+    next_wr = w;
+    step();
+    get(WinR, 2'd1, 4'h7);
+    check(resp.meta.way_hit == 4'b1111 && resp.meta.way_off == {4'd14, 4'd8, 4'd4, 4'd2},
+          "a partial row write changes only its enabled ways");
+
+    // a valid write without an enabled way changes nothing
+    w.way_en = 4'b0000;
+    w.entry[1] = make_entry(WinR, 9, BR_JUMP, 1'b0, WinR, 2'd1, 4'h7);
+    next_wr = w;
+    step();
+    get(WinR, 2'd1, 4'h7);
+    check(resp.meta.way_off[1] == 4'd4, "a row write without enabled ways writes nothing");
+
+    // the other set of the row and the other bank are untouched
+    get(WinR ^ 39'h20, 2'd1, 4'h7);
+    check(resp.meta.way_hit == '0, "a row write leaves the other set alone");
+  endtask
+
+  // L2 CANDIDATES
+  localparam vaddr_t WinL = 39'h33_9876_5400;
+
+  function automatic bkw_l2_entry_t l2_entry(vaddr_t pc, int off, br_type_e kind, logic rvc,
+                                             vaddr_t target, logic long_form, priv_t priv,
+                                             asid_hash_t ah);
+    return '{
+        tag: btb_model::tag_of(pc),
+        priv: priv,
+        asid_hash: ah,
+        off: 4'(off),
+        br_type: kind,
+        rvc: rvc,
+        long_form: long_form,
+        target: long_form ? target[20:1] : {8'h00, target[12:1]}
+    };
   endfunction
 
-  function automatic bkw_pf_branch_t pf_br(int off, br_type_e kind, logic rvc, vaddr_t target);
-    return '{valid: 1'b1, off: 4'(off), br_type: kind, rvc: rvc, target: target[20:1]};
-  endfunction
+  bkw_l2_resp_t l2_set_up;
 
-  // Record at WinP with offset 3 in ways 0 and 2, a far jump at 9 and a return at 12
-  function automatic bkw_pf_rec_t rec_p(epoch_t ep);
-    bkw_pf_rec_t r = pf_rec(WinP, 2'd1, 4'h6, ep);
-    r.branch[0] = pf_br(3, BR_COND, 1'b0, WinP + 39'h100);
-    r.branch[1] = pf_br(9, BR_JUMP, 1'b1, slot_pc(WinP, 4'd9) + 39'h7_FFF0);
-    r.branch[2] = pf_br(3, BR_CALL, 1'b0, slot_pc(WinP, 4'd3) - 39'h8_0000);
-    r.branch[3] = pf_br(12, BR_RET, 1'b1, WinP + 39'h20);
-    return r;
-  endfunction
+  task automatic get_l(int start);
+    next_l2 = l2_set_up;
+    get(WinL | 39'(start << 1), 2'd1, 4'hC);
+  endtask
 
-  task automatic install(bkw_pf_rec_t r);
-    next_rec[0] = r;
+  task automatic idle();
     step();
   endtask
 
-  task automatic get_p(int start);
-    get(WinP | 39'(start << 1), 2'd1, 4'h6);
-  endtask
-
-  // Record k of a run of distinct windows
-  function automatic bkw_pf_rec_t rec_q(int k);
-    bkw_pf_rec_t r = pf_rec(WinQ + 39'(k * 32), 2'd1, 4'h6, next_epoch);
-    r.branch[1] = pf_br(k % 16, BR_JUMP, 1'b0, WinQ + 39'h1000);
-    return r;
-  endfunction
-
-  task automatic get_q(int k);
-    get(WinQ + 39'(k * 32), 2'd1, 4'h6);
-  endtask
-
-  task automatic directed_buffer();
-    bkw_pf_rec_t r;
-    full_sweep();
-    next_epoch = 2'd2;
-
-    // an install is seen from the next cycle on
-    next_rec[0] = rec_p(2'd2);
-    next_rd = '{valid: 1'b1, pc: WinP, priv: 2'd1, asid_hash: 4'h6};
+  task automatic directed_l2();
+    vaddr_t br_pc;
+    vaddr_t target;
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'(btb_model::set_of(WinL) >> 1);
     step();
-    check(resp.valid && !resp.meta.pf && !resp.slot[0].valid, "lookup in the install cycle misses");
-    get_p(0);
-    check(
-        resp.meta.pf && resp.slot[0].off == 4'd3 && resp.slot[0].br_type == BR_CALL &&
-          resp.slot[0].way == 2'd0 && resp.slot[0].target == slot_pc(WinP, 4'd3) - 39'h8_0000 &&
-          resp.slot[1].off == 4'd9 &&
-          resp.slot[1].target == slot_pc(WinP, 4'd9) + 39'h7_FFF0 && resp.cut,
-        "buffer slots take the higher way at offset 3, then 9, cut by 12");
 
-    // slot formation from every start offset
-    for (int start = 0; start < 16; start++) get_p(start);
-    get_p(10);
-    check(resp.meta.pf && resp.slot[0].off == 4'd12 && !resp.slot[1].valid && !resp.cut,
-          "start 10 leaves the return alone");
-    get_p(13);
-    check(resp.meta.pf && !resp.slot[0].valid && !resp.cut,
-          "a hit record without a branch from 13 gives no slot");
+    // an L2 way at 3, a main way at 5 beating the L2 way at 5, and an L2 way at 9 that cuts
+    put(WinL, 1, 5, BR_JUMP, 1'b0, WinL + 39'h200, 2'd1, 4'hC);
+    l2_set_up = '0;
+    l2_set_up.valid = 1'b1;
+    l2_set_up.entry[0] = l2_entry(WinL, 5, BR_COND, 1'b0, WinL + 39'h80, 1'b0, 2'd1, 4'hC);
+    l2_set_up.entry[2] = l2_entry(WinL, 3, BR_CALL, 1'b0, slot_pc(WinL, 4'd3) + 39'h9_0000, 1'b1,
+                                  2'd1, 4'hC);
+    l2_set_up.entry[3] = l2_entry(WinL, 9, BR_RET, 1'b1, WinL + 39'h20, 1'b0, 2'd1, 4'hC);
+    get_l(0);
+    check(resp.slot[0].off == 4'd3 && resp.slot[0].way == 2'd0 && resp.meta.slot_l2 == 2'b01 &&
+          resp.slot[0].target == slot_pc(WinL, 4'd3) + 39'h9_0000 &&
+          resp.slot[1].off == 4'd5 && resp.slot[1].way == 2'd1 &&
+          resp.slot[1].br_type == BR_JUMP && resp.cut && resp.meta.l2_read &&
+          resp.meta.way_hit == 4'b0010, "main way beats the L2 way at 5, L2 slots at 3 and 9");
+    check(l2_load, "l2_load_o in the first S1 cycle");
+    idle();
+    check(!l2_load && resp.meta.slot_l2 == 2'b01, "l2_load_o only in the first cycle");
+    idle();
+    check(!l2_load && resp.valid && resp.meta.l2_read, "the held block keeps its L2 slots");
 
-    // context and epoch
-    get(WinP, 2'd3, 4'h6);
-    check(!resp.meta.pf, "buffer privilege mismatch");
-    get(WinP, 2'd1, 4'h7);
-    check(!resp.meta.pf, "buffer ASID hash mismatch");
-    get(WinP ^ 39'h1_0000_0000, 2'd1, 4'h6);
-    check(!resp.meta.pf, "buffer window mismatch in the same BTB set");
-    next_epoch = 2'd3;
-    get_p(0);
-    check(!resp.meta.pf, "record of an old epoch misses");
-    install(rec_p(2'd3));
-    get_p(0);
-    check(resp.meta.pf, "reinstalled record of the current epoch hits");
-    next_epoch = 2'd2;
-    get_p(0);
-    check(!resp.meta.pf, "no record of the old epoch is left after a reinstall");
-    next_epoch = 2'd3;
+    // start offsets
+    get_l(4);
+    check(resp.slot[0].off == 4'd5 && resp.meta.slot_l2 == 2'b10 && resp.slot[1].off == 4'd9 &&
+          resp.slot[1].way == 2'd0 && !resp.cut && l2_load, "start 4, L2 slot 1");
+    get_l(6);
+    check(resp.slot[0].off == 4'd9 && resp.meta.slot_l2 == 2'b01 && !resp.slot[1].valid,
+          "start 6 leaves the L2 return");
+    get_l(10);
+    check(!resp.slot[0].valid && resp.meta.slot_l2 == '0 && !l2_load && resp.meta.l2_read,
+          "start 10 leaves no slot and no load");
 
-    // select against the main BTB's ways
-    put(WinP ^ 39'h1_0000_0000, 1, 5, BR_JUMP, 1'b0, WinP + 39'h40, 2'd1, 4'h6);
-    get_p(0);
-    check(
-        resp.meta.pf && resp.meta.way_valid == 4'b0010 && resp.meta.way_hit == 4'b0000 &&
-          resp.meta.way_off[1] == 4'd5 && resp.slot[0].off == 4'd3,
-        "a way of another tag leaves the buffer slots, with the ways' metadata");
-    put(WinP, 2, 1, BR_COND, 1'b0, WinP + 39'h40, 2'd1, 4'h6);
-    get_p(4);
-    check(!resp.meta.pf && resp.meta.way_hit == 4'b0100 && !resp.slot[0].valid,
-          "a way hit before the start offset keeps the buffer out");
-    get_p(0);
-    check(!resp.meta.pf && resp.slot[0].off == 4'd1 && resp.slot[0].way == 2'd2 &&
-          !resp.slot[1].valid, "a way hit gives the main BTB's slots");
-    put(WinP, 2, 1, BR_NONE, 1'b0, WinP, 2'd1, 4'h6);
-    get_p(0);
-    check(resp.meta.pf, "the buffer serves again once the way is invalid");
+    // between two L2 ways at one offset the higher one wins
+    l2_set_up.entry[1] = l2_entry(WinL, 9, BR_JUMP, 1'b0, WinL + 39'h400, 1'b1, 2'd1, 4'hC);
+    get_l(6);
+    check(resp.slot[0].br_type == BR_RET, "L2 way 3 beats L2 way 1 at one offset");
+    l2_set_up.entry[3].br_type = BR_NONE;
+    get_l(6);
+    check(resp.slot[0].br_type == BR_JUMP && resp.slot[0].target == WinL + 39'h400,
+          "an invalid L2 way is no candidate");
 
-    // rec_p sits at FIFO position 1, so 31 more records keep it and the 32nd replaces it
-    for (int k = 0; k < 31; k++) install(rec_q(k));
-    get_p(0);
-    check(resp.meta.pf, "31 later records keep the record");
-    get_q(0);
-    check(resp.meta.pf && resp.slot[0].off == 4'd0, "a later record hits");
-    install(rec_q(31));
-    get_p(0);
-    check(!resp.meta.pf, "the oldest record is replaced");
-    get_q(31);
-    check(resp.meta.pf, "the newest record hits");
+    // context and tag of the L2 ways
+    get(WinL, 2'd3, 4'hC);
+    check(resp.meta.slot_l2 == '0, "no L2 slot without an L2 read");
+    next_l2 = l2_set_up;
+    get(WinL, 2'd3, 4'hC);
+    check(!resp.slot[0].valid && resp.meta.l2_read, "L2 privilege mismatch");
+    next_l2 = l2_set_up;
+    get(WinL, 2'd1, 4'hD);
+    check(!resp.slot[0].valid, "L2 ASID hash mismatch");
+    next_l2 = l2_set_up;
+    get(WinL ^ 39'h2_0000_0000, 2'd1, 4'hC);
+    check(!resp.slot[0].valid && resp.meta.way_valid == 4'b0010, "L2 tag mismatch");
 
-    // duplicate install drops the old copy and takes a new FIFO position
-    r = rec_q(5);
-    r.branch[1] = pf_br(7, BR_CALL, 1'b1, WinQ + 39'h2000);
-    install(r);
-    get_q(5);
-    check(resp.meta.pf && resp.slot[0].off == 4'd7 && resp.slot[0].br_type == BR_CALL,
-          "a second install of a window replaces its record");
-    for (int k = 32; k < 63; k++) install(rec_q(k));
-    get_q(5);
-    check(resp.meta.pf && resp.slot[0].off == 4'd7, "the reinstalled record moved to the back");
-    install(rec_q(63));
-    get_q(5);
-    check(!resp.meta.pf, "the reinstalled record leaves in its new turn");
+    // a main way of another context does not shadow the L2 way at its offset
+    put(WinL, 2, 3, BR_IND, 1'b0, WinL, 2'd2, 4'hC);
+    get_l(0);
+    check(resp.slot[0].off == 4'd3 && resp.meta.slot_l2[0] && resp.meta.way_valid == 4'b0110,
+          "a main way of another context shadows no L2 way");
+    put(WinL, 2, 3, BR_IND, 1'b0, WinL, 2'd1, 4'hC);
+    get_l(0);
+    check(resp.slot[0].off == 4'd3 && resp.slot[0].way == 2'd2 && resp.meta.slot_l2 == '0 &&
+          !l2_load, "a hitting main way takes the offset from the L2");
 
-    // four lanes in one cycle take positions in lane order, an idle lane takes none
-    for (int lane = 0; lane < NumLanes; lane++) next_rec[lane] = rec_q(100 + lane);
-    next_rec[2].valid = 1'b0;
+    // an L2 sweep voids the L2 slots from its first cycle on, the main slots stay
+    put(WinL, 2, 3, BR_NONE, 1'b0, WinL, 2'd1, 4'hC);
+    get_l(0);
+    check(resp.meta.slot_l2 == 2'b01, "L2 sweep case setup");
+    next_sweep.active[GRP_L2] = 1'b1;
     step();
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      get_q(100 + lane);
-      check(resp.meta.pf == (lane != 2), $sformatf("lane %0d install", lane));
-    end
-    for (int k = 0; k < 30; k++) install(rec_q(200 + k));
-    get_q(100);
-    check(!resp.meta.pf, "lane 0 leaves first");
-    get_q(101);
-    check(resp.meta.pf, "lane 1 stays");
-    install(rec_q(230));
-    get_q(101);
-    check(!resp.meta.pf, "lane 1 leaves next");
-    get_q(103);
-    check(resp.meta.pf, "lane 3 stays");
+    check(resp.valid && resp.meta.slot_l2 == '0 && resp.slot[0].off == 4'd5 &&
+          resp.slot[0].way == 2'd1 && !resp.slot[1].valid && !resp.cut,
+          "L2 sweep leaves the held block its main slot");
+    idle();
+    check(resp.valid && resp.meta.slot_l2 == '0 && resp.meta.l2_read,
+          "L2 slots stay void after the L2 sweep");
+    get_l(0);
+    check(resp.meta.slot_l2 == 2'b01, "the next read takes L2 slots again");
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'd3;
+    step();
+    check(!resp.valid && !resp.slot[0].valid && resp.meta.slot_l2 == '0 && !resp.meta.l2_read,
+          "BTB sweep voids the L2 slots");
+    idle();
+    check(!resp.valid && resp.meta.slot_l2 == '0, "L2 slots stay void after the BTB sweep");
+
+    // an L2 read in the cycle of an L2 sweep gives no slot, and a read in a BTB sweep nothing
+    next_sweep.active[GRP_L2] = 1'b1;
+    get_l(0);
+    check(resp.valid && resp.meta.slot_l2 == '0 && !l2_load, "read in an L2 sweep cycle");
+    next_sweep.active[GRP_BTB] = 1'b1;
+    next_sweep.row = 9'd3;
+    get_l(0);
+    check(!resp.valid && !s1_row.valid, "read in a BTB sweep cycle");
+
+    // L2 slots alone, with short and long target edges
+    l2_set_up = '0;
+    l2_set_up.valid = 1'b1;
+    br_pc = slot_pc(WinL, 4'd15);
+    target = br_pc - 39'(2 * 2048);
+    l2_set_up.entry[0] = l2_entry(WinL, 15, BR_COND, 1'b0, target, 1'b0, 2'd1, 4'hC);
+    br_pc = slot_pc(WinL, 4'd7);
+    l2_set_up.entry[1] = l2_entry(WinL, 7, BR_COND, 1'b0, br_pc + 39'(2 * 2047), 1'b0, 2'd1,
+                                  4'hC);
+    l2_set_up.entry[2] = l2_entry(WinL, 11, BR_JUMP, 1'b1, slot_pc(WinL, 4'd11) - 39'(2 ** 20),
+                                  1'b1, 2'd1, 4'hC);
+    l2_set_up.entry[3] = l2_entry(WinL, 13, BR_CALL, 1'b0,
+                                  slot_pc(WinL, 4'd13) + 39'(2 * (2 ** 19 - 1)), 1'b1, 2'd1, 4'hC);
+    put(WinL, 1, 5, BR_NONE, 1'b0, WinL, 2'd1, 4'hC);
+    get_l(0);
+    check(resp.meta.way_hit == '0 && resp.meta.slot_l2 == 2'b11 && resp.slot[0].off == 4'd7 &&
+          resp.slot[0].target == slot_pc(WinL, 4'd7) + 39'(2 * 2047) &&
+          resp.slot[1].target == slot_pc(WinL, 4'd11) - 39'(2 ** 20) && resp.cut,
+          "two L2 slots with a main set that misses");
+    get_l(12);
+    check(resp.slot[0].target == slot_pc(WinL, 4'd13) + 39'(2 * (2 ** 19 - 1)) &&
+          resp.slot[1].target == slot_pc(WinL, 4'd15) - 39'(2 * 2048) && !resp.cut,
+          "long and short L2 target edges");
+    form_with(2'b00, WinL | 39'(12 << 1));
+    check(form_taken && form_end_off == 4'd13, "an L2 call slot forms a taken block");
   endtask
 
-  // One clear cause for a cycle. Cause 4 is hold_i with an install in the same cycle.
-  task automatic clear_by(int cause);
-    install(rec_p(next_epoch));
-    get_p(0);
-    check(resp.meta.pf, $sformatf("record hits before clear cause %0d", cause));
-    case (cause)
-      0: next_hold = 1'b1;
-      1: begin
-        next_sweep.active[GRP_BTB] = 1'b1;
-        next_sweep.row = 9'd7;
-      end
-      2: begin
-        next_sweep.active[GRP_L2] = 1'b1;
-        next_sweep.row = 9'd7;
-      end
-      3: next_sweep.off[GRP_L2] = 1'b1;
-      default: begin
-        next_hold = 1'b1;
-        next_rec[1] = rec_q(300);
-      end
-    endcase
-    step();
-    if (cause == 1) begin
-      check(!resp.valid && !resp.meta.pf && !resp.slot[0].valid,
-            "a held block loses its buffer slots in the first BTB sweep cycle");
-    end else begin
-      check(resp.meta.pf && resp.slot[0].valid, $sformatf(
-            "a held block keeps its buffer slots over clear cause %0d", cause));
-    end
-    get_p(0);
-    check(!resp.meta.pf, $sformatf("clear cause %0d empties the buffer", cause));
-    get_q(300);
-    check(!resp.meta.pf, $sformatf("clear cause %0d keeps no install", cause));
-  endtask
-
-  task automatic directed_clear();
-    for (int cause = 0; cause < 5; cause++) clear_by(cause);
-    // the pointer restarts at 0, so the first install after a clear outlasts 31 more
-    install(rec_q(400));
-    next_hold = 1'b1;
-    step();
-    for (int k = 0; k < NumRecords; k++) install(rec_q(500 + k));
-    get_q(500);
-    check(resp.meta.pf, "the first install after a clear takes position 0");
-    install(rec_q(532));
-    get_q(500);
-    check(!resp.meta.pf, "the 33rd install after a clear replaces position 0");
-  endtask
-
-  // VICTIM READS
-  // The S1 block read from bank b stays in place while the victim reads take b's ways
-  task automatic vic(int set, int way);
-    next_vic = '{valid: 1'b1, set: 10'(set), way: 2'(way)};
+  // SIDE READS
+  // Whole rows of either bank, while the S1 block's data of the same bank stays in place
+  task automatic vic(int set);
+    next_vic = '{valid: 1'b1, set: 10'(set)};
   endtask
 
   task automatic directed_victim();
     int set = btb_model::set_of(WinB);
     int other = set ^ 1;
-    int checks_before = vic_checks;
+    int checks_before = side_checks;
     put_way(0, 2, BR_COND, 1'b0, WinB + 39'h40);
     put_way(1, 6, BR_JUMP, 1'b1, WinB - 39'h80);
     put_way(2, 9, BR_CALL, 1'b0, WinB + 39'h6_0000);
@@ -1170,113 +1180,103 @@ module tb_btb;
     get_at(0);
     check(resp.slot[0].off == 4'd2 && resp.slot[1].off == 4'd6 && resp.cut, "victim case setup");
 
-    // every way of the held block's set while S1 holds, then the other bank
-    for (int w = 0; w < NumWays; w++) begin
-      vic(set, w);
-      step();
-      check(resp.slot[0].off == 4'd2 && resp.slot[0].target == WinB + 39'h40,
-            $sformatf("S1 data stays over a victim read of way %0d", w));
-    end
-    vic(other, 3);
+    // the held block's set while S1 holds, then the other bank
+    vic(set);
     step();
-    check(vic_entry.br_type == BR_RET && vic_entry.off == 4'd4, "victim read of the other bank");
+    check(side_row.valid && side_row.entry[1].target == (20'((WinB - 39'h80) >> 1) & 20'hFFF) &&
+          side_row.entry[2].target == 20'((WinB + 39'h6_0000) >> 1),
+          "side row keeps the stored fields, short ones zero-extended");
+    check(resp.slot[0].off == 4'd2 && resp.slot[0].target == WinB + 39'h40,
+          "S1 data stays over a side read of its set");
+    vic(set);
+    step();
+    vic(other);
+    step();
+    check(side_row.entry[3].br_type == BR_RET && side_row.entry[3].off == 4'd4,
+          "side read of the other bank");
+    idle();
+    check(!side_row.valid, "side row valid only in the cycle after the read");
 
-    // the cycle right after the S1 read, and with a read and write of the other bank
+    // the cycle right after the S1 read, beside a write and a read of the other bank
     get_at(0);
-    vic(set, 1);
-    step();
-    check(vic_entry.target == (20'((WinB - 39'h80) >> 1) & 20'hFFF),
-          "short way victim keeps its stored field, zero-extended");
-    vic(set, 2);
+    vic(set);
     next_wr.valid = 1'b1;
     next_wr.set = 10'(other);
-    next_wr.way = 2'd1;
+    next_wr.way_en = 4'b0010;
+    next_wr.entry[1] = make_entry(WinB ^ 39'h20, 8, BR_JUMP, 1'b0, WinB, 2'd0, 4'h1);
     step();
-    check(vic_entry.target == 20'((WinB + 39'h6_0000) >> 1), "long way victim beside a write");
-    vic(set, 3);
+    check(resp.slot[0].off == 4'd2 && s1_row.valid == 1'b0, "side read beside a write");
+    vic(set);
     next_rd = '{valid: 1'b1, pc: WinB ^ 39'h20, priv: 2'd0, asid_hash: 4'h1};
     step();
-    check(resp.slot[0].br_type == BR_RET && vic_entry.br_type == BR_IND,
-          "a read of the other bank beside a victim read");
-    vic(set, 0);
+    check(resp.slot[0].br_type == BR_RET && resp.slot[1].off == 4'd8 && side_row.valid,
+          "a read of the other bank beside a side read");
+    vic(set);
     step();
     check(resp.slot[0].br_type == BR_RET, "S1 data of the other bank stays");
-    check(vic_checks == checks_before + 9, "every victim read was checked");
+    check(side_checks > checks_before + 8, "every side read was checked");
   endtask
 
-  // RANDOM BUFFER TRAFFIC
-  // Half the windows are never written to the main BTB, so their blocks take buffer slots.
-  task automatic random_buffer_traffic();
+  // RANDOM TRAFFIC WITH THE L2
+  // Reads, multi-way row writes, side reads and sweeps of both groups, with L2 ways that hit
+  // the block mostly at offsets of its main ways.
+  function automatic bkw_l2_resp_t random_l2(vaddr_t pc, priv_t priv, asid_hash_t ah);
+    bkw_l2_resp_t r = '0;
+    row_t row = model.row(btb_model::set_of(pc));
+    r.valid = $urandom_range(0, 3) != 0;
+    for (int w = 0; w < NumL2Ways; w++) begin
+      if ($urandom_range(0, 3) == 0) continue;
+      r.entry[w].tag = ($urandom_range(0, 7) == 0) ? 8'($urandom()) : btb_model::tag_of(pc);
+      r.entry[w].priv = ($urandom_range(0, 9) == 0) ? 2'($urandom()) : priv;
+      r.entry[w].asid_hash = ($urandom_range(0, 9) == 0) ? 4'($urandom()) : ah;
+      r.entry[w].off = $urandom_range(0, 1) ? row[$urandom_range(0, 3)].off : 4'($urandom());
+      r.entry[w].br_type = br_type_e'($urandom_range(0, 6));
+      r.entry[w].rvc = 1'($urandom());
+      r.entry[w].long_form = 1'($urandom());
+      r.entry[w].target = 20'($urandom());
+    end
+    return r;
+  endfunction
+
+  task automatic random_l2_traffic();
     vaddr_t wins[8];
-    int hold_left = 0;
     int sweep_left = 0;
     int sweep_row = 0;
-    int installs = 0;
-    int used_before = pf_slots_used;
-    int vic_before = vic_checks;
+    int sweep_kind = 0;
+    int l2_before = l2_slots_seen;
+    int loads_before = l2_loads_seen;
+    int side_before = side_checks;
+    int rows_before = s1_row_checks;
     foreach (wins[i]) wins[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
-    wins[5] = wins[4] ^ 39'h08_0000_0000;  // same set as a written window
+    wins[5] = wins[4] ^ 39'h08_0000_0000;  // same set as another window
     for (int n = 0; n < RandomCycles; n++) begin
       priv_t priv = ($urandom_range(0, 9) == 0) ? 2'd0 : 2'd1;
       asid_hash_t ah = ($urandom_range(0, 9) == 0) ? 4'h2 : 4'h5;
-      if ($urandom_range(0, 299) == 0) next_epoch = next_epoch + 1'b1;
-      if (hold_left == 0 && $urandom_range(0, 399) == 0) hold_left = $urandom_range(1, 4);
-      if (hold_left > 0) begin
-        next_hold = 1'b1;
-        hold_left--;
-      end
-      if (sweep_left == 0 && $urandom_range(0, 999) == 0) begin
+      bit closed;
+      if (sweep_left == 0 && $urandom_range(0, 799) == 0) begin
         sweep_left = $urandom_range(2, 8);
         sweep_row  = $urandom_range(0, SweepRows - 1);
+        sweep_kind = $urandom_range(0, 2);
       end
       if (sweep_left > 0) begin
-        next_sweep.active[GRP_BTB] = $urandom_range(0, 1);
-        next_sweep.active[GRP_L2] = !next_sweep.active[GRP_BTB] && $urandom_range(0, 1);
-        next_sweep.off[GRP_L2] = !next_sweep.active[GRP_BTB] && !next_sweep.active[GRP_L2];
+        next_sweep.active[GRP_BTB] = sweep_kind != 1;
+        next_sweep.active[GRP_L2] = sweep_kind != 0;
         next_sweep.row = 9'((sweep_row + sweep_left) % SweepRows);
         sweep_left--;
       end
+      closed = next_sweep.active[GRP_BTB] || next_sweep.active[GRP_L2];
       if ($urandom_range(0, 3) != 0) begin
-        next_rd = '{valid: 1'b1, pc: wins[$urandom_range(0, 7)] | 39'($urandom_range(0, 15) << 1),
-                    priv: priv, asid_hash: ah};
+        vaddr_t pc = wins[$urandom_range(0, 7)] | 39'($urandom_range(0, 15) << 1);
+        next_rd = '{valid: 1'b1, pc: pc, priv: priv, asid_hash: ah};
+        next_l2 = random_l2(pc, priv, ah);
       end
       if ($urandom_range(0, 2) == 0) begin
-        vaddr_t wpc = wins[$urandom_range(0, 3) * 2];
-        next_wr.valid = 1'b1;
-        next_wr.set = 10'(btb_model::set_of(wpc));
-        next_wr.way = 2'($urandom());
-        next_wr.entry.tag = btb_model::tag_of(wpc);
-        next_wr.entry.priv = 2'd1;
-        next_wr.entry.asid_hash = 4'h5;
-        next_wr.entry.off = 4'($urandom());
-        next_wr.entry.br_type = br_type_e'($urandom_range(0, 6));
-        next_wr.entry.rvc = 1'($urandom());
-        next_wr.entry.target = 20'($urandom());
-        if (next_wr.way < 2) next_wr.entry.target[19:12] = '0;
-        if (next_rd.valid && next_wr.set[0] == btb_model::set_of(next_rd.pc) % 2) begin
-          next_wr.valid = 1'b0;
-        end
+        next_wr = random_row_write(wins[$urandom_range(0, 7)], 0);
+        if (next_rd.valid && next_wr.set[0] == btb_model::set_of(next_rd.pc) % 2) next_wr = '0;
       end
-      if ($urandom_range(0, 3) == 0) begin
-        int first = $urandom_range(0, 7);
-        priv_t rec_priv = ($urandom_range(0, 4) == 0) ? 2'd0 : 2'd1;
-        epoch_t rec_epoch = ($urandom_range(0, 9) == 0) ? next_epoch - 1'b1 : next_epoch;
-        for (int lane = 0; lane < NumLanes; lane++) begin
-          if ($urandom_range(0, 2) == 0) continue;
-          next_rec[lane] = pf_rec(wins[(first+lane)%8], rec_priv, 4'h5, rec_epoch);
-          for (int b = 0; b < NumBranches; b++) begin
-            if ($urandom_range(0, 3) == 0) continue;
-            next_rec[lane].branch[b] = pf_br($urandom_range(0, 15),
-                                              br_type_e'($urandom_range(1, 6)), 1'($urandom()),
-                                              {$urandom(), $urandom()});
-          end
-          installs++;
-        end
-      end
-      if ($urandom_range(0, 3) == 0 && !next_sweep.active[GRP_BTB] && !next_sweep.active[GRP_L2] &&
-          !next_sweep.off[GRP_L2]) begin
+      if ($urandom_range(0, 3) == 0 && !closed) begin
         vic($urandom_range(0, 1) ? btb_model::set_of(wins[$urandom_range(0, 7)]) :
-                                   $urandom_range(0, NumSets - 1), $urandom_range(0, 3));
+                                   $urandom_range(0, NumSets - 1));
         if ((next_rd.valid && next_vic.set[0] == btb_model::set_of(next_rd.pc) % 2) ||
             (next_wr.valid && next_vic.set[0] == next_wr.set[0])) begin
           next_vic = '0;
@@ -1284,568 +1284,11 @@ module tb_btb;
       end
       step();
     end
-    check(installs > 1000 && pf_slots_used - used_before > 1000 && vic_checks - vic_before > 1000,
-          $sformatf("random buffer traffic reached installs (%0d), buffer slots (%0d), victims (%0d)",
-                    installs, pf_slots_used - used_before, vic_checks - vic_before));
-  endtask
-
-  // TRAINING CASES
-  localparam vaddr_t TrainPc = 39'h01_2345_6700;
-
-  function automatic bkw_ftq_entry_t base_entry();
-    bkw_ftq_entry_t e = '0;
-    e.block.start_pc = TrainPc;
-    e.block.end_off = 4'd15;
-    e.block.priv = 2'd1;
-    e.block.asid_hash = 4'h9;
-    return e;
-  endfunction
-
-  // Taken slot s at offset off in way, predicted target pred, resolved target
-  function automatic bkw_ftq_entry_t slot_entry(int s, int off, int way, br_type_e kind,
-                                                vaddr_t pred, vaddr_t resolved);
-    bkw_ftq_entry_t e = base_entry();
-    e.block.taken = 1'b1;
-    e.block.taken_slot = 1'(s);
-    e.block.end_off = 4'(off);
-    e.block.target = resolved;
-    e.block.slot[s].valid = 1'b1;
-    e.block.slot[s].off = 4'(off);
-    e.block.slot[s].br_type = kind;
-    e.block.slot[s].way = 2'(way);
-    e.block.slot[s].target = pred;
-    e.meta.btb.way_valid[way] = 1'b1;
-    e.meta.btb.way_hit[way] = 1'b1;
-    e.meta.btb.way_off[way] = 4'(off);
-    e.outcome.slot[s] = '{valid: 1'b1, taken: 1'b1, target: resolved};
-    return e;
-  endfunction
-
-  // Truncated by an unknown taken branch at off
-  function automatic bkw_ftq_entry_t extra_entry(int off, br_type_e kind, vaddr_t resolved);
-    bkw_ftq_entry_t e = base_entry();
-    e.block.taken = 1'b1;
-    e.block.end_off = 4'(off);
-    e.block.target = resolved;
-    e.outcome.truncated = 1'b1;
-    e.outcome.extra = '{
-        valid: 1'b1,
-        off: 4'(off),
-        br_type: kind,
-        rvc: 1'b1,
-        taken: 1'b1,
-        target: resolved
-    };
-    return e;
-  endfunction
-
-  function automatic vaddr_t at(int off);
-    return slot_pc(TrainPc, 4'(off));
-  endfunction
-
-  task automatic expect_write(int way, vaddr_t target, br_type_e kind, string what);
-    int k = (way < 2) ? 12 : 20;
-    logic [19:0] bits = 20'(target >> 1) & 20'((1 << k) - 1);
-    #1;
-    check(train_wr.valid && train_wr.way == 2'(way) && train_wr.set == 10'(btb_model::set_of(TrainPc
-          )) && train_wr.entry.tag == btb_model::tag_of(TrainPc
-          ) && train_wr.entry.priv == 2'd1 && train_wr.entry.asid_hash == 4'h9 &&
-              train_wr.entry.br_type == kind && train_wr.entry.off == train_entry.block.end_off &&
-              train_wr.entry.target == bits,
-          what);
-    if (!train_wr.valid || train_wr.way != 2'(way)) begin
-      if (failed <= MaxReports) $display("  got valid %0b way %0d", train_wr.valid, train_wr.way);
-    end
-  endtask
-
-  task automatic expect_none(string what);
-    #1;
-    check(!train_wr.valid, what);
-  endtask
-
-
-  function automatic bkw_btb_wr_t record(int way, vaddr_t pc, int off, br_type_e kind,
-                                         vaddr_t target, priv_t priv, asid_hash_t ah);
-    bkw_btb_wr_t r = '0;
-    r.valid = 1'b1;
-    r.set = 10'(btb_model::set_of(pc));
-    r.way = 2'(way);
-    r.entry = '{
-        tag: btb_model::tag_of(pc),
-        priv: priv,
-        asid_hash: ah,
-        off: 4'(off),
-        br_type: kind,
-        rvc: 1'b0,
-        target: target[20:1]
-    };
-    if (way < 2) r.entry.target[19:12] = '0;
-    return r;
-  endfunction
-
-  task automatic directed_training();
-    bkw_ftq_entry_t e;
-    vaddr_t near = at(6) + 39'h100;
-    vaddr_t far = at(6) + 39'h1_0000;
-
-    @(negedge clk);
-    train_fwd = '0;
-    @(negedge clk);
-
-    // in-place update of a held slot
-    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
-    expect_write(1, near + 39'h20, BR_COND, "held slot with a new target is updated in place");
-    train_entry = slot_entry(0, 6, 1, BR_COND, near, near);
-    expect_none("held slot with the same target writes nothing");
-    train_entry = slot_entry(1, 6, 3, BR_JUMP, far, far);
-    expect_none("held long slot with the same target writes nothing");
-
-    // a far target does not fit the short way that holds the slot
-    train_entry = slot_entry(0, 6, 0, BR_IND, near, far);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(3, far, BR_IND, "long target leaves the short slot and replaces way 3");
-    train_entry.meta.btb.way_hit[3] = 1'b1;
-    train_entry.meta.btb.way_off[3] = 4'd6;
-    expect_write(3, far, BR_IND, "long target goes to a long way that hits at the offset");
-
-    // fill into the lowest invalid allowed way
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
-    train_entry.meta.btb.way_valid = 4'b0011;
-    expect_write(2, at(9) + 39'h80, BR_JUMP, "short fit fills the lowest invalid way");
-    train_entry.meta.btb.way_valid = 4'b0010;
-    expect_write(0, at(9) + 39'h80, BR_JUMP, "short fit may use way 0");
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h8_0000);
-    train_entry.meta.btb.way_valid = 4'b0100;
-    expect_write(3, at(9) + 39'h8_0000, BR_JUMP, "long-only fill skips free short ways");
-
-    // fit limits of the short and long ways
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'(2 * 2047));
-    expect_write(0, at(9) + 39'(2 * 2047), BR_JUMP, "+2047 halfwords fits a short way");
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'(2 * 2048));
-    expect_write(2, at(9) + 39'(2 * 2048), BR_JUMP, "+2048 halfwords needs a long way");
-    train_entry = extra_entry(9, BR_JUMP, at(9) - 39'(2 * 2048));
-    expect_write(0, at(9) - 39'(2 * 2048), BR_JUMP, "-2048 halfwords fits a short way");
-    train_entry = extra_entry(9, BR_JUMP, at(9) - 39'(2 * 2049));
-    expect_write(2, at(9) - 39'(2 * 2049), BR_JUMP, "-2049 halfwords needs a long way");
-    train_entry = extra_entry(6, BR_IND, at(6) + 39'(2 * (2 ** 19 - 1)));
-    train_entry.meta.btb.way_valid = 4'b0001;
-    train_entry.meta.btb.way_hit = 4'b0001;
-    train_entry.meta.btb.way_off[0] = 4'd6;
-    expect_write(2, at(6) + 39'(2 * (2 ** 19 - 1)), BR_IND,
-                 "+2^19-1 halfwords skips the short hit");
-    train_entry = extra_entry(6, BR_IND, at(6) + 39'(2 * (2 ** 19)));
-    train_entry.meta.btb.way_valid = 4'b0101;
-    train_entry.meta.btb.way_hit = 4'b0100;
-    train_entry.meta.btb.way_off[2] = 4'd6;
-    expect_write(2, at(6) + 39'(2 * (2 ** 19)), BR_IND,
-                 "a far indirect updates its long way in place");
-
-    // unknown contents of a hitting way count as a change
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    train_entry.meta.btb.way_hit = 4'b0010;
-    train_entry.meta.btb.way_off[1] = 4'd9;
-    expect_write(1, at(9) + 39'h80, BR_JUMP, "hit at the offset outside the slots is rewritten");
-
-    // a full set loses the way that the branch offset gives, on every fill alike
-    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1");
-    repeat (2) @(negedge clk);
-    expect_write(1, at(11) + 39'h40, BR_CALL, "offset 11 replaces way 1 after an accepted fill");
-    train_entry = extra_entry(5, BR_CALL, at(5) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(0, at(5) + 39'h40, BR_CALL, "offset 5 replaces way 0");
-    train_entry = extra_entry(8, BR_CALL, at(8) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(2, at(8) + 39'h40, BR_CALL, "offset 8 replaces way 2");
-    train_entry = extra_entry(12, BR_CALL, at(12) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(3, at(12) + 39'h40, BR_CALL, "offset 12 replaces way 3");
-    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h10_0000);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(3, at(11) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 1");
-    train_entry = extra_entry(8, BR_CALL, at(8) + 39'h10_0000);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    expect_write(2, at(8) + 39'h10_0000, BR_CALL, "long-only victim is way {1, r[0]} with r 2");
-    @(negedge clk);
-    repeat (2) @(negedge clk);
-    expect_write(2, at(8) + 39'h10_0000, BR_CALL, "a sweep leaves the victim way");
-
-    // forwarded records override the metadata
-    train_entry  = slot_entry(0, 6, 1, BR_COND, near, near);
-    train_fwd[3] = record(1, TrainPc, 6, BR_COND, near - 39'h40, 2'd1, 4'h9);
-    expect_write(1, near, BR_COND, "queued record with another target makes the write a change");
-    train_fwd[0] = record(1, TrainPc, 6, BR_COND, near, 2'd1, 4'h9);
-    expect_none("newest queued record equal to the new entry writes nothing");
-    train_fwd[0] = record(1, TrainPc ^ 39'h40_0000_0000, 6, BR_COND, near, 2'd1, 4'h9);
-    train_entry.meta.btb.way_valid = 4'b0011;
-    expect_write(2, near, BR_COND, "queued record with another tag evicts the slot");
-    train_fwd[5] = record(2, TrainPc, 2, BR_JUMP, near, 2'd2, 4'h9);
-    expect_write(3, near, BR_COND, "queued record fills way 2 for another context");
-    train_fwd[0] = record(1, TrainPc, 6, BR_NONE, near, 2'd1, 4'h9);
-    expect_write(1, near, BR_COND, "queued invalidation frees way 1");
-    train_fwd[0] = record(1, TrainPc ^ 39'h20, 6, BR_COND, near, 2'd1, 4'h9);
-    expect_write(1, near, BR_COND, "record for another set is ignored and the older one applies");
-    train_entry.meta.btb.way_valid = 4'b1111;
-    train_fwd[3] = record(1, TrainPc, 6, BR_COND, near, 2'd1, 4'h9);
-    expect_none("older queued record equal to the new entry writes nothing");
-    train_fwd = '0;
-
-    // nothing to train
-    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
-    train_entry.outcome.trap = 1'b1;
-    expect_none("trapped entry");
-    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
-    train_entry.block.taken = 1'b0;
-    expect_none("not-taken block");
-    train_entry = slot_entry(0, 6, 1, BR_COND, near, near + 39'h20);
-    train_entry.outcome.slot[0].valid = 1'b0;
-    expect_none("taken slot without an outcome");
-    train_entry = extra_entry(9, BR_JUMP, at(9) + 39'h80);
-    train_entry.outcome.extra.taken = 1'b0;
-    train_entry.block.taken = 1'b0;
-    expect_none("not-taken extra branch never allocates");
-
-    // truncation at slot 0 after slot 1 was predicted taken
-    e = slot_entry(1, 10, 3, BR_JUMP, far, far);
-    e.block.slot[0] = '{
-        valid: 1'b1,
-        off: 4'd4,
-        br_type: BR_COND,
-        rvc: 1'b0,
-        way: 2'd0,
-        target: at(4) + 39'h60
-    };
-    e.meta.btb.way_valid[0] = 1'b1;
-    e.meta.btb.way_hit[0] = 1'b1;
-    e.meta.btb.way_off[0] = 4'd4;
-    e.block.end_off = 4'd4;
-    e.block.target = at(4) + 39'h70;
-    e.outcome.truncated = 1'b1;
-    e.outcome.slot[0] = '{valid: 1'b1, taken: 1'b1, target: at(4) + 39'h70};
-    e.outcome.mispredict[0] = 1'b1;
-    train_entry = e;
-    expect_write(0, at(4) + 39'h70, BR_COND, "truncated entry trains the slot at the end offset");
-  endtask
-
-
-  // Fills accepted in consecutive cycles, as the rule stage sees them: each block of the same
-  // set has its own tag, and the record of the fill before it arrives as the newest record
-  task automatic directed_back_to_back_fills();
-    vaddr_t pc[4];
-    int bank_of[4];
-    int expect_way[4];
-    bkw_btb_wr_t previous[$];
-    pc[0] = TrainPc;
-    pc[1] = TrainPc ^ 39'h02_0000_0000;  // same set, other tag
-    pc[2] = TrainPc ^ 39'h00_0000_0020;  // other bank
-    pc[3] = TrainPc ^ 39'h04_0000_0000;
-
-    @(negedge clk);
-    train_fwd = '0;
-    @(negedge clk);
-
-    // bank 0, bank 0, bank 1, bank 0 in four consecutive cycles, every set full, at offsets
-    // 11, 5, 8 and 12
-    bank_of = '{0, 0, 1, 0};
-    expect_way = '{1, 0, 2, 3};
-    for (int n = 0; n < 4; n++) begin
-      int offsets[4] = '{11, 5, 8, 12};
-      bkw_ftq_entry_t e = extra_entry(offsets[n], BR_CALL, at(offsets[n]) + 39'h40);
-      e.block.start_pc = pc[n];
-      e.block.target = slot_pc(pc[n], 4'(offsets[n])) + 39'h40;
-      e.outcome.extra.target = e.block.target;
-      e.meta.btb.way_valid = 4'b1111;
-      train_entry = e;
-      train_fwd = '0;
-      for (int k = 0; k < previous.size() && k < NumFwd; k++) begin
-        train_fwd[k] = previous[previous.size()-1-k];
-      end
-      #1;
-      check(
-          train_wr.valid && int'(train_wr.way) == expect_way[n] &&
-            int'(train_wr.set[0]) == bank_of[n],
-          $sformatf(
-          "fill %0d in consecutive cycles uses way %0d of bank %0d, got way %0d",
-          n,
-          expect_way[n],
-          bank_of[n],
-          train_wr.way
-          ));
-      previous.push_back(train_wr);
-      @(negedge clk);
-    end
-    train_fwd = '0;
-
-    // an in-place update in between changes no victim
-    train_entry = slot_entry(0, 6, 1, BR_COND, at(6) + 39'h100, at(6) + 39'h120);
-    #1;
-    check(train_wr.valid && train_wr.way == 2'd1, "in-place update between fills");
-    @(negedge clk);
-    train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
-    train_entry.meta.btb.way_valid = 4'b1111;
-    #1;
-    check(train_wr.valid && train_wr.way == 2'd1, "offset 11 still replaces way 1");
-    @(negedge clk);
-  endtask
-
-  // TRAINING MODEL
-  typedef struct {
-    bit valid;
-    bit from_victim;  // a full set
-    bkw_btb_wr_t wr;
-  } train_result_t;
-
-  function automatic bit fits(vaddr_t br_pc, vaddr_t target, int way);
-    longint signed disp = longint'(target - br_pc);
-    longint signed half;
-    if (disp >= (64'sd1 <<< 38)) disp -= (64'sd1 <<< 39);
-    half = disp / 2;
-    if (way < 2) return half >= -2048 && half <= 2047;
-    return 1'b1;
-  endfunction
-
-  function automatic train_result_t train_model(bkw_ftq_entry_t e, bkw_btb_wr_t [NumFwd-1:0] fwd);
-    train_result_t res = '{valid: 0, from_victim: 0, wr: '0};
-    int final_slot = -1;
-    bit use_extra = 0;
-    br_type_e kind;
-    logic rvc;
-    vaddr_t target;
-    vaddr_t br_pc = slot_pc(e.block.start_pc, e.block.end_off);
-    int set = btb_model::set_of(e.block.start_pc);
-    logic [7:0] tag = btb_model::tag_of(e.block.start_pc);
-    bit valid[NumWays];
-    bit hit[NumWays];
-    int off[NumWays];
-    bit known[NumWays];
-    bkw_btb_entry_t stored[NumWays];
-    int way = -1;
-    bit in_place = 0;
-    bkw_btb_entry_t entry;
-
-    if (e.outcome.trap || !e.block.taken) return res;
-    if (e.outcome.extra.valid && e.outcome.extra.taken &&
-        e.outcome.extra.off == e.block.end_off) begin
-      use_extra = 1;
-      kind = e.outcome.extra.br_type;
-      rvc = e.outcome.extra.rvc;
-      target = e.outcome.extra.target;
-    end else begin
-      for (int s = 0; s < 2; s++) begin
-        if (e.block.slot[s].valid && e.block.slot[s].off == e.block.end_off &&
-            e.outcome.slot[s].valid && e.outcome.slot[s].taken)
-          final_slot = s;
-      end
-      if (final_slot < 0) return res;
-      kind = e.block.slot[final_slot].br_type;
-      rvc = e.block.slot[final_slot].rvc;
-      target = e.outcome.slot[final_slot].target;
-    end
-
-    for (int w = 0; w < NumWays; w++) begin
-      int newest = -1;
-      valid[w] = e.meta.btb.way_valid[w];
-      hit[w]   = e.meta.btb.way_hit[w];
-      off[w]   = int'(e.meta.btb.way_off[w]);
-      known[w] = 0;
-      for (int s = 0; s < 2; s++) begin
-        if (e.block.slot[s].valid && int'(e.block.slot[s].way) == w) begin
-          known[w] = 1;
-          stored[w] = '{
-              tag: tag,
-              priv: e.block.priv,
-              asid_hash: e.block.asid_hash,
-              off: e.block.slot[s].off,
-              br_type: e.block.slot[s].br_type,
-              rvc: e.block.slot[s].rvc,
-              target: e.block.slot[s].target[20:1]
-          };
-        end
-      end
-      for (int k = 0; k < NumFwd; k++) begin
-        if (newest < 0 && fwd[k].valid && int'(fwd[k].set) == set && int'(fwd[k].way) == w)
-          newest = k;
-      end
-      if (newest >= 0) begin
-        known[w] = 1;
-        stored[w] = fwd[newest].entry;
-        valid[w] = stored[w].br_type != BR_NONE;
-        hit[w] = valid[w] && stored[w].tag == tag && stored[w].priv == e.block.priv &&
-                 stored[w].asid_hash == e.block.asid_hash;
-        off[w] = int'(stored[w].off);
-      end
-      if (known[w] && w < 2) stored[w].target[19:12] = '0;
-    end
-
-    if (final_slot >= 0) begin
-      int w = int'(e.block.slot[final_slot].way);
-      if (hit[w] && off[w] == int'(e.block.end_off) && fits(br_pc, target, w)) way = w;
-    end
-    if (way < 0) begin
-      for (int w = 0; w < NumWays; w++) begin
-        if (hit[w] && off[w] == int'(e.block.end_off) && fits(br_pc, target, w)) way = w;
-      end
-    end
-    in_place = way >= 0;
-    if (way < 0) begin
-      bit short_fit = fits(br_pc, target, 0);
-      for (int w = NumWays - 1; w >= 0; w--) begin
-        if (!valid[w] && (short_fit || w >= 2)) way = w;
-      end
-      if (way < 0) begin
-        int victim = (int'(e.block.end_off) % 4) ^ (int'(e.block.end_off) / 4);
-        res.from_victim = 1;
-        way = short_fit ? victim : 2 + (victim % 2);
-      end
-    end
-
-    entry = '{
-        tag: tag,
-        priv: e.block.priv,
-        asid_hash: e.block.asid_hash,
-        off: e.block.end_off,
-        br_type: kind,
-        rvc: rvc,
-        target: target[20:1]
-    };
-    if (way < 2) entry.target[19:12] = '0;
-    if (in_place && known[way] && stored[way] == entry) return res;
-    res.valid = 1;
-    res.wr = '{valid: 1'b1, set: 10'(set), way: 2'(way), entry: entry, replace: res.from_victim};
-    return res;
-  endfunction
-
-  function automatic vaddr_t random_target(vaddr_t br_pc);
-    case ($urandom_range(
-        0, 3
-    ))
-      0: return br_pc + 39'($signed(12'($urandom())) * 2);
-      1: return br_pc + 39'($signed(20'($urandom())) * 2);
-      2: return br_pc + 39'($signed(21'($urandom())) * 2);
-      default: return {$urandom(), $urandom()} & 39'h7F_FFFF_FFFE;
-    endcase
-  endfunction
-
-  task automatic random_training();
-    vaddr_t windows[4];
-    int fills = 0;
-    int in_place = 0;
-    int quiet = 0;
-    foreach (windows[i]) windows[i] = {$urandom(), $urandom()} & 39'h7F_FFFF_FFE0;
-    windows[3] = windows[2] ^ 39'h20;  // same row, other bank
-    @(negedge clk);
-    @(negedge clk);
-    for (int n = 0; n < 4000; n++) begin
-      bkw_ftq_entry_t e = '0;
-      train_result_t exp;
-      int end_slot;
-      bit match;
-      e.block.start_pc = windows[$urandom_range(0, 3)];
-      e.block.priv = 2'($urandom_range(0, 1));
-      e.block.asid_hash = 4'($urandom_range(0, 1));
-      e.block.end_off = 4'($urandom());
-      e.block.taken = $urandom_range(0, 5) != 0;
-      end_slot = $urandom_range(0, 1);
-      for (int s = 0; s < 2; s++) begin
-        int off = int'(e.block.end_off);
-        if (s < end_slot) off = $urandom_range(0, 15) % (off + 1) - 1;
-        if (s > end_slot) off = (off == 15) ? -1 : $urandom_range(off + 1, 15);
-        if (off >= 0 && $urandom_range(0, 3) != 0) begin
-          vaddr_t br = slot_pc(e.block.start_pc, 4'(off));
-          e.block.slot[s] = '{
-              valid: 1'b1,
-              off: br[4:1],
-              br_type: br_type_e'($urandom_range(1, 6)),
-              rvc: 1'($urandom()),
-              way: 2'(2 * s + $urandom_range(0, 1)),
-              target: random_target(br)
-          };
-          e.outcome.slot[s] = '{
-              valid: $urandom_range(0, 7) != 0,
-              taken: $urandom_range(0, 7) != 0,
-              target: ($urandom_range(0, 1) == 0) ? e.block.slot[s].target : random_target(br)
-          };
-          e.meta.btb.way_valid[e.block.slot[s].way] = 1'b1;
-          e.meta.btb.way_hit[e.block.slot[s].way] = 1'b1;
-          e.meta.btb.way_off[e.block.slot[s].way] = br[4:1];
-        end
-      end
-      if ($urandom_range(0, 3) == 0) begin
-        vaddr_t br = slot_pc(e.block.start_pc, e.block.end_off);
-        e.outcome.extra = '{
-            valid: 1'b1,
-            off: ($urandom_range(0, 3) != 0) ? e.block.end_off : 4'($urandom()),
-            br_type: br_type_e'($urandom_range(1, 6)),
-            rvc: 1'($urandom()),
-            taken: $urandom_range(0, 3) != 0,
-            target: random_target(br)
-        };
-      end
-      e.outcome.trap = $urandom_range(0, 9) == 0;
-      for (int w = 0; w < NumWays; w++) begin
-        if ($urandom_range(0, 3) == 0) e.meta.btb.way_valid[w] = 1'($urandom());
-        if (e.meta.btb.way_valid[w] && $urandom_range(0, 3) == 0) begin
-          e.meta.btb.way_hit[w] = 1'($urandom());
-          e.meta.btb.way_off[w] = ($urandom_range(0, 1) == 0) ? e.block.end_off : 4'($urandom());
-        end
-        if (!e.meta.btb.way_valid[w]) e.meta.btb.way_hit[w] = 1'b0;
-      end
-      for (int k = 0; k < NumFwd; k++) begin
-        train_fwd[k] = '0;
-        if ($urandom_range(0, 5) == 0) begin
-          vaddr_t pc = windows[$urandom_range(0, 3)];
-          train_fwd[k] = record(
-              $urandom_range(
-                  0, 3
-              ),
-              pc,
-              ($urandom_range(
-                  0, 1
-              ) == 0) ? int'(e.block.end_off) : $urandom_range(
-                  0, 15
-              ),
-              br_type_e'($urandom_range(
-                  0, 6
-              )),
-              random_target(
-                  slot_pc(pc, e.block.end_off)
-              ),
-              2'($urandom_range(
-                  0, 1
-              )),
-              4'($urandom_range(
-                  0, 1))
-          );
-        end
-      end
-      train_entry = e;
-      #1;
-      exp   = train_model(e, train_fwd);
-      match = train_wr.valid == exp.valid && (!exp.valid ||
-          (train_wr.set == exp.wr.set && train_wr.way == exp.wr.way &&
-           train_wr.entry == exp.wr.entry));
-      check(match, "random BTB training");
-      if (exp.valid) begin
-        check(train_wr.replace == exp.wr.replace,
-              "random BTB training marks exactly the fills over a valid way with replace");
-      end
-      if (!match && failed <= MaxReports) begin
-        $display("  got %p", train_wr);
-        $display("  exp %p", exp.wr);
-      end
-      if (exp.valid && exp.from_victim) fills++;
-      else if (exp.valid) in_place++;
-      else quiet++;
-      @(negedge clk);
-    end
-    check(fills > 100 && in_place > 100 && quiet > 100, $sformatf(
-          "random training reached victims (%0d), other writes (%0d), no write (%0d)",
-          fills,
-          in_place,
-          quiet
-          ));
+    check(l2_slots_seen - l2_before > 1000 && l2_loads_seen - loads_before > 500 &&
+          side_checks - side_before > 1000 && s1_row_checks - rows_before > 1000,
+          $sformatf({"random L2 traffic reached L2 slots (%0d), loads (%0d), side rows (%0d), ",
+                     "S1 rows (%0d)"}, l2_slots_seen - l2_before, l2_loads_seen - loads_before,
+                    side_checks - side_before, s1_row_checks - rows_before));
   endtask
 
   // MAIN
@@ -1854,11 +1297,7 @@ module tb_btb;
     wr = '0;
     sweep = '0;
     vic_rd = '0;
-    rec = '0;
-    epoch = '0;
-    hold = 1'b0;
-    train_entry = '0;
-    train_fwd = '0;
+    l2 = '0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 
@@ -1870,19 +1309,16 @@ module tb_btb;
     directed_asid_sweep();
     reset_mid_traffic();
     random_traffic();
-    directed_buffer();
-    directed_clear();
+    directed_row_write();
+    directed_l2();
     directed_victim();
-    random_buffer_traffic();
+    random_l2_traffic();
     check(formed_cuts > 20 && formed_clears > 20 && formed_wraps > 0, $sformatf(
           "block formation reached cut blocks (%0d), clears (%0d), cuts into the next window (%0d)",
           formed_cuts,
           formed_clears,
           formed_wraps
           ));
-    directed_training();
-    directed_back_to_back_fills();
-    random_training();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
