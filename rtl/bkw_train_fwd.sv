@@ -35,7 +35,6 @@ module bkw_train_fwd
   localparam int unsigned Last = Slots - 1;
   localparam int unsigned NumCols = 4;  // TAGE write columns, low and high per slot lane
 
-  typedef logic [BtbWayW-1:0] way_t;
   typedef logic [BtbSetW-1:0] set_t;
   typedef logic [BimIdxW-1:0] row_idx_t;
   typedef logic [TageIdxW-1:0] tage_idx_t;
@@ -63,6 +62,9 @@ module bkw_train_fwd
   assign rule_index = rule_entry_i.meta.tage.index;
 
   // BTB NEWEST PER WAY
+  // Record w keeps the whole row write of the newest record that writes way w, with only
+  // lane w enabled. The other lanes then load constant enables, and synthesis drops their
+  // entries.
   logic    [  Slots-1:0] btb_set_hit;
   btb_wr_t [NumWays-1:0] btb_main;
 
@@ -77,14 +79,15 @@ module bkw_train_fwd
       btb_main[w] = '0;
       for (int unsigned k = 0; k < Last; k++) begin
         logic hit;
-        hit = btb_set_hit[k] && (btb_q_i[k].way == way_t'(w)) && !(k == Tail && shifted_i);
+        hit = btb_set_hit[k] && btb_q_i[k].way_en[w] && !(k == Tail && shifted_i);
         if (hit && !newer) begin
           btb_main[w] = btb_main[w] | btb_q_i[k];
         end
         newer = newer || hit;
       end
-      btb_main[w].valid = newer;
-      btb_main[w].way   = way_t'(w);
+      btb_main[w].valid     = newer;
+      btb_main[w].way_en    = '0;
+      btb_main[w].way_en[w] = newer;
     end
   end
 
