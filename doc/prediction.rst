@@ -296,7 +296,7 @@ Then every L2 slot s of the entry that is moved and is not the final taken branc
 * the lowest invalid allowed way, else
 * its own replacement way, way r or ``{1, r[0]}`` as in rule 3 with the slot's offset,
 
-and is skipped when none of these is left. Two placements of one record therefore never use the same way.
+and is skipped when none of these is left. A placement that is dropped because it changes nothing still takes its way, so a later move never replaces a branch that the record found in place. Two placements of one record therefore never use the same way.
 
 Every way of the record takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. A placement by rule 3 or by a slot's own replacement way sets ``replace`` for the way when it was valid, and its old entry becomes a victim (L2 BTB, Victims). ``move`` is set for every way that takes an L2 slot, the final taken branch included. A placement in place (rule 1, rule 2 or a hitting way) is kept only if it changes the way, and a placement into a way whose content training does not know is always kept. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
 
