@@ -3,7 +3,8 @@ module tb_btb;
   import bkw_pkg::BKW_CFG, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
       bkw_pkg::epoch_t, bkw_pkg::br_type_e, bkw_pkg::bkw_slot_t, bkw_pkg::bkw_spec_op_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
-      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_pf_branch_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_rd_req_t,
+      bkw_pkg::bkw_btb_vic_fwd_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_pf_branch_t,
+      bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_rd_req_t,
       bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_sweep_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND,
       bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL,
       bkw_pkg::GRP_BTB, bkw_pkg::GRP_L2;
@@ -52,13 +53,15 @@ module tb_btb;
   bkw_ftq_entry_t train_entry;
   bkw_btb_wr_t [NumFwd-1:0] train_fwd;
   bkw_btb_wr_t train_wr;
+  bkw_btb_vic_fwd_t train_vic;
 
   bkw_btb_train train (
       .clk_i   (clk),
       .rst_ni  (rst_ni),
       .entry_i (train_entry),
       .fwd_i   (train_fwd),
-      .wr_o    (train_wr)
+      .wr_o    (train_wr),
+      .vic_o   (train_vic)
   );
 
   // Block formation from the slots of the held response
@@ -1347,14 +1350,18 @@ module tb_btb;
     int k = (way < 2) ? 12 : 20;
     logic [19:0] bits = 20'(target >> 1) & 20'((1 << k) - 1);
     #1;
-    check(train_wr.valid && train_wr.way == 2'(way) && train_wr.set == 10'(btb_model::set_of(TrainPc
-          )) && train_wr.entry.tag == btb_model::tag_of(TrainPc
-          ) && train_wr.entry.priv == 2'd1 && train_wr.entry.asid_hash == 4'h9 &&
-              train_wr.entry.br_type == kind && train_wr.entry.off == train_entry.block.end_off &&
-              train_wr.entry.target == bits,
+    check(train_wr.valid && train_wr.way_en == 4'(1 << way) && train_wr.move == '0 &&
+          train_wr.set == 10'(btb_model::set_of(TrainPc)) &&
+          train_wr.entry[way].tag == btb_model::tag_of(TrainPc) &&
+          train_wr.entry[way].priv == 2'd1 && train_wr.entry[way].asid_hash == 4'h9 &&
+          train_wr.entry[way].br_type == kind &&
+          train_wr.entry[way].off == train_entry.block.end_off &&
+          train_wr.entry[way].target == bits,
           what);
-    if (!train_wr.valid || train_wr.way != 2'(way)) begin
-      if (failed <= MaxReports) $display("  got valid %0b way %0d", train_wr.valid, train_wr.way);
+    if (!train_wr.valid || train_wr.way_en != 4'(1 << way)) begin
+      if (failed <= MaxReports) begin
+        $display("  got valid %0b way_en %b", train_wr.valid, train_wr.way_en);
+      end
     end
   endtask
 
@@ -1369,8 +1376,8 @@ module tb_btb;
     bkw_btb_wr_t r = '0;
     r.valid = 1'b1;
     r.set = 10'(btb_model::set_of(pc));
-    r.way = 2'(way);
-    r.entry = '{
+    r.way_en[way] = 1'b1;
+    r.entry[way] = '{
         tag: btb_model::tag_of(pc),
         priv: priv,
         asid_hash: ah,
@@ -1379,7 +1386,7 @@ module tb_btb;
         rvc: 1'b0,
         target: target[20:1]
     };
-    if (way < 2) r.entry.target[19:12] = '0;
+    if (way < 2) r.entry[way].target[19:12] = '0;
     return r;
   endfunction
 
@@ -1564,14 +1571,14 @@ module tb_btb;
       end
       #1;
       check(
-          train_wr.valid && int'(train_wr.way) == expect_way[n] &&
+          train_wr.valid && train_wr.way_en == 4'(1 << expect_way[n]) &&
             int'(train_wr.set[0]) == bank_of[n],
           $sformatf(
-          "fill %0d in consecutive cycles uses way %0d of bank %0d, got way %0d",
+          "fill %0d in consecutive cycles uses way %0d of bank %0d, got ways %b",
           n,
           expect_way[n],
           bank_of[n],
-          train_wr.way
+          train_wr.way_en
           ));
       previous.push_back(train_wr);
       @(negedge clk);
@@ -1581,12 +1588,12 @@ module tb_btb;
     // an in-place update in between changes no victim
     train_entry = slot_entry(0, 6, 1, BR_COND, at(6) + 39'h100, at(6) + 39'h120);
     #1;
-    check(train_wr.valid && train_wr.way == 2'd1, "in-place update between fills");
+    check(train_wr.valid && train_wr.way_en == 4'b0010, "in-place update between fills");
     @(negedge clk);
     train_entry = extra_entry(11, BR_CALL, at(11) + 39'h40);
     train_entry.meta.btb.way_valid = 4'b1111;
     #1;
-    check(train_wr.valid && train_wr.way == 2'd1, "offset 11 still replaces way 1");
+    check(train_wr.valid && train_wr.way_en == 4'b0010, "offset 11 still replaces way 1");
     @(negedge clk);
   endtask
 
@@ -1665,12 +1672,12 @@ module tb_btb;
         end
       end
       for (int k = 0; k < NumFwd; k++) begin
-        if (newest < 0 && fwd[k].valid && int'(fwd[k].set) == set && int'(fwd[k].way) == w)
+        if (newest < 0 && fwd[k].valid && int'(fwd[k].set) == set && fwd[k].way_en[w])
           newest = k;
       end
       if (newest >= 0) begin
         known[w] = 1;
-        stored[w] = fwd[newest].entry;
+        stored[w] = fwd[newest].entry[w];
         valid[w] = stored[w].br_type != BR_NONE;
         hit[w] = valid[w] && stored[w].tag == tag && stored[w].priv == e.block.priv &&
                  stored[w].asid_hash == e.block.asid_hash;
@@ -1713,7 +1720,12 @@ module tb_btb;
     if (way < 2) entry.target[19:12] = '0;
     if (in_place && known[way] && stored[way] == entry) return res;
     res.valid = 1;
-    res.wr = '{valid: 1'b1, set: 10'(set), way: 2'(way), entry: entry, replace: res.from_victim};
+    res.wr = '0;
+    res.wr.valid = 1'b1;
+    res.wr.set = 10'(set);
+    res.wr.way_en[way] = 1'b1;
+    res.wr.replace[way] = res.from_victim;
+    res.wr.entry[way] = entry;
     return res;
   endfunction
 
@@ -1824,8 +1836,8 @@ module tb_btb;
       #1;
       exp   = train_model(e, train_fwd);
       match = train_wr.valid == exp.valid && (!exp.valid ||
-          (train_wr.set == exp.wr.set && train_wr.way == exp.wr.way &&
-           train_wr.entry == exp.wr.entry));
+          (train_wr.set == exp.wr.set && train_wr.way_en == exp.wr.way_en &&
+           train_wr.entry == exp.wr.entry && train_wr.move == '0));
       check(match, "random BTB training");
       if (exp.valid) begin
         check(train_wr.replace == exp.wr.replace,
