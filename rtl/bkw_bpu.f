@@ -7,10 +7,8 @@ bkw_hist_fold.sv
 bkw_hist.sv
 bkw_ubtb.sv
 bkw_s1_dir.sv
-bkw_pf_buf.sv
 bkw_btb.sv
 bkw_btb_train.sv
-bkw_l2btb_region.sv
 bkw_l2btb.sv
 bkw_bimodal.sv
 bkw_bim_train.sv

@@ -1,308 +1,260 @@
-// L2 BTB with victim queue, prefetch trigger and region reads for the prefetch buffer.
+// L2 BTB read beside the main BTB, with its activity window and victim queue.
 module bkw_l2btb
   import bkw_pkg::*;
 #(
     parameter bkw_cfg_t Cfg = BKW_CFG,
-    parameter type trig_t = bkw_l2_trig_t,
-    parameter type victim_t = bkw_l2_victim_t,
-    parameter type rec_t = bkw_pf_rec_t
+    parameter type victim_t = bkw_l2_victim_t
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input trig_t trig_i,  // registered in the FTQ in the redirect cycle
-    input victim_t victim_i,  // victim offered by the update engine
-    input epoch_t epoch_i,  // current maintenance epoch
-    input logic hold_i,  // maintenance transfer cycle up to done
-    input bkw_sweep_t sweep_i,  // active/off/asid_only/asid_hash/row, group GRP_L2
-    input logic pwr_off_i,  // to every L2 macro
-    output rec_t [Cfg.l2_banks-1:0] rec_o,  // records installed at the end of this cycle
-    output bkw_l2_wr_t wr_o,  // victim write landing at the end of this cycle
-    output bkw_l2_rd_t rd_o,  // region group read this cycle
-    output logic [1:0] filtered_o,  // regions skipped by the filter this cycle
-    output logic vic_drop_o,  // victim dropped at the full queue
-    output logic busy_o  // any read, write, sweep or pending work (clock enable)
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  bkw_rd_req_t             rd_i,        // early read of the block that S0 fires
+    input  logic                    s0_fire_i,
+    input  logic                    trig_i,      // registered in the FTQ in the redirect cycle
+    input  logic                    load_i,      // S1's block took an L2 slot
+    input  logic                    hold_i,      // maintenance transfer cycle up to done
+    input  bkw_sweep_t              sweep_i,
+    input  logic                    pwr_off_i,   // to every L2 macro
+    input  victim_t                 victim_i,    // victims of a landing BTB write, by way
+    output bkw_l2_resp_t            resp_o,      // ways read in the last cycle
+    output bkw_l2_rd_t              rd_o,
+    output bkw_l2_wr_t              wr_o,        // victim write landing at the end of this cycle
+    output logic [Cfg.btb_ways-1:0] vic_drop_o,
+    output logic                    busy_o       // clock enable
 );
 
   localparam int unsigned NumBanks = Cfg.l2_banks;
   localparam int unsigned NumWays = Cfg.l2_ways;
-  localparam int unsigned NumLanes = NumBanks;  // one window of a group per bank
+  localparam int unsigned NumVictims = Cfg.btb_ways;
   localparam int unsigned SetW = $clog2(Cfg.l2_sets);
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned WayW = $clog2(NumWays);
   localparam int unsigned BankRows = Cfg.l2_sets / NumBanks;
   localparam int unsigned RowW = $clog2(BankRows);
   localparam int unsigned EntryW = $bits(bkw_l2_entry_t);
+  localparam int unsigned CountW = $clog2(Cfg.l2_window + 1);
+  localparam int unsigned RefusedW = $clog2(Cfg.l2_refused + 1);
   localparam int unsigned VicDepth = Cfg.l2_victim_entries;
   localparam int unsigned VicIdxW = $clog2(VicDepth);
   localparam int unsigned VicCountW = VicIdxW + 1;
-  localparam int unsigned TargetGroups = Cfg.pf_target_windows / NumLanes;
-  localparam int unsigned ReturnGroups = Cfg.pf_return_windows / NumLanes;
-  localparam int unsigned ChainGroups = Cfg.pf_chain_windows / NumLanes;
-  localparam int unsigned NumCand = NumLanes * NumWays;
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [BankW-1:0] bank_t;
   typedef logic [WayW-1:0] way_t;
   typedef logic [RowW-1:0] row_t;
+  typedef logic [CountW-1:0] count_t;
   typedef logic [VicIdxW-1:0] vic_idx_t;
   typedef logic [VicCountW-1:0] vic_count_t;
 
-  function automatic set_t window_set(window_t window);
-    return set_t'(btb_set(window_pc(window)));
-  endfunction
+  typedef struct packed {
+    logic [BtbSetW-1:0] set;  // main-BTB set
+    bkw_l2_entry_t      entry;
+  } queued_t;
 
   // GROUP STATE
-  logic l2_closed;
-  logic buf_clear;
+  logic closed;
   logic sweep_on;
   logic sweep_all;
   logic sweep_asid;
   logic sweep_second_q;
   row_t sweep_row;
 
-  assign l2_closed  = group_closed(sweep_i, GRP_L2);
-  assign buf_clear  = hold_i || sweep_i.active[GRP_BTB] || l2_closed;
+  assign closed     = group_closed(sweep_i, GRP_L2);
   assign sweep_on   = sweep_i.active[GRP_L2];
   assign sweep_all  = sweep_on && !sweep_i.asid_only && (sweep_i.row < SweepRowW'(BankRows));
   assign sweep_asid = sweep_on && sweep_i.asid_only && (sweep_i.row < SweepRowW'(BankRows));
   assign sweep_row  = sweep_i.row[RowW-1:0];
 
-  // TRIGGER INTAKE
-  // The region source is chosen before the clear, which only gates the opening, because hold and
-  // sweep arrive late.
-  logic                  trig_match;
-  logic                  trig_take;
-  logic                  chain_open;
-  logic       [1:0]      chain_valid;
-  window_t    [1:0]      chain_first;
-  logic       [1:0]      chain_valid_q;
-  window_t    [1:0]      chain_first_q;
-  bkw_l2_rd_t            chain_context_q;
-  logic       [1:0]      region_valid;
-  window_t    [1:0]      region_first;
-  logic       [1:0][1:0] region_groups;
-  bkw_l2_rd_t            region_context;
-  bkw_l2_rd_t            cmp_q;
+  // ACTIVITY WINDOW
+  count_t count_q;
+  logic   window_open;
 
-  assign trig_match = trig_i.valid && (trig_i.epoch == epoch_i);
-  assign trig_take  = trig_match && !buf_clear;
+  assign window_open = (count_q != '0) || trig_i;
 
-  always_comb begin
-    region_context = '0;
-    if (trig_match) begin
-      region_valid = {trig_i.call, 1'b1};
-      region_first = {trig_i.ret_addr[VaW-1:WinLsb], trig_i.target[VaW-1:WinLsb]};
-      region_groups = {2'(ReturnGroups), 2'(TargetGroups)};
-      region_context.priv = trig_i.priv;
-      region_context.asid_hash = trig_i.asid_hash;
-      region_context.epoch = trig_i.epoch;
-    end else begin
-      region_valid   = chain_valid_q;
-      region_first   = chain_first_q;
-      region_groups  = {2'(ChainGroups), 2'(ChainGroups)};
-      region_context = chain_context_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (hold_i || closed) begin
+      count_q <= '0;
+    end else if (trig_i || load_i) begin
+      count_q <= count_t'(Cfg.l2_window);
+    end else if (s0_fire_i && (count_q != '0)) begin
+      count_q <= count_q - count_t'(1);
     end
   end
 
-  // CHAIN REGISTER
-  // Chained regions open in the cycle after their compare, because the filter lookup does not fit
-  // behind the target rebuild. A trigger taken or a clear in either cycle drops them.
+  // VICTIM QUEUE STATE
+  queued_t    [VicDepth-1:0] vic_q;
+  vic_idx_t                  vic_head_q;
+  vic_count_t                vic_count_q;
+  queued_t                   head;
+  set_t                      head_set;
+  bank_t                     head_bank;
+
+  assign head      = vic_q[vic_head_q];
+  assign head_set  = set_t'(l2_set(head.set, head.entry.tag));
+  assign head_bank = head_set[BankW-1:0];
+
+  // REFUSED STEPS
+  // The force comes from registers only, to keep it off the read enable. A refused step stays
+  // due in the next cycle, so a full count always meets a due step.
+  logic [RefusedW-1:0] refused_q;
+  logic                step_forced;
+
+  assign step_forced = (refused_q == RefusedW'(Cfg.l2_refused));
+
+  // S0 READ
+  set_t read_set;
+  bank_t read_bank;
+  logic read_wanted;
+  logic read_yield;
+  logic read_made;
+
+  assign read_set    = set_t'(l2_set(btb_set(rd_i.pc), btb_tag(rd_i.pc)));
+  assign read_bank   = read_set[BankW-1:0];
+  assign read_wanted = rd_i.valid && window_open && !closed && !hold_i;
+  assign read_yield  = read_wanted && step_forced && (read_bank == head_bank);
+  assign read_made   = read_wanted && !read_yield;
+
+  always_comb begin
+    rd_o       = '0;
+    rd_o.valid = read_made;
+    rd_o.yield = read_yield;
+    rd_o.set   = L2SetW'(read_set);
+  end
+
+  // RESPONSE
+  // The valid bit follows every early read, so it always describes the block that S0 fired
+  // last. The bank keeps its data until its next main-port read.
+  logic                                      resp_valid_q;
+  bank_t                                     resp_bank_q;
+  bkw_l2_entry_t [NumBanks-1:0][NumWays-1:0] bank_rdata;
+  bkw_l2_entry_t [NumBanks-1:0][NumWays-1:0] bank_side;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_valid_q   <= '0;
-      chain_first_q   <= '0;
-      chain_context_q <= '0;
+      resp_valid_q <= 1'b0;
+      resp_bank_q  <= '0;
     end else begin
-      chain_valid_q <= (chain_open && !trig_take && !buf_clear) ? chain_valid : '0;
-      if (chain_open) begin
-        chain_first_q             <= chain_first;
-        chain_context_q           <= '0;
-        chain_context_q.priv      <= cmp_q.priv;
-        chain_context_q.asid_hash <= cmp_q.asid_hash;
-        chain_context_q.epoch     <= cmp_q.epoch;
-        chain_context_q.chained   <= 1'b1;
+      if (rd_i.valid || hold_i || closed) begin
+        resp_valid_q <= read_made;
+      end
+      if (read_made) begin
+        resp_bank_q <= read_bank;
       end
     end
   end
 
-  // PENDING GROUPS
-  bkw_l2_rd_t head;
-  logic       group_read;
-  logic       region_busy;
-
-  bkw_l2btb_region #(
-      .Cfg    (Cfg),
-      .group_t(bkw_l2_rd_t)
-  ) u_region (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (buf_clear),
-      .cancel_i       (trig_take),
-      .region_valid_i (region_valid),
-      .region_first_i (region_first),
-      .region_groups_i(region_groups),
-      .context_i      (region_context),
-      .pop_i          (group_read),
-      .head_o         (head),
-      .filtered_o     (filtered_o),
-      .busy_o         (region_busy)
-  );
-
-  // VICTIM WAIT
-  // A region read waits after two refused victim steps in a row, so that a queued victim is
-  // written within a bound. The count is a register to keep the wait off the read path.
-  localparam int unsigned RefusedW = 2;
-  localparam int unsigned RefusedLimit = 2;
-
-  logic [RefusedW-1:0] rmw_refused_q;
-  logic                region_wait;
-
-  assign region_wait = (rmw_refused_q == RefusedW'(RefusedLimit));
-
-  // GROUP READ
-  window_t [NumLanes-1:0] lane_window;
-  set_t    [NumLanes-1:0] lane_set;
-  bank_t   [NumLanes-1:0] lane_bank;
-  logic    [NumLanes-1:0] lane_free;
-  logic    [NumLanes-1:0] lane_read;
-  logic    [NumBanks-1:0] bank_claim;
-  logic    [NumBanks-1:0] bank_region;
-  row_t    [NumBanks-1:0] bank_region_row;
-
-  assign group_read = head.valid && !buf_clear && !region_wait;
-
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_lane
-    assign lane_window[k] = head.first + WindowW'(k);
-    assign lane_set[k] = window_set(lane_window[k]);
-    assign lane_bank[k] = lane_set[k][BankW-1:0];
+  always_comb begin
+    resp_o       = '0;
+    resp_o.valid = resp_valid_q;
+    resp_o.entry = bank_rdata[resp_bank_q];
   end
 
-  // A lane whose bank an earlier lane takes is skipped
+  // VICTIM INTAKE
+  // Victims are taken in way order, each into the next free slot. The room is that at the start
+  // of the cycle, so a write in the same cycle frees none.
+  logic       [NumVictims-1:0] vic_take;
+  vic_idx_t   [NumVictims-1:0] vic_slot;
+  vic_count_t                  vic_taken;
+  vic_count_t                  vic_room;
+  logic                        vic_pop;
+
+  assign vic_room = vic_count_t'(VicDepth) - vic_count_q;
+
   always_comb begin
-    for (int k = 0; k < NumLanes; k++) begin
-      lane_free[k] = 1'b1;
-      for (int j = 0; j < k; j++) begin
-        if (lane_bank[j] == lane_bank[k]) begin
-          lane_free[k] = 1'b0;
+    vic_taken  = '0;
+    vic_take   = '0;
+    vic_drop_o = '0;
+    for (int w = 0; w < NumVictims; w++) begin
+      vic_slot[w] = vic_head_q + VicIdxW'(vic_count_q) + VicIdxW'(vic_taken);
+      if (victim_i.valid[w] && !closed) begin
+        if (vic_taken < vic_room) begin
+          vic_take[w] = 1'b1;
+          vic_taken   = vic_taken + vic_count_t'(1);
+        end else begin
+          vic_drop_o[w] = 1'b1;
         end
       end
     end
   end
 
-  assign lane_read = group_read ? lane_free : '0;
-
-  always_comb begin
-    bank_claim = '0;
-    bank_region_row = '0;
-    for (int k = 0; k < NumLanes; k++) begin
-      if (head.valid && !region_wait && lane_free[k]) begin
-        bank_claim[lane_bank[k]] = 1'b1;
-        bank_region_row[lane_bank[k]] = lane_set[k][SetW-1:BankW];
-      end
-    end
-  end
-
-  assign bank_region = buf_clear ? '0 : bank_claim;
-
-  always_comb begin
-    rd_o = head;
-    rd_o.valid = group_read;
-    rd_o.win_valid = lane_read;
-  end
-
-  // VICTIM QUEUE
-  victim_t    [VicDepth-1:0] vic_q;
-  vic_idx_t                  vic_head_q;
-  vic_count_t                vic_count_q;
-  logic                      vic_in;
-  logic                      vic_push;
-  logic                      vic_pop;
-  victim_t                   vic_head;
-  bank_t                     vic_bank;
-  row_t                      vic_row;
-  logic                      vic_bank_free;
-
-  assign vic_in = victim_i.valid && !l2_closed;
-  assign vic_drop_o = vic_in && (vic_count_q == vic_count_t'(VicDepth));
-  assign vic_push = vic_in && !vic_drop_o;
-  assign vic_head = vic_q[vic_head_q];
-  assign vic_bank = vic_head.set[BankW-1:0];
-  assign vic_row = vic_head.set[SetW-1:BankW];
-  assign vic_bank_free = !l2_closed && (buf_clear || !bank_claim[vic_bank]);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vic_head_q  <= '0;
       vic_count_q <= '0;
-    end else if (l2_closed) begin
+    end else if (closed) begin
       vic_head_q  <= '0;
       vic_count_q <= '0;
     end else begin
       vic_head_q  <= vic_head_q + VicIdxW'(vic_pop);
-      vic_count_q <= vic_count_q + vic_count_t'(vic_push) - vic_count_t'(vic_pop);
+      vic_count_q <= vic_count_q + vic_taken - vic_count_t'(vic_pop);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vic_q <= '0;
-    end else if (vic_push) begin
-      vic_q[vic_head_q+VicIdxW'(vic_count_q)] <= victim_i;
+    end else begin
+      for (int w = 0; w < NumVictims; w++) begin
+        if (vic_take[w]) begin
+          vic_q[vic_slot[w]].set   <= victim_i.set;
+          vic_q[vic_slot[w]].entry <= victim_i.entry[w];
+        end
+      end
     end
   end
 
   // READ-MODIFY-WRITE
-  // The head victim stays queued until its write lands, so the queue depth counts it.
+  // The head victim stays queued until its write lands, so the queue count includes it.
   typedef enum logic [1:0] {
     RMW_IDLE,
     RMW_COMPARE,
     RMW_WRITE
   } rmw_state_e;
 
-  rmw_state_e                                rmw_state_q;
-  logic                                      rmw_step;  // read or write due
-  logic                                      rmw_refused;
-  logic                                      rmw_read;
-  logic                                      rmw_write;
-  way_t                                      rmw_way_q;
-  way_t                                      rmw_way;
-  bkw_l2_entry_t [NumBanks-1:0][NumWays-1:0] bank_entry;
+  rmw_state_e rmw_state_q;
+  way_t       rmw_way_q;
+  way_t       rmw_way;
+  logic       step_due;
+  logic       step_refused;
+  logic       step_made;
+  logic       rmw_read;
+  logic       rmw_write;
 
-  assign rmw_step = ((rmw_state_q == RMW_IDLE) && (vic_count_q != '0)) ||
+  assign step_due = ((rmw_state_q == RMW_IDLE) && (vic_count_q != '0)) ||
       (rmw_state_q == RMW_WRITE);
-  assign rmw_refused = rmw_step && !l2_closed && !vic_bank_free;
-
-  assign rmw_read = (rmw_state_q == RMW_IDLE) && (vic_count_q != '0) && vic_bank_free;
-  assign rmw_write = (rmw_state_q == RMW_WRITE) && vic_bank_free;
+  assign step_refused = step_due && read_made && (read_bank == head_bank);
+  assign step_made = step_due && !closed && !step_refused;
+  assign rmw_read = step_made && (rmw_state_q == RMW_IDLE);
+  assign rmw_write = step_made && (rmw_state_q == RMW_WRITE);
   assign vic_pop = rmw_write;
 
-  // Refused steps in a row
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rmw_refused_q <= '0;
-    end else if (l2_closed || !rmw_refused) begin
-      rmw_refused_q <= '0;
-    end else if (!region_wait) begin
-      rmw_refused_q <= rmw_refused_q + 1'b1;
+      refused_q <= '0;
+    end else if (step_refused) begin
+      refused_q <= refused_q + RefusedW'(1);
+    end else begin
+      refused_q <= '0;
     end
   end
 
-  // Way choice: same branch, else lowest invalid, else by offset
+  // Same branch, else lowest invalid way, else by offset
   always_comb begin
-    bkw_l2_entry_t [NumWays-1:0] set_entry;
+    bkw_l2_entry_t [NumWays-1:0] row_entry;
 
-    set_entry = bank_entry[vic_bank];
-    rmw_way   = l2_victim_way(vic_head.entry.off);
+    row_entry = bank_side[head_bank];
+    rmw_way = way_t'(l2_victim_way(head.entry.off));
     for (int w = NumWays - 1; w >= 0; w--) begin
-      if (set_entry[w].br_type == BR_NONE) begin
+      if (row_entry[w].br_type == BR_NONE) begin
         rmw_way = way_t'(w);
       end
     end
     for (int w = NumWays - 1; w >= 0; w--) begin
-      if ((set_entry[w].br_type != BR_NONE) && (set_entry[w].tag == vic_head.entry.tag) &&
-          (set_entry[w].priv == vic_head.entry.priv) &&
-          (set_entry[w].asid_hash == vic_head.entry.asid_hash) &&
-          (set_entry[w].off == vic_head.entry.off)) begin
+      if ((row_entry[w].br_type != BR_NONE) && (row_entry[w].tag == head.entry.tag) &&
+          (row_entry[w].priv == head.entry.priv) &&
+          (row_entry[w].asid_hash == head.entry.asid_hash) &&
+          (row_entry[w].off == head.entry.off)) begin
         rmw_way = way_t'(w);
       end
     end
@@ -312,30 +264,31 @@ module bkw_l2btb
     if (!rst_ni) begin
       rmw_state_q <= RMW_IDLE;
       rmw_way_q   <= '0;
-    end else if (l2_closed) begin
+    end else if (closed) begin
       rmw_state_q <= RMW_IDLE;
     end else begin
       unique case (rmw_state_q)
-        RMW_IDLE:  if (rmw_read) rmw_state_q <= RMW_COMPARE;
+        RMW_IDLE: if (rmw_read) rmw_state_q <= RMW_COMPARE;
         RMW_COMPARE: begin
           rmw_state_q <= RMW_WRITE;
           rmw_way_q   <= rmw_way;
         end
         RMW_WRITE: if (rmw_write) rmw_state_q <= RMW_IDLE;
-        default:   rmw_state_q <= RMW_IDLE;
+        default: rmw_state_q <= RMW_IDLE;
       endcase
     end
   end
 
   always_comb begin
-    wr_o = '0;
+    wr_o       = '0;
     wr_o.valid = rmw_write;
-    wr_o.set = vic_head.set;
-    wr_o.way = rmw_way_q;
-    wr_o.entry = vic_head.entry;
+    wr_o.set   = L2SetW'(head_set);
+    wr_o.way   = L2WayW'(rmw_way_q);
+    wr_o.entry = head.entry;
   end
 
   // BANKS
+  // Victim and ASID sweep reads use the side port, so the main port keeps S0's last read.
   logic [NumBanks-1:0] ram_ce;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,31 +300,33 @@ module bkw_l2btb
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
-    logic                           vic_read;
-    logic                           vic_write;
+    logic                           read_here;
+    logic                           step_here;
+    logic                           sweep_read;
     logic                           ram_write;
+    logic                           ram_side;
     row_t                           ram_addr;
     logic [NumWays-1:0]             lane_en;
     logic [NumWays-1:0]             asid_match;
     logic [NumWays-1:0][EntryW-1:0] wdata;
-    logic [NumWays-1:0][EntryW-1:0] rdata;
-    logic [NumWays-1:0][EntryW-1:0] unused_side_rdata;
 
-    assign vic_read  = rmw_read && (vic_bank == bank_t'(b));
-    assign vic_write = rmw_write && (vic_bank == bank_t'(b));
+    assign read_here = read_made && (read_bank == bank_t'(b));
+    assign step_here = step_made && (head_bank == bank_t'(b));
 
     // ASID sweep match on the row read in the cycle before
     for (genvar w = 0; w < NumWays; w++) begin : gen_match
-      assign asid_match[w] = (bank_entry[b][w].br_type != BR_NONE) &&
-          (bank_entry[b][w].asid_hash == sweep_i.asid_hash);
-      assign bank_entry[b][w] = rdata[w];
+      assign asid_match[w] = (bank_side[b][w].br_type != BR_NONE) &&
+          (bank_side[b][w].asid_hash == sweep_i.asid_hash);
     end
 
+    assign sweep_read = sweep_asid && !sweep_second_q;
     assign ram_write = sweep_all || (sweep_asid && sweep_second_q && (asid_match != '0)) ||
-        vic_write;
-    assign ram_ce[b] = ram_write || (sweep_asid && !sweep_second_q) || bank_region[b] || vic_read;
-    assign ram_addr = sweep_on ? sweep_row : (bank_region[b] ? bank_region_row[b] : vic_row);
-    assign wdata = sweep_on ? '0 : {NumWays{vic_head.entry}};
+        (rmw_write && step_here);
+    assign ram_side = sweep_read || (rmw_read && step_here);
+    assign ram_ce[b] = ram_write || ram_side || read_here;
+    assign ram_addr = sweep_on ? sweep_row :
+        (read_here ? read_set[SetW-1:BankW] : head_set[SetW-1:BankW]);
+    assign wdata = sweep_on ? '0 : {NumWays{head.entry}};
 
     always_comb begin
       lane_en = '0;
@@ -392,153 +347,25 @@ module bkw_l2btb
         .rst_ni      (rst_ni),
         .ce_i        (ram_ce[b]),
         .we_i        (ram_write),
-        .side_i      (1'b0),
+        .side_i      (ram_side),
         .addr_i      (ram_addr),
         .lane_en_i   (lane_en),
         .wdata_i     (wdata),
-        .rdata_o     (rdata),
-        .side_rdata_o(unused_side_rdata),
+        .rdata_o     (bank_rdata[b]),
+        .side_rdata_o(bank_side[b]),
         .pwr_off_i   (pwr_off_i)
     );
   end
 
-  // COMPARE REGISTER
-  logic                              cmp_valid_q;
-  logic                              cmp_no_chain_q;  // a newer trigger was taken at the read
-  bank_t [NumLanes-1:0]              cmp_bank_q;
-  logic  [NumLanes-1:0][BtbTagW-1:0] cmp_tag_q;
+  // A queued victim or a valid response keeps the clock running until they drain or clear.
+  // A parked L2 ignores triggers, loads and victims, so they must not open its clock.
+  assign busy_o = ((trig_i || load_i || (victim_i.valid != '0)) && !closed) ||
+      (count_q != '0) || resp_valid_q || (vic_count_q != '0) || sweep_on || sweep_second_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmp_valid_q    <= 1'b0;
-      cmp_no_chain_q <= 1'b0;
-      cmp_q          <= '0;
-      cmp_bank_q     <= '0;
-      cmp_tag_q      <= '0;
-    end else begin
-      cmp_valid_q <= group_read;
-      if (group_read) begin
-        cmp_q          <= rd_o;
-        cmp_no_chain_q <= trig_take;
-        cmp_bank_q     <= lane_bank;
-        for (int k = 0; k < NumLanes; k++) begin
-          cmp_tag_q[k] <= btb_tag(window_pc(lane_window[k]));
-        end
-      end
-    end
-  end
-
-  // RECORD COMPARE
-  logic                                      install_ok;
-  window_t       [NumLanes-1:0]              cmp_window;
-  bkw_l2_entry_t [NumLanes-1:0][NumWays-1:0] cmp_entry;
-  logic          [NumLanes-1:0][NumWays-1:0] way_hit;
-  vaddr_t        [NumLanes-1:0][NumWays-1:0] way_target;
-
-  assign install_ok = cmp_valid_q && (cmp_q.epoch == epoch_i) && !hold_i && !l2_closed;
-
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_record
-    assign cmp_window[k] = cmp_q.first + WindowW'(k);
-    assign cmp_entry[k]  = bank_entry[cmp_bank_q[k]];
-
-    for (genvar w = 0; w < NumWays; w++) begin : gen_way
-      assign way_hit[k][w] = cmp_q.win_valid[k] && (cmp_entry[k][w].br_type != BR_NONE) &&
-          (cmp_entry[k][w].tag == cmp_tag_q[k]) && (cmp_entry[k][w].priv == cmp_q.priv) &&
-          (cmp_entry[k][w].asid_hash == cmp_q.asid_hash);
-    end
-
-    always_comb begin
-      rec_o[k] = '0;
-      rec_o[k].valid = install_ok && (way_hit[k] != '0);
-      rec_o[k].window = cmp_window[k];
-      rec_o[k].priv = cmp_q.priv;
-      rec_o[k].asid_hash = cmp_q.asid_hash;
-      rec_o[k].epoch = cmp_q.epoch;
-      for (int w = 0; w < NumWays; w++) begin
-        if (way_hit[k][w]) begin
-          rec_o[k].branch[w].valid = 1'b1;
-          rec_o[k].branch[w].off = cmp_entry[k][w].off;
-          rec_o[k].branch[w].br_type = cmp_entry[k][w].br_type;
-          rec_o[k].branch[w].rvc = cmp_entry[k][w].rvc;
-          rec_o[k].branch[w].target = way_target[k][w][BtbLongW:HalfW];
-        end
-      end
-    end
-  end
-
-  // TARGET REBUILD
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_rebuild_lane
-    for (genvar w = 0; w < NumWays; w++) begin : gen_rebuild_way
-      assign way_target[k][w] = rebuild_target(
-          cmp_window[k], cmp_entry[k][w].off, cmp_entry[k][w].target, cmp_entry[k][w].long_form
-      );
-    end
-  end
-
-  // CHAINED REGIONS
-  // First two jumps or calls in window order, then way order
-  logic [NumCand-1:0] chain_cand;
-  logic [NumCand-1:0] chain_pick0;
-  logic [NumCand-1:0] chain_pick1;
-
-  assign chain_open = install_ok && !cmp_q.chained && !cmp_no_chain_q;
-
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_cand_lane
-    for (genvar w = 0; w < NumWays; w++) begin : gen_cand_way
-      assign chain_cand[k*NumWays+w] = way_hit[k][w] &&
-          ((cmp_entry[k][w].br_type == BR_JUMP) || (cmp_entry[k][w].br_type == BR_CALL));
-    end
-  end
-
-  always_comb begin
-    logic [1:0] seen;
-    seen = '0;
-    chain_pick0 = '0;
-    chain_pick1 = '0;
-    for (int i = 0; i < NumCand; i++) begin
-      if (chain_cand[i] && (seen == 2'd1)) begin
-        chain_pick1[i] = 1'b1;
-      end
-      if (chain_cand[i] && (seen == 2'd0)) begin
-        chain_pick0[i] = 1'b1;
-      end
-      if (chain_cand[i] && (seen != 2'd2)) begin
-        seen = seen + 1'b1;
-      end
-    end
-  end
-
-  assign chain_valid = {chain_pick1 != '0, chain_pick0 != '0};
-
-  // The chained region starts at the target's window
-  // verilator lint_off UNUSEDSIGNAL
-  vaddr_t [1:0] chain_target;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    chain_target = '0;
-    for (int i = 0; i < NumCand; i++) begin
-      if (chain_pick0[i]) begin
-        chain_target[0] = way_target[i/NumWays][i%NumWays];
-      end
-      if (chain_pick1[i]) begin
-        chain_target[1] = way_target[i/NumWays][i%NumWays];
-      end
-    end
-  end
-
-  assign chain_first[0] = chain_target[0][VaW-1:WinLsb];
-  assign chain_first[1] = chain_target[1][VaW-1:WinLsb];
-
-  // A parked L2 ignores triggers and victims, so they must not open its clock
-  assign busy_o = ((trig_i.valid || victim_i.valid) && !l2_closed) || (vic_count_q != '0) ||
-      (rmw_state_q != RMW_IDLE) || region_busy || cmp_valid_q || (chain_valid_q != '0) ||
-      sweep_on || sweep_second_q;
-
-  // The sweep row is wider than the L2 bank, and valid bits travel with their queues
+  // The L2 compares no context, and the sweep row is wider than a bank
   logic unused_fields;
 
-  assign unused_fields = ^{sweep_i.drop, sweep_i.row[SweepRowW-1:RowW], cmp_q.valid, vic_head.valid};
+  assign unused_fields = ^{rd_i.priv, rd_i.asid_hash, sweep_i.drop, sweep_i.row[SweepRowW-1:RowW]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -548,19 +375,22 @@ module bkw_l2btb
     if (!rst_ni) begin
       rmw_set_q <= '0;
     end else if (rmw_read) begin
-      rmw_set_q <= vic_head.set;
+      rmw_set_q <= head_set;
     end
   end
 
   initial begin
     assert (Cfg.btb_short_bits == BtbShortW && Cfg.btb_long_bits == BtbLongW)
     else $fatal(1, "L2 target widths must match the package's");
-    assert (NumWays == 4 && BankRows <= (1 << SweepRowW) && Cfg.pf_chains == 2)
-    else $fatal(1, "L2 expects four ways, rows within the sweep range and two chains");
+    assert (NumWays == 4 && NumBanks == 4 && BankRows <= (1 << SweepRowW))
+    else $fatal(1, "L2 expects four ways, four banks and rows within the sweep range");
+    assert (NumVictims == $bits(victim_i.valid) && SetW == L2SetW && Cfg.l2_refused > 0)
+    else $fatal(1, "L2 victim width, set width or refused limit differs from the package's");
     assert (VicDepth == (1 << VicIdxW))
     else $fatal(1, "L2 victim queue depth must be a power of two");
   end
 
+  // Queue and power
   a_vic_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vic_count_q <= vic_count_t'(VicDepth))
   else $error("L2 victim queue overflows");
@@ -573,130 +403,106 @@ module bkw_l2btb
   assert property (@(posedge clk_i) disable iff (!rst_ni) pwr_off_i |-> (ram_ce == '0))
   else $error("L2 macro enabled while powered off");
 
+  // Reads and steps
+  a_read_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_made |-> rd_i.valid && window_open && !closed && !hold_i)
+  else $error("L2 read while closed, held or outside the window");
+
+  a_read_step_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_made && step_made |-> (read_bank != head_bank))
+  else $error("L2 read and victim step on one bank");
+
+  a_yield_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_yield |-> step_made && (read_bank == head_bank))
+  else $error("L2 read yields without a forced step on its bank");
+
+  a_refused_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (refused_q <= RefusedW'(Cfg.l2_refused)) && ((refused_q == '0) || step_due || closed))
+  else $error("L2 refused count out of range or without a due step");
+
   a_rmw_same_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> (vic_head.set == rmw_set_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rmw_write |-> (head_set == rmw_set_q))
   else $error("L2 victim write lands on another set than it read");
 
-  a_vic_after_region :
+  // Activity count
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Cfg.l2_window))
+  else $error("L2 activity count above its window");
+
+  a_count_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i || closed |=> (count_q == '0))
+  else $error("L2 activity count survives a hold or a closed cycle");
+
+  a_count_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rmw_read || rmw_write) |-> !bank_region[vic_bank])
-  else $error("L2 victim access takes a bank of a region read");
+    !hold_i && !closed && (trig_i || load_i) |=> (count_q == count_t'(Cfg.l2_window)))
+  else $error("L2 activity count not loaded by a trigger or a slot load");
 
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_rec_assert
-    a_rec_epoch :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_o[k].valid |-> (rec_o[k].epoch == epoch_i))
-    else $error("L2 record installed with a stale epoch");
-
-    for (genvar j = 0; j < k; j++) begin : gen_pair
-      a_rec_windows_differ :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rec_o[j].valid && rec_o[k].valid |-> (rec_o[j].window != rec_o[k].window))
-      else $error("L2 records of one cycle share a window");
-    end
-  end
-
-  for (genvar k = 0; k < NumLanes; k++) begin : gen_target_assert
-    for (genvar w = 0; w < NumWays; w++) begin : gen_way
-      a_target_rebuild :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) way_hit[k][w] |->
-        (way_target[k][w] == field_target(
-          {cmp_window[k], cmp_entry[k][w].off, 1'b0},
-          cmp_entry[k][w].target,
-          cmp_entry[k][w].long_form
-      )))
-      else $error("L2 target rebuild differs from field_target");
-    end
-  end
-
-  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_assert
-    logic [NumLanes-1:0] users;
-
-    for (genvar k = 0; k < NumLanes; k++) begin : gen_user
-      assign users[k] = rd_o.win_valid[k] && (lane_bank[k] == bank_t'(b));
-    end
-
-    a_rd_bank_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(users))
-    else $error("L2 region read puts two lanes on one bank");
-  end
-
-  // Clears
-  a_clear_empties :
+  a_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    buf_clear |=> !head.valid && (chain_valid_q == '0) && !cmp_valid_q)
-  else $error("L2 region work survives a clear");
-
-  // Epoch rule
-  // A generation counts the epoch steps that follow a held cycle, which every acceptance makes,
-  // so a record from before the latest acceptance is caught even after the 2-bit epoch wraps.
-  int unsigned generation;
-  int unsigned generation_q;
-  epoch_t      epoch_seen_q;
-  logic        hold_seen_q;
-  int unsigned trig_generation_q;
-  int unsigned cmp_generation_q;
-
-  assign generation = generation_q + int'(hold_seen_q && (epoch_i != epoch_seen_q));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      generation_q <= 0;
-      epoch_seen_q <= '0;
-      hold_seen_q  <= 1'b0;
-      trig_generation_q   <= 0;
-      cmp_generation_q    <= 0;
-    end else begin
-      generation_q <= generation;
-      epoch_seen_q <= epoch_i;
-      hold_seen_q  <= hold_i;
-      if (trig_take) begin
-        trig_generation_q <= generation;
-      end
-      if (group_read) begin
-        cmp_generation_q <= trig_generation_q;
-      end
-    end
-  end
-
-  a_rec_generation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    install_ok && (way_hit != '0) |-> (cmp_generation_q == generation))
-  else $error("L2 record installed from a trigger taken before the latest epoch step");
+    !hold_i && !closed && !trig_i && !load_i |=>
+      (count_q == $past(count_q) - count_t'($past(s0_fire_i) && ($past(count_q) != '0))))
+  else $error("L2 activity count does not count fired blocks down");
 
   // Victim order and bound
   // A reference queue with its own pointers holds every accepted victim with its age and the
   // cycle limit of its write. The clock runs while the queue holds a victim, so ages count cycles.
   localparam int unsigned VicStep = 7;
 
-  victim_t     ref_vic_q   [VicDepth];
+  queued_t     ref_vic_q   [VicDepth];
   int unsigned ref_age_q   [VicDepth];
   int unsigned ref_limit_q [VicDepth];
   vic_idx_t    ref_head_q;
   int unsigned ref_count_q;
-  vic_idx_t    ref_tail;
+  logic        [NumVictims-1:0] ref_drop;
   logic        ref_late;
 
-  assign ref_tail = ref_head_q + VicIdxW'(ref_count_q);
+  always_comb begin
+    int unsigned taken;
+    taken = 0;
+    ref_drop = '0;
+    for (int w = 0; w < NumVictims; w++) begin
+      if (victim_i.valid[w] && !closed) begin
+        if (ref_count_q + taken < VicDepth) begin
+          taken++;
+        end else begin
+          ref_drop[w] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_head_q  <= '0;
       ref_count_q <= 0;
-    end else if (l2_closed) begin
+    end else if (closed) begin
       ref_head_q  <= '0;
       ref_count_q <= 0;
     end else begin
+      int unsigned ahead;
+      ahead = ref_count_q;
       for (int i = 0; i < VicDepth; i++) begin
         ref_age_q[i] <= ref_age_q[i] + 1;
       end
-      if (vic_in && (ref_count_q < VicDepth)) begin
-        ref_vic_q[ref_tail] <= victim_i;
-        ref_age_q[ref_tail] <= 1;
-        ref_limit_q[ref_tail] <= (ref_count_q == 0) ? VicStep : VicStep * ref_count_q + VicStep - 1;
+      for (int w = 0; w < NumVictims; w++) begin
+        if (victim_i.valid[w] && !ref_drop[w]) begin
+          vic_idx_t slot;
+          slot = ref_head_q + VicIdxW'(ahead);
+          ref_vic_q[slot].set <= victim_i.set;
+          ref_vic_q[slot].entry <= victim_i.entry[w];
+          ref_age_q[slot] <= 1;
+          ref_limit_q[slot] <= VicStep * (ahead - ref_count_q) +
+              ((ref_count_q == 0) ? VicStep : VicStep * ref_count_q + VicStep - 1);
+          ahead++;
+        end
       end
       ref_head_q  <= ref_head_q + VicIdxW'(wr_o.valid);
-      ref_count_q <= ref_count_q + int'(vic_in && (ref_count_q < VicDepth)) - int'(wr_o.valid);
+      ref_count_q <= ahead - int'(wr_o.valid);
     end
   end
 
@@ -705,7 +511,8 @@ module bkw_l2btb
     for (int i = 0; i < VicDepth; i++) begin
       vic_idx_t slot;
       slot = ref_head_q + VicIdxW'(i);
-      if ((i < ref_count_q) && (ref_age_q[slot] >= ref_limit_q[slot]) && !(i == 0 && wr_o.valid)) begin
+      if ((i < ref_count_q) && (ref_age_q[slot] >= ref_limit_q[slot]) &&
+          !(i == 0 && wr_o.valid)) begin
         ref_late = 1'b1;
       end
     end
@@ -716,13 +523,13 @@ module bkw_l2btb
   else $error("L2 victim queue holds %0d victims, the reference %0d", vic_count_q, ref_count_q);
 
   a_vic_drop_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vic_drop_o == (victim_i.valid && !l2_closed && (ref_count_q == VicDepth)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_drop_o == ref_drop)
   else $error("L2 victim dropped below a full queue, or accepted at a full one");
 
   a_vic_write_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_o.valid |-> (ref_count_q != 0) && (wr_o.set == L2SetW'(ref_vic_q[ref_head_q].set)) &&
+    wr_o.valid |-> (ref_count_q != 0) &&
+      (wr_o.set == l2_set(ref_vic_q[ref_head_q].set, ref_vic_q[ref_head_q].entry.tag)) &&
       (wr_o.entry == ref_vic_q[ref_head_q].entry))
   else $error("L2 victim write is not the oldest accepted victim");
 

@@ -66,8 +66,6 @@ UNIT_TESTS = {
     "bkw_ind": "unit-ind",
     "bkw_ras": "unit-ras",
     "bkw_l2btb": "unit-l2btb",
-    "bkw_l2btb_region": "unit-l2btb",
-    "bkw_pf_buf": "unit-btb",
     "bkw_imli": None,
     "bkw_pred_pipe": None,
     "bkw_pred_form": None,
