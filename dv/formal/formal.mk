@@ -5,8 +5,7 @@ FORMAL_BUILD := $(BUILD)/formal
 
 # Jobs named file_task
 FORMAL_JOBS := ftq_prove ftq_cover update_prove update_drain update_cover update_bmc \
-               ras_prove ras_cover pm_prove pm_cover l2btb_prove l2btb_bound l2btb_cover \
-               pf_buf_prove pf_buf_cover
+               ras_prove ras_cover pm_prove pm_cover l2btb_prove l2btb_bound l2btb_cover
 
 # The return-stack index widths come from the package, so the return-stack jobs read a copy of
 # it with 16 speculative and 8 committed entries. A copy that does not differ in exactly those

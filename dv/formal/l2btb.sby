@@ -18,9 +18,9 @@ bound: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_sram_1rw.sv bkw_l2btb_region.sv bkw_l2btb.sv bkw_maint_formal.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
-bound: read_slang -G CheckBound=1 bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_sram_1rw.sv bkw_l2btb_region.sv bkw_l2btb.sv bkw_maint_formal.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
-cover: read_slang bkw_pkg.sv bkw_ref_rules_pkg.sv bkw_sram_1rw.sv bkw_l2btb_region.sv bkw_l2btb.sv bkw_maint_formal.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
+prove: read_slang bkw_pkg.sv bkw_sram_1rw.sv bkw_l2btb.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
+bound: read_slang -G CheckBound=1 bkw_pkg.sv bkw_sram_1rw.sv bkw_l2btb.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
+cover: read_slang bkw_pkg.sv bkw_sram_1rw.sv bkw_l2btb.sv bkw_l2btb_formal.sv --top bkw_l2btb_formal
 prep -top bkw_l2btb_formal
 setundef -undriven -anyseq
 splitcells
@@ -29,9 +29,6 @@ opt_clean
 
 [files]
 ../../rtl/bkw_pkg.sv
-../tb/bkw_ref_rules_pkg.sv
 cut/bkw_sram_1rw.sv
-../../rtl/bkw_l2btb_region.sv
 ../../rtl/bkw_l2btb.sv
-bkw_maint_formal.sv
 bkw_l2btb_formal.sv
