@@ -411,7 +411,7 @@ The L2 takes the offered victims in way order into an 8-entry queue. A victim th
 
 The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A due step takes its bank in a cycle in which S0's block does not read that L2 bank. A cycle in which a due step is refused because S0's block reads the bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the step takes the bank, and a block that S0 fires in that cycle and that would read that bank goes without its L2 read (``l2_rd.yield``).
 
-Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
+Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. Victims of lower ways taken in the same cycle count in n as well. A victim with such victims ahead of it in a queue that was empty at the start of cycle c is written at the latest in cycle c + 7n + 7. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
 
 A victim costs a hint when it is lost or dropped, never a wrong prediction that training does not correct.
 
