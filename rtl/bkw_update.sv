@@ -12,10 +12,11 @@ module bkw_update
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    output bkw_vic_rd_t                          vic_rd_o,       // BTB way read on the side port
-    input  bkw_btb_entry_t                       vic_entry_i,    // way read in the last cycle
-    output bkw_l2_victim_t                       l2_vic_o,       // victim of the landing BTB write
-    output logic                                 vic_lost_o,     // replace lands without its read
+    output bkw_vic_rd_t                          vic_rd_o,       // BTB row read on the side port
+    input  bkw_btb_row_t                         side_row_i,     // side read of the last cycle
+    input  bkw_btb_row_t                         s1_row_i,       // S0's read of the last cycle
+    output bkw_l2_victim_t                       l2_vic_o,       // victims of the landing BTB write
+    output logic           [ Cfg.btb_ways-1:0]   vic_lost_o,     // replaced ways without a victim
     input  logic                                 train_valid_i,
     input  entry_t                               train_entry_i,
     output logic                                 train_ready_o,
@@ -39,6 +40,7 @@ module bkw_update
 );
 
   localparam int unsigned NumTage = Cfg.tage_tables;
+  localparam int unsigned Ways = Cfg.btb_ways;
   localparam int unsigned Depth = Cfg.updq_entries;
   localparam int unsigned Slots = Depth + 1;  // the newest slot and the queue behind it
   localparam int unsigned IdxW = $clog2(Slots);
@@ -177,6 +179,7 @@ module bkw_update
 
   // TRAINING RULES
   btb_wr_t                     btb_rule_wr;
+  bkw_btb_vic_fwd_t            btb_rule_vic;  // victims known from older records
   bim_wr_t                     bim_rule_wr;
   tage_wr_t      [NumTage-1:0] tage_rule_wr;
   tage_use_alt_t               use_alt_q;
@@ -192,7 +195,8 @@ module bkw_update
       .rst_ni (rst_ni),
       .entry_i(rule_entry_q),
       .fwd_i  (btb_fwd),
-      .wr_o   (btb_rule_wr)
+      .wr_o   (btb_rule_wr),
+      .vic_o  (btb_rule_vic)
   );
 
   bkw_bim_train #(
@@ -282,28 +286,15 @@ module bkw_update
   assign {btb_found, btb_slot} = oldest_pending(btb_pending_q);
   assign {bim_found, bim_slot} = oldest_pending(bim_pending_q);
 
-  // The slots are read by a loop, so that no index reaches past the last slot
   btb_wr_t btb_oldest;
   bim_wr_t bim_oldest;
   age_t    btb_age;
   age_t    bim_age;
 
-  always_comb begin
-    btb_oldest = '0;
-    bim_oldest = '0;
-    btb_age = '0;
-    bim_age = '0;
-    for (int k = 0; k < Slots; k++) begin
-      if (btb_slot == slot_t'(k)) begin
-        btb_oldest = btb_q[k];
-        btb_age = age_q[k];
-      end
-      if (bim_slot == slot_t'(k)) begin
-        bim_oldest = bim_q[k];
-        bim_age = age_q[k];
-      end
-    end
-  end
+  assign btb_oldest = btb_q[btb_slot];
+  assign bim_oldest = bim_q[bim_slot];
+  assign btb_age    = age_q[btb_slot];
+  assign bim_age    = age_q[bim_slot];
 
   // EARLY BANK STEERING
   // An early write is forced RestartMargin cycles before its bound. In the cycle after a back-end
@@ -330,7 +321,6 @@ module bkw_update
   logic bim_forced;
   logic btb_issue;
   logic bim_issue;
-  logic btb_wait_victim;  // the oldest BTB write waits for its victim read
 
   assign s0_set = btb_set(s0_blk_i.pc);
   assign s0_row = bim_row(s0_blk_i.pc);
@@ -343,7 +333,7 @@ module bkw_update
   assign btb_forced = restart_q ? (btb_age == age_t'(ForceWait)) : (btb_age >= DueAge);
   assign bim_forced = restart_q ? (bim_age == age_t'(ForceWait)) : (bim_age >= DueAge);
 
-  assign btb_issue = btb_found && !btb_swept && (btb_forced || (!btb_collide && !btb_wait_victim));
+  assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
   assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
 
   always_comb begin
@@ -356,84 +346,105 @@ module bkw_update
   assign stall_early_o = (btb_issue && btb_forced && btb_collide) ||
                          (bim_issue && bim_forced && bim_collide);
 
-  // VICTIM READS
-  // A fill that replaces a valid way first reads the old entry on the side port, so that it
-  // can go to the L2 as the fill lands. Only the oldest BTB write may read, which keeps every
-  // other write off the set between the read and the fill. The read takes a cycle in which
-  // neither S0 nor a write uses the bank, and the fill follows at the next cycle that steering
-  // allows. A fill at its bound goes without the read and its victim is lost.
-  //
-  // A record whose queue holds no older BTB write reads already in the rule stage, so that with
-  // free banks its fill lands as early as any other. This puts the rule's way choice on the
-  // side port address, the longest path of the stage.
-  logic                       victim_open;  // BTB and L2 groups both open
-  logic           [Slots-1:0] btb_read_q;  // victim read made for the slot's record
-  logic                       read_fresh_q;  // the read data is on vic_entry_i
-  bkw_btb_entry_t             vic_entry_q;
-  bkw_btb_entry_t             vic_entry;
-  logic                       head_read;
-  logic                       queue_read;
-  logic                       rule_read;  // read for the record of the rule stage
-  logic                       vic_read;
+  // VICTIMS
+  // A queued record keeps the victims of its replaced ways known so far, from older records at
+  // the rule stage or captured from a later read of its set. Only the served record captures.
+  // It is the oldest whose write is still queued and misses a victim. Fills never wait for one.
+  typedef logic [Ways-1:0] way_mask_t;
+
+  way_mask_t      [Slots-1:0]           vic_known_q;
+  bkw_btb_entry_t [Slots-1:0][Ways-1:0] vic_entry_q;
+
+  logic                 victim_open;  // BTB and L2 groups both open
+  logic     [Slots-1:0] vic_need;
+  logic                 serve_found;
+  slot_t                serve_slot;
+  logic [BtbSetW-1:0]   serve_queue_set;
+  way_mask_t            serve_replace;
+  logic                 serve_rule;  // the rule stage's record is served for the side read
+  logic [BtbSetW-1:0]   serve_set;
+  logic                 vic_read;
 
   assign victim_open = !btb_swept && !group_closed(sweep_i, GRP_L2);
 
   always_comb begin
-    head_read = 1'b0;
     for (int k = 0; k < Slots; k++) begin
-      if (btb_slot == slot_t'(k)) begin
-        head_read = btb_read_q[k];
-      end
+      vic_need[k] = btb_pending_q[k] && ((btb_q[k].replace & ~vic_known_q[k]) != '0);
     end
   end
 
-  assign btb_wait_victim = btb_found && btb_oldest.replace && victim_open && !head_read;
-  assign queue_read = btb_wait_victim && !btb_collide && !btb_forced;
-  assign rule_read = btb_keep && btb_rule_wr.replace && victim_open && !btb_found &&
-      !(s0_blk_i.valid && (s0_btb_bank == btb_rule_wr.set[0]));
-  assign vic_read = queue_read || rule_read;
+  assign {serve_found, serve_slot} = oldest_pending(vic_need);
+  assign serve_queue_set = btb_q[serve_slot].set;
+  assign serve_replace = btb_q[serve_slot].replace;
+  assign serve_rule = btb_keep && ((btb_rule_wr.replace & ~btb_rule_vic.known) != '0);
+  assign serve_set = serve_found ? serve_queue_set : btb_rule_wr.set;
+
+  // Side read
+  // A write that takes the bank also covers the served record's own landing, which is always a
+  // write to the served set.
+  assign vic_read = victim_open && (serve_found || serve_rule) &&
+                    !(s0_blk_i.valid && s0_btb_bank == serve_set[0]) &&
+                    !(btb_issue && btb_oldest.set[0] == serve_set[0]);
 
   always_comb begin
     vic_rd_o = '0;
     vic_rd_o.valid = vic_read;
-    vic_rd_o.set = btb_found ? btb_oldest.set : btb_rule_wr.set;
-    vic_rd_o.way = btb_found ? btb_oldest.way : btb_rule_wr.way;
+    vic_rd_o.set = serve_set;
   end
 
-  // Victim data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_fresh_q <= 1'b0;
-      vic_entry_q  <= '0;
-    end else begin
-      read_fresh_q <= vic_read;
-      if (read_fresh_q) begin
-        vic_entry_q <= vic_entry_i;
-      end
-    end
-  end
+  // Capture
+  // Both rows arrive straight from the macros. They meet only the set of a queue slot and the
+  // data register, and the bypass into the offer below.
+  logic                      side_hit;
+  logic                      s1_hit;
+  logic                      capture;
+  way_mask_t                 capture_ways;
+  bkw_btb_entry_t [Ways-1:0] capture_entry;
 
-  assign vic_entry = read_fresh_q ? vic_entry_i : vic_entry_q;
+  assign side_hit = side_row_i.valid && side_row_i.set == serve_queue_set;
+  assign s1_hit = s1_row_i.valid && s1_row_i.set == serve_queue_set;
+  assign capture = serve_found && (side_hit || s1_hit);
+  assign capture_ways = capture ? serve_replace & ~vic_known_q[serve_slot] : '0;
+  assign capture_entry = side_hit ? side_row_i.entry : s1_row_i.entry;
 
   // Offer to the L2
+  // The landing record is the oldest BTB write, so it is the served record whenever it still
+  // misses a victim, and a capture in the landing cycle counts.
+  way_mask_t landing_known;
+  logic      offer_open;
+
+  assign offer_open = btb_issue && victim_open;
+
   always_comb begin
+    logic [BtbWayW-1:0] way;
+    bkw_btb_entry_t landing_entry;
+    landing_known = vic_known_q[btb_slot];
+    if (serve_slot == btb_slot) begin
+      landing_known = landing_known | capture_ways;
+    end
+
     l2_vic_o = '0;
-    l2_vic_o.valid = btb_issue && head_read && victim_open && (vic_entry.br_type != BR_NONE);
     l2_vic_o.set = btb_oldest.set;
-    l2_vic_o.entry.tag = vic_entry.tag;
-    l2_vic_o.entry.priv = vic_entry.priv;
-    l2_vic_o.entry.asid_hash = vic_entry.asid_hash;
-    l2_vic_o.entry.off = vic_entry.off;
-    l2_vic_o.entry.br_type = vic_entry.br_type;
-    l2_vic_o.entry.rvc = vic_entry.rvc;
-    l2_vic_o.entry.long_form = btb_oldest.way[BtbWayW-1];
-    l2_vic_o.entry.target = vic_entry.target;
-    if (!btb_oldest.way[BtbWayW-1]) begin
-      l2_vic_o.entry.target = BtbLongW'(vic_entry.target[Cfg.btb_short_bits-1:0]);
+    vic_lost_o = '0;
+    for (int w = 0; w < Ways; w++) begin
+      way = BtbWayW'(w);
+      landing_entry = vic_known_q[btb_slot][w] ? vic_entry_q[btb_slot][w] : capture_entry[w];
+      l2_vic_o.entry[w].tag = landing_entry.tag;
+      l2_vic_o.entry[w].priv = landing_entry.priv;
+      l2_vic_o.entry[w].asid_hash = landing_entry.asid_hash;
+      l2_vic_o.entry[w].off = landing_entry.off;
+      l2_vic_o.entry[w].br_type = landing_entry.br_type;
+      l2_vic_o.entry[w].rvc = landing_entry.rvc;
+      l2_vic_o.entry[w].long_form = way[BtbWayW-1];
+      l2_vic_o.entry[w].target = landing_entry.target;
+      if (!way[BtbWayW-1]) begin
+        l2_vic_o.entry[w].target = BtbLongW'(landing_entry.target[BtbShortW-1:0]);
+      end
+      l2_vic_o.valid[w] = offer_open && btb_oldest.replace[w] && landing_known[w] &&
+                          (landing_entry.br_type != BR_NONE);
+      vic_lost_o[w] = offer_open && btb_oldest.replace[w] && !landing_known[w];
     end
   end
-
-  assign vic_lost_o = btb_issue && btb_oldest.replace && victim_open && !head_read;
 
   // LATE BANK STEERING
   // The oldest pending write of each table is kept in registers, with its slot and whether it
@@ -476,23 +487,12 @@ module bkw_update
       tage_wr_t next_record;
       age_t head_age;
       age_t next_age;
-      others   = tage_pending_q[t];
-      head_age = '0;
-      for (int k = 0; k < Slots; k++) begin
-        if (tage_head_slot_q[t] == slot_t'(k)) begin
-          others[k] = 1'b0;
-          head_age  = age_q[k];
-        end
-      end
+      others = tage_pending_q[t];
+      others[tage_head_slot_q[t]] = 1'b0;
+      head_age = age_q[tage_head_slot_q[t]];
       {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others);
-      next_record = '0;
-      next_age = '0;
-      for (int k = 0; k < Slots; k++) begin
-        if (tage_next_slot[t] == slot_t'(k)) begin
-          next_record = tage_q[k][t];
-          next_age = age_q[k];
-        end
-      end
+      next_record = tage_q[tage_next_slot[t]][t];
+      next_age = age_q[tage_next_slot[t]];
 
       kept_slot = tage_head_slot_q[t];
       tage_head_valid_d[t] = tage_head_valid_q[t];
@@ -526,7 +526,7 @@ module bkw_update
     group_busy_o[GRP_BTB]  = btb_issue || vic_read;
     group_busy_o[GRP_BIM]  = bim_issue;
     group_busy_o[GRP_TAGE] = tage_issue != '0;
-    group_busy_o[GRP_L2]   = l2_vic_o.valid;
+    group_busy_o[GRP_L2]   = l2_vic_o.valid != '0;
   end
 
   assign busy_o = group_busy_o != '0;
@@ -540,7 +540,7 @@ module bkw_update
   bim_wr_t  [  Slots-1:0]              bim_next;
   tage_wr_t [  Slots-1:0][NumTage-1:0] tage_next;
   logic     [  Slots-1:0]              btb_pending_next;
-  logic     [  Slots-1:0]              btb_read_next;
+  way_mask_t [  Slots-1:0]             vic_known_next;
   logic     [  Slots-1:0]              bim_pending_next;
   logic     [NumTage-1:0][  Slots-1:0] tage_pending_next;
   age_t     [  Slots-1:0]              age_next;
@@ -550,7 +550,7 @@ module bkw_update
     bim_next = bim_q;
     tage_next = tage_q;
     btb_pending_next = btb_pending_q;
-    btb_read_next = btb_read_q;
+    vic_known_next = vic_known_q;
     bim_pending_next = bim_pending_q;
     tage_pending_next = tage_pending_q;
 
@@ -561,15 +561,9 @@ module bkw_update
       end
     end
 
-    if (queue_read) begin
-      btb_read_next[btb_slot] = 1'b1;
-    end
+    vic_known_next[serve_slot] = vic_known_q[serve_slot] | capture_ways;
     if (btb_issue) begin
       btb_pending_next[btb_slot] = 1'b0;
-      btb_read_next[btb_slot] = 1'b0;
-    end
-    if (!victim_open) begin
-      btb_read_next = '0;
     end
     if (bim_issue) begin
       bim_pending_next[bim_slot] = 1'b0;
@@ -582,6 +576,7 @@ module bkw_update
 
     if (btb_swept) begin
       btb_pending_next = '0;
+      vic_known_next = '0;
       for (int i = 0; i < Slots; i++) begin
         btb_next[i].valid = 1'b0;
       end
@@ -607,7 +602,7 @@ module bkw_update
       btb_q <= '0;
       bim_q <= '0;
       btb_pending_q <= '0;
-      btb_read_q <= '0;
+      vic_known_q <= '0;
       bim_pending_q <= '0;
       tage_q <= '0;
       tage_pending_q <= '0;
@@ -628,7 +623,7 @@ module bkw_update
           bim_q[i] <= bim_next[i-1];
           tage_q[i] <= tage_next[i-1];
           btb_pending_q[i] <= btb_pending_next[i-1];
-          btb_read_q[i] <= btb_read_next[i-1];
+          vic_known_q[i] <= vic_known_next[i-1];
           bim_pending_q[i] <= bim_pending_next[i-1];
           for (int t = 0; t < NumTage; t++) begin
             tage_pending_q[t][i] <= tage_pending_next[t][i-1];
@@ -640,7 +635,7 @@ module bkw_update
         bim_q[Slots-1:1] <= bim_next[Slots-1:1];
         tage_q[Slots-1:1] <= tage_next[Slots-1:1];
         btb_pending_q[Slots-1:1] <= btb_pending_next[Slots-1:1];
-        btb_read_q[Slots-1:1] <= btb_read_next[Slots-1:1];
+        vic_known_q[Slots-1:1] <= vic_known_next[Slots-1:1];
         bim_pending_q[Slots-1:1] <= bim_pending_next[Slots-1:1];
         for (int t = 0; t < NumTage; t++) begin
           tage_pending_q[t][Slots-1:1] <= tage_pending_next[t][Slots-1:1];
@@ -654,7 +649,7 @@ module bkw_update
       bim_q[0] <= bim_rule_wr;
       bim_q[0].valid <= bim_keep;
       btb_pending_q[0] <= btb_keep;
-      btb_read_q[0] <= rule_read;
+      vic_known_q[0] <= btb_keep ? btb_rule_vic.known & btb_rule_wr.replace : '0;
       bim_pending_q[0] <= bim_keep;
       for (int t = 0; t < NumTage; t++) begin
         tage_q[0][t] <= tage_rule_wr[t];
@@ -663,6 +658,27 @@ module bkw_update
       end
       age_q[0] <= EntryAge;
     end
+  end
+
+  // Victim data is read only where its known bit is set, so it needs no reset
+  bkw_btb_entry_t [Slots-1:0][Ways-1:0] vic_entry_next;
+
+  always_comb begin
+    vic_entry_next = vic_entry_q;
+    for (int w = 0; w < Ways; w++) begin
+      if (capture_ways[w]) begin
+        vic_entry_next[serve_slot][w] = capture_entry[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pushed_q) begin
+      vic_entry_q[Slots-1:1] <= vic_entry_next[Slots-2:0];
+    end else begin
+      vic_entry_q[Slots-1:1] <= vic_entry_next[Slots-1:1];
+    end
+    vic_entry_q[0] <= btb_rule_vic.entry;
   end
 
   // ASSERTIONS
@@ -791,44 +807,47 @@ module bkw_update
     end
   end
 
-  // An entry whose BTB read a sweep voided forms no BTB record, and so reads no victim
+  // An entry whose BTB read a sweep voided forms no BTB record, and so has no victim
   a_swept_no_btb_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rule_valid_q && rule_entry_q.meta.btb.swept |->
-                   !btb_rule_wr.valid && !rule_read);
+                   rule_valid_q && rule_entry_q.meta.btb.swept |-> !btb_rule_wr.valid);
 
   // VICTIM CHECKS
-  // At most one record holds its victim, and it is the oldest BTB write, so every BTB write
-  // between a read and its fill is that fill
-  a_one_victim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(btb_read_q));
-
-  a_victim_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (btb_read_q & ~btb_pending_q) == '0);
-
-  a_victim_set_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_wr_o.valid && btb_read_q != '0 |-> head_read);
-
-  a_victim_bank_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vic_rd_o.valid |->
-                   !(s0_blk_i.valid && s0_btb_bank == vic_rd_o.set[0]) &&
-                   !(btb_wr_o.valid && btb_wr_o.set[0] == vic_rd_o.set[0]));
-
-  a_victim_replace :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vic_rd_o.valid |-> victim_open &&
-                   (btb_found ? btb_oldest.replace : btb_rule_wr.replace && push));
-
   a_victim_with_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   l2_vic_o.valid || vic_lost_o |-> btb_wr_o.valid && btb_wr_o.replace);
+                   (l2_vic_o.valid | vic_lost_o) != '0 |->
+                   btb_wr_o.valid && ((l2_vic_o.valid | vic_lost_o) & ~btb_wr_o.replace) == '0);
 
-  // A fill waits for its read only below its bound
-  a_victim_wait :
+  a_victim_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (l2_vic_o.valid & vic_lost_o) == '0);
+
+  a_victim_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_found && btb_wait_victim && !btb_forced |-> !btb_issue);
+                   !victim_open |-> l2_vic_o.valid == '0 && vic_lost_o == '0);
+
+  // Every replaced way of a landing write is offered, invalid or lost
+  a_victim_accounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   offer_open |-> (btb_oldest.replace & ~(l2_vic_o.valid | vic_lost_o) &
+                                   ~landing_known) == '0);
+
+  a_victim_read_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vic_rd_o.valid |-> victim_open &&
+                   (serve_found ? vic_rd_o.set == serve_queue_set : serve_rule &&
+                    vic_rd_o.set == btb_rule_wr.set));
+
+  // A capture in cycle r + 1 takes a read of cycle r. The record is queued in r + 1 and so
+  // had its rule stage in r or earlier, and its write has not landed before r + 1.
+  a_capture_after_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   capture |-> btb_pending_q[serve_slot] && age_q[serve_slot] >= EntryAge);
+
+  for (genvar i = 0; i < Slots; i++) begin : gen_victim_slot
+    a_known_replaced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     btb_pending_q[i] |-> (vic_known_q[i] & ~btb_q[i].replace) == '0);
+  end
 
   // Per-table order
   a_order_btb :
