@@ -1,11 +1,11 @@
 // Unit testbench of the update engine against a cycle model of its queue.
 module tb_update;
-  import bkw_pkg::BKW_CFG, bkw_pkg::BtbWayW, bkw_pkg::BtbTagW, bkw_pkg::BtbLongW, bkw_pkg::BimLanes,
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BtbTagW, bkw_pkg::BtbLongW, bkw_pkg::BimLanes,
       bkw_pkg::BimLaneW, bkw_pkg::TageIdxW, bkw_pkg::TageTagMaxW, bkw_pkg::TageCtrW,
       bkw_pkg::NumGroups, bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t,
       bkw_pkg::br_type_e, bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_ftq_entry_t,
-      bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_vic_rd_t,
-      bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
+      bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_btb_row_t,
+      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
       bkw_pkg::bkw_bank_use_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t,
       bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::GRP_BTB, bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE,
       bkw_pkg::GRP_L2;
@@ -20,9 +20,12 @@ module tb_update;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned RecordDelay = 2;  // cycles from acceptance to the first write
   localparam int unsigned NumTage = BKW_CFG.tage_tables;
+  localparam int unsigned Ways = BKW_CFG.btb_ways;
 
   typedef bkw_tage_wr_t [NumTage-1:0] tage_set_t;
   typedef bkw_bank_use_t [NumTage-1:0] tage_bank_t;
+  typedef logic [Ways-1:0] way_mask_t;
+  typedef bkw_btb_entry_t [Ways-1:0] btb_row_entries_t;
 
   // DUT
   logic                           clk;
@@ -44,15 +47,17 @@ module tb_update;
   logic           [NumGroups-1:0] group_busy;
   logic                           busy;
   bkw_vic_rd_t                    vic_rd;
-  bkw_btb_entry_t                 vic_entry;
+  bkw_btb_row_t                   side_row;
+  bkw_btb_row_t                   s1_row;
   bkw_l2_victim_t                 l2_vic;
-  logic                           vic_lost;
+  way_mask_t                      vic_lost;
 
   bkw_update dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .vic_rd_o     (vic_rd),
-      .vic_entry_i  (vic_entry),
+      .side_row_i   (side_row),
+      .s1_row_i     (s1_row),
       .l2_vic_o     (l2_vic),
       .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
@@ -83,7 +88,9 @@ module tb_update;
     bit               btb_pending;
     bit               bim_pending;
     bit [NumTage-1:0] tage_pending;
-    bit               read;          // victim read made
+    way_mask_t        vic_known;
+    btb_row_entries_t vic_entry;
+    vaddr_t           pc;
     int               formed;
   } record_t;
 
@@ -112,38 +119,49 @@ module tb_update;
 
   int latency_hist[Bound+1];
 
-  // Victim reads
-  bit vic_due;  // a read was made in the last cycle, so its entry is on vic_entry
-  bkw_btb_entry_t vic_held;  // entry taken from the side port
+  // Victims
   int vic_reads;
   int vic_offers;
   int vic_invalid;
   int vic_lost_count;
   int vic_closed;  // replace writes while the L2 group is closed
-  int vic_waits;  // replace writes held with the bank free
-  int rule_reads;  // reads in the rule stage
+  int rule_reads;  // side reads for the record in the rule stage
+  int vic_from_queue;  // victims known from an older record
+  int side_captures;
+  int s1_captures;
+  int landing_captures;  // captures in the landing cycle
+
+  // Main BTB as the engine's writes leave it, by set, for the rows read back and the victim
+  // reference. A missing set reads as invalid ways.
+  btb_row_entries_t btb_table[int];
+  bit s0_reads;  // S0's block makes its read, so S1's row shows it in the next cycle
+  bkw_btb_row_t side_next;
+  bkw_btb_row_t s1_next;
+
+  function automatic btb_row_entries_t table_row(logic [BtbSetW-1:0] set);
+    return btb_table.exists(int'(set)) ? btb_table[int'(set)] : '0;
+  endfunction
 
   function automatic void model_reset();
     queue.delete();
     tage_counter = '0;
     restart = 0;
-    vic_due = 0;
+    side_next = '0;
+    s1_next = '0;
   endfunction
 
-  // Victim entry of a replace write, as offered to the L2
-  function automatic bkw_l2_victim_t expect_victim(bkw_btb_wr_t wr, bkw_btb_entry_t entry);
-    bkw_l2_victim_t victim = '0;
-    victim.valid = 1'b1;
-    victim.set = wr.set;
-    victim.entry.tag = entry.tag;
-    victim.entry.priv = entry.priv;
-    victim.entry.asid_hash = entry.asid_hash;
-    victim.entry.off = entry.off;
-    victim.entry.br_type = entry.br_type;
-    victim.entry.rvc = entry.rvc;
-    victim.entry.long_form = wr.way[1];
-    victim.entry.target = entry.target;
-    if (!wr.way[1]) victim.entry.target[BtbLongW-1:12] = '0;
+  // Victim of way w as offered to the L2
+  function automatic bkw_l2_entry_t expect_victim(int w, bkw_btb_entry_t entry);
+    bkw_l2_entry_t victim;
+    victim.tag = entry.tag;
+    victim.priv = entry.priv;
+    victim.asid_hash = entry.asid_hash;
+    victim.off = entry.off;
+    victim.br_type = entry.br_type;
+    victim.rvc = entry.rvc;
+    victim.long_form = (w >= 2);
+    victim.target = entry.target;
+    if (w < 2) victim.target[BtbLongW-1:12] = '0;
     return victim;
   endfunction
 
@@ -177,34 +195,42 @@ module tb_update;
     return 0;
   endfunction
 
-  // Rules of the stand-ins, written from their description
-  function automatic bkw_btb_wr_t model_btb_rule(bkw_ftq_entry_t entry);
+  // Rules of the stand-ins, written from their description. The BTB rule writes one way and
+  // knows its victim when a record of the window wrote that way.
+  function automatic bkw_btb_wr_t model_btb_rule(bkw_ftq_entry_t entry, output way_mask_t known,
+                                                 output btb_row_entries_t victims);
     bkw_btb_wr_t wr = '0;
     int found = -1;
+    int way = entry.block.slot[0].way;
+    known = '0;
+    victims = '0;
     wr.valid = entry.outcome.slot[0].valid;
     wr.set = btb_set(entry.block.start_pc);
-    wr.way = entry.block.slot[0].way;
-    wr.entry.tag = btb_tag(entry.block.start_pc);
+    wr.way_en[way] = wr.valid;
+    wr.entry[way].tag = btb_tag(entry.block.start_pc);
     for (int i = queue.size() - 1; i >= 0; i--) begin
-      if (queue[i].btb.valid && queue[i].btb.set == wr.set && queue[i].btb.way == wr.way) begin
+      if (queue[i].btb.valid && queue[i].btb.set == wr.set && queue[i].btb.way_en[way]) begin
         found = i;
         break;
       end
     end
+    wr.replace[way] = wr.valid && entry.block.slot[1].rvc;
+    wr.move[way] = wr.valid && entry.meta.btb.slot_l2[0];
     if (found >= window_start()) begin
-      wr.entry.tag = queue[found].btb.entry.tag + 1'b1;
+      wr.entry[way].tag = queue[found].btb.entry[way].tag + 1'b1;
+      known[way] = wr.replace[way];
+      if (wr.replace[way]) victims[way] = queue[found].btb.entry[way];
       if (counting && found == queue.size() - 1 && queue[found].formed == cycle - 1) prev_hits++;
       if (counting && queue.size() >= Depth && found == queue.size() - Depth) tail_hits++;
     end else if (counting && found >= 0 && found == queue.size() - Depth - 1) begin
       beyond_hits++;
     end
-    wr.entry.priv = '0;
-    wr.entry.asid_hash = entry.block.asid_hash;
-    wr.entry.off = entry.block.slot[0].off;
-    wr.entry.br_type = entry.block.slot[0].br_type;
-    wr.entry.rvc = entry.block.slot[0].rvc;
-    wr.entry.target = entry.outcome.slot[0].target[BtbLongW:1];
-    wr.replace = entry.block.slot[1].rvc;
+    wr.entry[way].priv = '0;
+    wr.entry[way].asid_hash = entry.block.asid_hash;
+    wr.entry[way].off = entry.block.slot[0].off;
+    wr.entry[way].br_type = entry.block.slot[0].br_type;
+    wr.entry[way].rvc = entry.block.slot[0].rvc;
+    wr.entry[way].target = entry.outcome.slot[0].target[BtbLongW:1];
     return wr;
   endfunction
 
@@ -295,12 +321,18 @@ module tb_update;
     bit accept;
     bit push;
     bit victim_open = !btb_swept && !group_closed(sweep, GRP_L2);
-    bit wait_victim = 0;
+    way_mask_t rule_known;
+    btb_row_entries_t rule_victims;
+    int serve_index = -1;
+    int rule_index = -1;
+    logic [BtbSetW-1:0] serve_set = '0;
     bit read = 0;
-    bit offer_victim = 0;
-    bit lost = 0;
-    int read_index = -1;
-    bkw_btb_entry_t vic_now = vic_due ? vic_entry : vic_held;
+    bit side_hit = 0;
+    bit s1_hit = 0;
+    way_mask_t capture_ways = '0;
+    btb_row_entries_t capture_entries = '0;
+    way_mask_t offer = '0;
+    way_mask_t lost = '0;
 
     // Training stage
     expect_ready = !(tail_pending(0) && !btb_swept) && !(tail_pending(1) && !bim_swept) &&
@@ -309,7 +341,7 @@ module tb_update;
     check(use_alt == tage_counter, "use-alternate counter");
 
     counting  = train_valid && expect_ready;
-    btb_rule  = model_btb_rule(train_entry);
+    btb_rule  = model_btb_rule(train_entry, rule_known, rule_victims);
     bim_rule  = model_bim_rule(train_entry);
     tage_rule = model_tage_rule(train_entry);
     btb_keep  = btb_rule.valid && !btb_swept;
@@ -324,7 +356,9 @@ module tb_update;
     push     = accept && any_keep;
     if (accept && btb_rule.valid && btb_swept) sweep_drops++;
     if (accept && bim_rule.valid && bim_swept) sweep_drops++;
-    if (btb_rule.entry.tag != btb_tag(train_entry.block.start_pc)) fwd_hits++;
+    if (btb_rule.entry[train_entry.block.slot[0].way].tag != btb_tag(train_entry.block.start_pc)) begin
+      fwd_hits++;
+    end
 
     // Write issue
     if (btb_index >= 0) begin
@@ -332,30 +366,78 @@ module tb_update;
       check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
       btb_forced = restart ? (age == Bound) : (age >= DueAge);
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
-      wait_victim = queue[btb_index].btb.replace && victim_open && !queue[btb_index].read;
-      read = wait_victim && !btb_collide && !btb_forced;
-      btb_issue = !btb_swept && (btb_forced || (!btb_collide && !wait_victim));
-      offer_victim = btb_issue && queue[btb_index].read && victim_open &&
-                     vic_now.br_type != BR_NONE;
-      lost = btb_issue && queue[btb_index].btb.replace && victim_open && !queue[btb_index].read;
-      if (btb_issue && queue[btb_index].read && victim_open && !offer_victim) vic_invalid++;
-      if (btb_issue && queue[btb_index].btb.replace && !victim_open) vic_closed++;
-      if (wait_victim && !btb_collide && age > RecordDelay) vic_waits++;
+      btb_issue = !btb_swept && (btb_forced || !btb_collide);
       if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
-    end else begin
-      // With no older BTB write the record of the rule stage reads at once
+    end
+
+    // Served record, the oldest queued one that misses a victim, else the rule stage's
+    foreach (queue[i]) begin
+      if (visible(i) && queue[i].btb_pending &&
+          (queue[i].btb.replace & ~queue[i].vic_known) != '0) begin
+        serve_index = i;
+        break;
+      end
+    end
+    if (serve_index < 0) begin
       foreach (queue[i]) begin
-        if (queue[i].formed == cycle - 1 && queue[i].btb_pending && queue[i].btb.replace &&
-            victim_open && !(s0_blk.valid && btb_set(
-                s0_blk.pc
-            ) [0] == queue[i].btb.set[0])) begin
-          read_index = i;
-          read = 1;
-          rule_reads++;
+        if (queue[i].formed == cycle - 1 && queue[i].btb_pending &&
+            (queue[i].btb.replace & ~queue[i].vic_known) != '0) begin
+          rule_index = i;
         end
       end
     end
-    if (btb_index >= 0 && read) read_index = btb_index;
+    if (serve_index >= 0) serve_set = queue[serve_index].btb.set;
+    else if (rule_index >= 0) serve_set = queue[rule_index].btb.set;
+    read = victim_open && (serve_index >= 0 || rule_index >= 0) &&
+           !(s0_blk.valid && btb_set(s0_blk.pc) [0] == serve_set[0]) &&
+           !(btb_issue && queue[btb_index].btb.set[0] == serve_set[0]);
+    if (read && serve_index < 0) rule_reads++;
+
+    // Capture from the rows read in the last cycle
+    if (serve_index >= 0) begin
+      side_hit = side_row.valid && side_row.set == serve_set;
+      s1_hit = s1_row.valid && s1_row.set == serve_set;
+      if (side_hit || s1_hit) begin
+        capture_ways = queue[serve_index].btb.replace & ~queue[serve_index].vic_known;
+        capture_entries = side_hit ? side_row.entry : s1_row.entry;
+        if (side_hit) side_captures++;
+        else s1_captures++;
+      end
+    end
+
+    // Victims of the landing write
+    if (btb_issue && victim_open) begin
+      bkw_btb_wr_t wr = queue[btb_index].btb;
+      way_mask_t known = queue[btb_index].vic_known;
+      btb_row_entries_t held = table_row(wr.set);
+      if (serve_index == btb_index) begin
+        known |= capture_ways;
+        if (capture_ways != '0) landing_captures++;
+      end
+      for (int w = 0; w < Ways; w++) begin
+        if (wr.replace[w]) begin
+          bkw_btb_entry_t entry = queue[btb_index].vic_known[w] ?
+              queue[btb_index].vic_entry[w] : capture_entries[w];
+          if (!known[w]) begin
+            lost[w] = 1'b1;
+          end else if (entry.br_type != BR_NONE) begin
+            offer[w] = 1'b1;
+            if (queue[btb_index].vic_known[w]) vic_from_queue++;
+            if (l2_vic.valid[w]) begin
+              check(l2_vic.entry[w] == expect_victim(w, entry), $sformatf(
+                    "victim payload of way %0d", w));
+              check(l2_vic.entry[w] == expect_victim(w, held[w]), $sformatf(
+                    "victim of way %0d differs from the entry the way held", w));
+            end
+          end else begin
+            vic_invalid++;
+          end
+        end
+      end
+      if (l2_vic.valid != '0) check(l2_vic.set == wr.set, "victim set");
+    end
+    if (btb_issue && !victim_open && queue[btb_index].btb.replace != '0) vic_closed++;
+
     if (bim_index >= 0) begin
       int age = cycle - queue[bim_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("bimodal write of age %0d", age));
@@ -366,18 +448,12 @@ module tb_update;
     end
 
     check(vic_rd.valid == read, "victim read valid");
-    if (read && vic_rd.valid) begin
-      check(vic_rd.set == queue[read_index].btb.set && vic_rd.way == queue[read_index].btb.way,
-            "victim read way");
-    end
-    check(l2_vic.valid == offer_victim, "victim offer valid");
-    if (offer_victim && l2_vic.valid) begin
-      check(l2_vic == expect_victim(queue[btb_index].btb, vic_now), "victim offer payload");
-    end
-    check(vic_lost == lost, "victim lost");
+    if (read && vic_rd.valid) check(vic_rd.set == serve_set, "victim read set");
+    check(l2_vic.valid == offer, $sformatf("victims offered %b, expected %b", l2_vic.valid, offer));
+    check(vic_lost == lost, $sformatf("victims lost %b, expected %b", vic_lost, lost));
     if (read) vic_reads++;
-    if (offer_victim) vic_offers++;
-    if (lost) vic_lost_count++;
+    vic_offers += $countones(offer);
+    vic_lost_count += $countones(lost);
 
     check(btb_wr.valid == btb_issue, "BTB write valid");
     if (btb_issue && btb_wr.valid) begin
@@ -415,13 +491,13 @@ module tb_update;
     if (expect_late) late_stalls++;
     tage_writes += $countones(tage_issue);
 
-    check(busy == (btb_issue || read || bim_issue || tage_issue != '0 || offer_victim), "busy");
+    check(busy == (btb_issue || read || bim_issue || tage_issue != '0 || offer != '0), "busy");
     begin
       logic [NumGroups-1:0] expect_busy = '0;
       expect_busy[GRP_BTB]  = btb_issue || read;
       expect_busy[GRP_BIM]  = bim_issue;
       expect_busy[GRP_TAGE] = tage_issue != '0;
-      expect_busy[GRP_L2]   = offer_victim;
+      expect_busy[GRP_L2]   = offer != '0;
       check(group_busy == expect_busy, "group busy");
     end
     if (expect_stall) forced_stalls++;
@@ -431,12 +507,29 @@ module tb_update;
       forced_free++;
     end
 
-    // State at the edge
-    if (read) queue[read_index].read = 1;
-    if (vic_due) vic_held = vic_entry;
-    vic_due = read;
-    if (!victim_open) begin
-      foreach (queue[i]) queue[i].read = 0;
+    // State at the edge. The rows read now show the table before this cycle's write.
+    side_next = '0;
+    side_next.valid = read;
+    side_next.set = serve_set;
+    side_next.entry = table_row(serve_set);
+    s1_next = '0;
+    s1_next.valid = s0_blk.valid && s0_reads && !btb_swept;
+    s1_next.set = btb_set(s0_blk.pc);
+    s1_next.entry = table_row(s1_next.set);
+    if (serve_index >= 0) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (capture_ways[w]) queue[serve_index].vic_entry[w] = capture_entries[w];
+      end
+      queue[serve_index].vic_known |= capture_ways;
+    end
+    if (btb_swept) begin
+      btb_table.delete();
+    end else if (btb_issue) begin
+      btb_row_entries_t row = table_row(queue[btb_index].btb.set);
+      for (int w = 0; w < Ways; w++) begin
+        if (queue[btb_index].btb.way_en[w]) row[w] = queue[btb_index].btb.entry[w];
+      end
+      btb_table[int'(queue[btb_index].btb.set)] = row;
     end
     if (btb_issue) begin
       queue[btb_index].btb_pending = 0;
@@ -483,7 +576,9 @@ module tb_update;
       rec.tage = tage_rule;
       for (int t = 0; t < NumTage; t++) rec.tage[t].valid = tage_keep[t];
       rec.tage_pending = tage_keep;
-      rec.read = 0;
+      rec.vic_known = btb_keep ? rule_known : '0;
+      rec.vic_entry = rule_victims;
+      rec.pc = train_entry.block.start_pc;
       rec.formed = cycle;
       queue.push_back(rec);
       pushes++;
@@ -522,7 +617,7 @@ module tb_update;
     bkw_ftq_entry_t entry = '0;
     entry.block.start_pc = pool[$urandom_range(0, PoolSize-1)];
     entry.block.asid_hash = asid_hash_t'($urandom());
-    entry.block.slot[0].way = BtbWayW'($urandom_range(0, 1));
+    entry.block.slot[0].way = BtbWayW'($urandom_range(0, Ways - 1));
     entry.block.slot[0].off = off_t'($urandom());
     entry.block.slot[0].br_type = br_type_e'($urandom_range(1, 6));
     entry.block.slot[0].rvc = 1'($urandom());
@@ -552,6 +647,7 @@ module tb_update;
     blk.pc = random_pc();
     blk.pc[15] = blk.pc[5] ^ btb_bank;
     blk.pc[14] = blk.pc[5] ^ bim_bank;
+    if (btb_index >= 0 && $urandom_range(0, 3) == 0) blk.pc = queue[btb_index].pc;
     return blk;
   endfunction
 
@@ -579,7 +675,7 @@ module tb_update;
       end
       S0_RANDOM: begin
         s0_blk.valid = 1'($urandom());
-        s0_blk.pc = random_pc();
+        s0_blk.pc = $urandom_range(0, 1) ? random_pc() : pool[$urandom_range(0, PoolSize-1)];
         tage_bank = tage_bank_t'($urandom());
       end
       default: begin
@@ -589,6 +685,7 @@ module tb_update;
     endcase
     s1_blk.valid = 1'($urandom());
     s1_blk.pc = random_pc();
+    s0_reads = ($urandom_range(0, 3) != 0);
     be_redirect = ($urandom_range(0, 99) < redirect_percent);
 
     if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
@@ -874,7 +971,7 @@ module tb_update;
   // Tag of the newest BTB write to set 0 way 0, and the lane 0 value of row 0
   function automatic logic [BtbTagW-1:0] home_btb_tag();
     for (int i = btb_log.size() - 1; i >= 0; i--) begin
-      if (btb_log[i].set == '0 && btb_log[i].way == '0) return btb_log[i].entry.tag;
+      if (btb_log[i].set == '0 && btb_log[i].way_en[0]) return btb_log[i].entry[0].tag;
     end
     return 'x;
   endfunction
@@ -928,7 +1025,7 @@ module tb_update;
           "three back-to-back records land");
     if (btb_log.size() == 3) begin
       for (int n = 0; n < 3; n++) begin
-        check(btb_log[n].entry.tag == HomeTag + BtbTagW'(n), $sformatf(
+        check(btb_log[n].entry[0].tag == HomeTag + BtbTagW'(n), $sformatf(
               "back-to-back record %0d chains the BTB way", n));
         check(bim_log[n].data[0] == BimLaneW'(3 + n), $sformatf(
               "back-to-back record %0d chains the bimodal lane", n));
@@ -1075,8 +1172,9 @@ module tb_update;
         n < Records && n < btb_log.size() && n < bim_log.size() && n < tage_log.size();
         n++
     ) begin
-      check(btb_log[n].entry.tag == btb_expect[n], $sformatf(
-            "deep record %0d BTB tag %h, expected %h", n, btb_log[n].entry.tag, btb_expect[n]));
+      check(btb_log[n].entry[n%2].tag == btb_expect[n], $sformatf(
+            "deep record %0d BTB tag %h, expected %h", n, btb_log[n].entry[n%2].tag, btb_expect[n]
+            ));
       for (int l = 0; l < BimLanes; l++) begin
         if (deep_lanes(n) [l]) begin
           check(bim_log[n].data[l] == bim_expect[n][l], $sformatf(
@@ -1119,7 +1217,7 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
           "BTB sweep in the rule stage drops the BTB write only");
     if (btb_log.size() == 1) begin
-      check(btb_log[0].entry.tag == HomeTag,
+      check(btb_log[0].entry[0].tag == HomeTag,
             "BTB write after a sweep in the rule stage forwards nothing");
     end
     check(home_bim_lane() == BimLaneW'(4) && home_tage_tag() == chained_tage(1),
@@ -1133,7 +1231,7 @@ module tb_update;
     check(btb_log.size() == 1 && bim_log.size() == 2 && tage_log.size() == 2,
           "BTB sweep at acceptance drops the BTB write only");
     if (btb_log.size() == 1) begin
-      check(btb_log[0].entry.tag == HomeTag, "entry accepted in a BTB sweep forwards nothing");
+      check(btb_log[0].entry[0].tag == HomeTag, "entry accepted in a BTB sweep forwards nothing");
     end
 
     // Sweep starts with one entry in the rule stage and another accepted
@@ -1197,8 +1295,8 @@ module tb_update;
   endtask
 
   // VICTIM CASES
-  // BTB-only records in set 0. Steps count cycles from the handshake, so a record can be
-  // written from step 2 and is forced at step 6. Each mask has a bit per step.
+  // BTB-only records. Steps count cycles from the first handshake, so a record can be written
+  // from step 2 and is forced at step 6. Each mask has a bit per step.
   typedef logic [Bound:0] steps_t;
 
   steps_t vic_rd_seen;
@@ -1208,46 +1306,72 @@ module tb_update;
   steps_t vic_stall_seen;
   bkw_l2_victim_t vic_log[$];
 
-  function automatic bkw_ftq_entry_t victim_entry(int way, bit replace);
-    bkw_ftq_entry_t entry = case_entry(HomePc, way, 1'b1, 4'b0000, HomeIndex, 4'b0000);
+  function automatic bkw_ftq_entry_t victim_entry(int way, bit replace, vaddr_t pc = HomePc);
+    bkw_ftq_entry_t entry = case_entry(pc, way, 1'b1, 4'b0000, HomeIndex, 4'b0000);
     entry.block.slot[1].rvc = replace;
     return entry;
   endfunction
 
-  // Entries offered at the steps that offer_at gives, S0 on their bank at the steps of press,
-  // and the L2 group swept at the steps of closed
-  task automatic victim_run(bkw_ftq_entry_t entry, steps_t offer_at, steps_t press, steps_t closed);
+  // Every way of the set holds a valid branch before the case starts
+  function automatic btb_row_entries_t full_row(int seed);
+    btb_row_entries_t row;
+    for (int w = 0; w < Ways; w++) begin
+      row[w].tag = BtbTagW'(seed * 37 + w);
+      row[w].priv = priv_t'(w);
+      row[w].asid_hash = asid_hash_t'(seed + w);
+      row[w].off = off_t'(w * 5);
+      row[w].br_type = br_type_e'(1 + w);
+      row[w].rvc = 1'(w);
+      row[w].target = BtbLongW'(32'hF_FFFF - seed * 7919 - w);
+      if (w < 2) row[w].target[BtbLongW-1:12] = '0;
+    end
+    return row;
+  endfunction
+
+  // The first and second entries offered at the steps that offer_at gives. S0 holds a block on
+  // the first entry's bank at the steps of press, reading that entry's own set at the steps of
+  // own_set, and the L2 group is swept at the steps of closed.
+  task automatic victim_run(bkw_ftq_entry_t first, bkw_ftq_entry_t second, steps_t offer_at,
+                            steps_t press, steps_t own_set, steps_t closed);
+    int offered = 0;
     case_start();
+    btb_table.delete();
+    btb_table[int'(btb_set(second.block.start_pc))] = full_row(2);
+    btb_table[int'(btb_set(first.block.start_pc))] = full_row(1);
     vic_log.delete();
     vic_rd_seen = '0;
     vic_wr_seen = '0;
     vic_offer_seen = '0;
     vic_lost_seen = '0;
     vic_stall_seen = '0;
+    s0_reads = 1'b1;
     for (int step = 0; step <= Bound; step++) begin
       @(negedge clk);
       train_valid = offer_at[step];
-      train_entry = entry;
+      train_entry = (offered == 0) ? first : second;
+      if (offer_at[step]) offered++;
       be_redirect = 1'b0;
       sweep.active = '0;
       sweep.active[GRP_L2] = closed[step];
       s1_blk = '0;
       tage_bank = '0;
-      s0_blk = press[step] ? pressing_blk(entry) : '0;
+      s0_blk = press[step] ? pressing_blk(first) : '0;
+      if (own_set[step]) begin
+        s0_blk.valid = 1'b1;
+        s0_blk.pc = first.block.start_pc;
+      end
       #4;
       vic_rd_seen[step] = vic_rd.valid;
       vic_wr_seen[step] = btb_wr.valid;
-      vic_offer_seen[step] = l2_vic.valid;
-      vic_lost_seen[step] = vic_lost;
+      vic_offer_seen[step] = l2_vic.valid != '0;
+      vic_lost_seen[step] = vic_lost != '0;
       vic_stall_seen[step] = stall_early;
-      if (l2_vic.valid) vic_log.push_back(l2_vic);
+      if (l2_vic.valid != '0) vic_log.push_back(l2_vic);
       model_step();
       cycle++;
     end
     idle(2);
   endtask
-
-  bit side_all_valid = 0;  // the side entries of the directed victim cases are all valid
 
   function automatic void expect_steps(steps_t rd, steps_t wr, steps_t offered, steps_t lost,
                                        steps_t stall, string what);
@@ -1262,47 +1386,81 @@ module tb_update;
   endfunction
 
   task automatic directed_victims();
-    side_all_valid = 1;
-    // Read in the first cycle with a free bank, write in the next
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b0_0000_0110, '0);
-    expect_steps(9'b0_0000_1000, 9'b0_0001_0000, 9'b0_0001_0000, '0, '0, "read after a busy cycle");
-    check(vic_log.size() == 1 && vic_log[0].set == btb_set(HomePc) && vic_log[0].entry.long_form,
-          "a victim of way 2 is offered with its set and the long flag");
+    bkw_ftq_entry_t home2 = victim_entry(2, 1);
+    bkw_ftq_entry_t away = victim_entry(1, 1, other_pc(1));
+    btb_row_entries_t held = full_row(1);
 
-    // Free banks: the rule stage reads and the fill lands as early as without a victim
-    victim_run(victim_entry(1, 1), 9'b0_0000_0001, '0, '0);
+    // Free banks: the rule stage reads, and the fill lands as early as without a victim and
+    // takes it from the row read in the cycle before
+    victim_run(victim_entry(1, 1), '0, 9'b0_0000_0001, '0, '0, '0);
     expect_steps(9'b0_0000_0010, 9'b0_0000_0100, 9'b0_0000_0100, '0, '0, "free banks");
-    check(
-        vic_log.size() == 1 && !vic_log[0].entry.long_form &&
-          vic_log[0].entry.target[BtbLongW-1:12] == '0,
-        "a victim of way 1 is offered with its short target field");
+    check(vic_log.size() == 1 && vic_log[0].valid == 4'b0010 &&
+          vic_log[0].set == btb_set(HomePc) && vic_log[0].entry[1] == expect_victim(1, held[1]),
+          "a victim of way 1 is offered with its set and short target field");
+
+    // The bank is free once the rule stage has passed, so the fill lands before any read
+    victim_run(home2, '0, 9'b0_0000_0001, 9'b0_0000_0110, '0, '0);
+    expect_steps('0, 9'b0_0000_1000, '0, 9'b0_0000_1000, '0, "fill lands before a read");
 
     // Read at once, then the bank stays busy and the write is forced with its victim
-    victim_run(victim_entry(3, 1), 9'b0_0000_0001, 9'b1_1111_1100, '0);
+    victim_run(victim_entry(3, 1), '0, 9'b0_0000_0001, 9'b1_1111_1100, '0, '0);
     expect_steps(9'b0_0000_0010, 9'b0_0100_0000, 9'b0_0100_0000, '0, 9'b0_0100_0000,
                  "forced after the read");
+    check(vic_log.size() == 1 && vic_log[0].entry[3].long_form &&
+          vic_log[0].entry[3] == expect_victim(3, held[3]),
+          "a victim of way 3 is offered with the long flag");
 
     // No free cycle before the bound: the forced write loses its victim
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, 9'b1_1111_1110, '0);
-    expect_steps('0, 9'b0_0100_0000, '0, 9'b0_0100_0000, 9'b0_0100_0000, "forced without a read");
+    victim_run(home2, '0, 9'b0_0000_0001, 9'b1_1111_1110, '0, '0);
+    expect_steps('0, 9'b0_0100_0000, '0, 9'b0_0100_0000, 9'b0_0100_0000,
+                 "forced without a read");
+
+    // S0 reads the set while the write waits, and S1's row gives the victim
+    victim_run(home2, '0, 9'b0_0000_0001, 9'b1_1111_1110, 9'b0_0000_1000, '0);
+    expect_steps('0, 9'b0_0100_0000, 9'b0_0100_0000, '0, 9'b0_0100_0000, "victim from S1's row");
+
+    // S1's row arrives in the landing cycle and still counts
+    victim_run(home2, '0, 9'b0_0000_0001, 9'b0_0000_0110, 9'b0_0000_0100, '0);
+    expect_steps('0, 9'b0_0000_1000, 9'b0_0000_1000, '0, '0, "S1's row in the landing cycle");
+
+    // A read made before the rule stage does not count
+    victim_run(home2, '0, 9'b0_0000_0001, 9'b0_0000_0111, 9'b0_0000_0001, '0);
+    expect_steps('0, 9'b0_0000_1000, '0, 9'b0_0000_1000, '0, "read before the rule stage");
 
     // L2 group closed: no read, no loss, the write goes at once
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, '1);
+    victim_run(home2, '0, 9'b0_0000_0001, '0, '0, '1);
     expect_steps('0, 9'b0_0000_0100, '0, '0, '0, "L2 group closed");
 
     // L2 group closed after the read: the write goes on, with nothing offered or lost
-    victim_run(victim_entry(2, 1), 9'b0_0000_0001, '0, 9'b1_1111_1100);
+    victim_run(home2, '0, 9'b0_0000_0001, '0, '0, 9'b1_1111_1100);
     expect_steps(9'b0_0000_0010, 9'b0_0000_0100, '0, '0, '0, "L2 group closed after the read");
 
     // A write without the replace flag reads nothing
-    victim_run(victim_entry(2, 0), 9'b0_0000_0001, '0, '0);
+    victim_run(victim_entry(2, 0), '0, 9'b0_0000_0001, '0, '0, '0);
     expect_steps('0, 9'b0_0000_0100, '0, '0, '0, "no replace flag");
 
-    // Two replace records: the second reads only once the first has landed
-    victim_run(victim_entry(2, 1), 9'b0_0000_0011, '0, '0);
-    expect_steps(9'b0_0000_1010, 9'b0_0001_0100, 9'b0_0001_0100, '0, '0,
-                 "two replace records in a row");
-    side_all_valid = 0;
+    // Two records on one way: the second knows its victim from the first
+    victim_run(home2, home2, 9'b0_0000_0011, '0, '0, '0);
+    expect_steps(9'b0_0000_0010, 9'b0_0000_1100, 9'b0_0000_1100, '0, '0,
+                 "two records on one way");
+    check(vic_log.size() == 2 && vic_log[1].entry[2].tag == HomeTag,
+          "the second victim is the first record's entry");
+
+    // Two records on two ways: the first is served until it lands, so the second, which
+    // lands in the next cycle, finds no read
+    victim_run(home2, victim_entry(3, 1), 9'b0_0000_0011, '0, '0, '0);
+    expect_steps(9'b0_0000_0010, 9'b0_0000_1100, 9'b0_0000_0100, 9'b0_0000_1000, '0,
+                 "two records on two ways");
+
+    // A queued record behind a held write of the other bank reads on the side port. The L2
+    // group is closed in its rule stage, so that read is made only once it is queued.
+    victim_run(victim_entry(2, 0), away, 9'b0_0000_0011, 9'b1_1111_1110, '0, 9'b0_0000_0100);
+    expect_steps(9'b0_0001_1000, 9'b0_1100_0000, 9'b0_1000_0000, '0, 9'b0_0100_0000,
+                 "side read behind a held write");
+    check(vic_log.size() == 1 && vic_log[0].set == btb_set(other_pc(1)) &&
+          vic_log[0].entry[1] == expect_victim(1, full_row(2) [1]),
+          "the victim read behind a held write");
+    s0_reads = 1'b0;
   endtask
 
   // MAIN
@@ -1317,7 +1475,9 @@ module tb_update;
     be_redirect = 1'b0;
     redirect_percent = 0;
     replace_percent = 0;
-    vic_entry = '0;
+    side_row = '0;
+    s1_row = '0;
+    s0_reads = 1'b0;
     cycle = 0;
     sweep_left = 0;
     sweep_groups = '0;
@@ -1381,7 +1541,10 @@ module tb_update;
     check(vic_invalid > 10, $sformatf("%0d invalid victims not offered", vic_invalid));
     check(vic_lost_count > 10, $sformatf("%0d victims lost", vic_lost_count));
     check(vic_closed > 10, $sformatf("%0d replace writes with the L2 closed", vic_closed));
-    check(vic_waits > 100, $sformatf("%0d writes held for their victim", vic_waits));
+    check(vic_from_queue > 100, $sformatf("%0d victims known from older records", vic_from_queue));
+    check(side_captures > 100, $sformatf("%0d victims captured on the side port", side_captures));
+    check(s1_captures > 100, $sformatf("%0d victims captured from S1's row", s1_captures));
+    check(landing_captures > 100, $sformatf("%0d captures in the landing cycle", landing_captures));
     check(rule_reads > 100, $sformatf("%0d victim reads in the rule stage", rule_reads));
     for (int age = RecordDelay; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
@@ -1393,6 +1556,8 @@ module tb_update;
              restart_held, restart_stalls);
     $display("victim reads %0d, offered %0d, invalid %0d, lost %0d, with the L2 closed %0d",
              vic_reads, vic_offers, vic_invalid, vic_lost_count, vic_closed);
+    $display("victims from older records %0d, side port %0d, S1 rows %0d, in the landing cycle %0d",
+             vic_from_queue, side_captures, s1_captures, landing_captures);
     $display("forwarded from the cycle before %0d, from the oldest record %0d, one too old %0d",
              prev_hits, tail_hits, beyond_hits);
 
@@ -1403,27 +1568,14 @@ module tb_update;
     $finish;
   end
 
-  // SIDE PORT
-  // The BTB returns the way read in the last cycle. Other cycles show a different entry, so
-  // data taken in the wrong cycle shows. Every fifth entry is invalid, except in the directed
-  // victim cases.
-  int side_serial = 0;
-
-  function automatic bkw_btb_entry_t side_entry(int n);
-    bkw_btb_entry_t entry;
-    entry.tag = BtbTagW'(n * 37);
-    entry.priv = priv_t'(n);
-    entry.asid_hash = asid_hash_t'(n * 3);
-    entry.off = off_t'(n * 5);
-    entry.br_type = (n % 5 == 0 && !side_all_valid) ? BR_NONE : br_type_e'(1 + n % 6);
-    entry.rvc = 1'(n >> 1);
-    entry.target = BtbLongW'(n * 7919);
-    return entry;
-  endfunction
-
+  // ROWS READ
+  // The side port and S1 return the rows read in the last cycle. Invalid rows carry other data,
+  // so a capture from them shows.
   always @(negedge clk) begin
-    side_serial <= side_serial + 1;
-    vic_entry   <= vic_due ? side_entry(side_serial) : side_entry(side_serial + 1) ^ '1;
+    side_row = side_next;
+    s1_row = s1_next;
+    if (!side_row.valid) side_row.entry = ~table_row(side_row.set);
+    if (!s1_row.valid) s1_row.entry = ~table_row(s1_row.set);
   end
 
   // WATCHDOG
