@@ -1,11 +1,11 @@
 // Formal harness of the update engine with every training rule cut to free records.
 module bkw_update_formal
-  import bkw_pkg::BKW_CFG, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BimLanes, bkw_pkg::BimIdxW,
+  import bkw_pkg::BKW_CFG, bkw_pkg::BtbSetW, bkw_pkg::BimLanes, bkw_pkg::BimIdxW,
       bkw_pkg::TageIdxW, bkw_pkg::NumGroups, bkw_pkg::bkw_cfg_t, bkw_pkg::vaddr_t,
-      bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_vic_rd_t,
+      bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_btb_row_t, bkw_pkg::bkw_vic_rd_t,
       bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_bank_use_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::tage_use_alt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_BTB,
-      bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE;
+      bkw_pkg::GRP_BIM, bkw_pkg::GRP_TAGE, bkw_pkg::GRP_L2;
   import bkw_ref_rules_pkg::*;
 #(
     parameter int unsigned NumTage = BKW_CFG.tage_tables,
@@ -26,8 +26,9 @@ module bkw_update_formal
     input bkw_sweep_t                                  sweep_i,
     input logic                                        be_redirect_i,
     input logic          [NumTables-1:0]               track_i,
-    input logic                                        replace_i,    // the BTB fill replaces a valid way
-    input bkw_btb_entry_t                              vic_entry_i   // any entry read on the side port
+    input logic                                        replace_i,    // the BTB fill replaces valid ways
+    input bkw_btb_row_t                                side_row_i,   // any row on the side port
+    input bkw_btb_row_t                                s1_row_i      // any row read by S0
 );
 
   // SIZES
@@ -79,11 +80,11 @@ module bkw_update_formal
   } record_t;
 
   typedef struct packed {
-    logic               valid;
-    logic [BtbSetW-1:0] set;
-    logic [BtbWayW-1:0] way;
-    seq_t               seq;
-    logic               replace;
+    logic                        valid;
+    logic [BtbSetW-1:0]          set;
+    logic [BKW_CFG.btb_ways-1:0] way_en;
+    seq_t                        seq;
+    logic [BKW_CFG.btb_ways-1:0] replace;  // the cut rule sets every way or none
   } btb_write_t;
 
   typedef struct packed {
@@ -130,7 +131,7 @@ module bkw_update_formal
   logic                          busy;
   bkw_vic_rd_t                   vic_rd;
   bkw_l2_victim_t                l2_vic;
-  logic                          vic_lost;
+  logic [BKW_CFG.btb_ways-1:0]   vic_lost;
 
   always_comb begin
     record.block.start_pc = pc_i;
@@ -174,7 +175,8 @@ module bkw_update_formal
       .group_busy_o (group_busy),
       .busy_o       (busy),
       .vic_rd_o     (vic_rd),
-      .vic_entry_i  (vic_entry_i),
+      .side_row_i   (side_row_i),
+      .s1_row_i     (s1_row_i),
       .l2_vic_o     (l2_vic),
       .vic_lost_o   (vic_lost)
   );
@@ -560,8 +562,36 @@ module bkw_update_formal
     end
   end
 
+  // VICTIMS
+  // The rows on the side port and from S1 are free, so only the bookkeeping is checked here.
+  // The unit test compares the offered entries with a model of the table.
+  logic [BKW_CFG.btb_ways-1:0] landing_replace;
+  logic [BKW_CFG.btb_ways-1:0] victim_ways;
+  logic                        victim_open;
+
+  assign landing_replace = btb_wr.valid ? btb_wr.replace : '0;
+  assign victim_ways = l2_vic.valid | vic_lost;
+  assign victim_open = !group_closed(sweep_i, GRP_BTB) && !group_closed(sweep_i, GRP_L2);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert ((victim_ways & ~landing_replace) == '0);
+      assert ((l2_vic.valid & vic_lost) == '0);
+      if (!victim_open) begin
+        assert (victim_ways == '0);
+      end else begin
+        assert ((landing_replace & ~victim_ways & ~u_update.landing_known) == '0);
+      end
+      if (u_update.capture) begin
+        assert (u_update.btb_pending_q[u_update.serve_slot]);
+        assert (32'(u_update.age_q[u_update.serve_slot]) >= EntryAge);
+      end
+      cover (vic_lost != '0);
+      cover (u_update.capture && btb_wr.valid && l2_vic.valid != '0);
+    end
+  end
+
   logic unused_outputs;
-  assign unused_outputs = ^{stall_early, stall_late, use_alt, group_busy, busy, vic_rd, l2_vic,
-                            vic_lost};
+  assign unused_outputs = ^{stall_early, stall_late, use_alt, group_busy, busy, vic_rd, l2_vic.entry};
 
 endmodule
