@@ -413,7 +413,7 @@ module tb_btb_train;
   endfunction
 
   // EXPECTATIONS
-  // Each case holds for one rising edge, so the rule's own assertions see it.
+  // Every case is held over a rising edge because the rule's assertions are clocked.
   task automatic expect_write(int way, vaddr_t target, br_type_e kind, string what);
     #1;
     check(wr.valid && wr.way_en == 4'(1 << way) && wr.move == '0 && wr.set == BlockSet &&
@@ -441,7 +441,7 @@ module tb_btb_train;
     @(negedge clk);
   endtask
 
-  // Checks the row write of the case just run, which is still applied
+  // Lane of the last case, still applied
   task automatic expect_lane(string what, int way, int off, br_type_e kind, vaddr_t target);
     check(wr.way_en[way] && wr.entry[way] == stored(off, kind, BlockTag, field(target, way)), what);
   endtask
@@ -806,7 +806,7 @@ module tb_btb_train;
     endcase
   endfunction
 
-  // Offsets that the slots and the end give, so that hits and records meet the branches
+  // Offsets biased to the block's branches
   function automatic off_t random_off(bkw_ftq_entry_t e);
     case ($urandom_range(0, 3))
       0: return e.block.end_off;
@@ -940,8 +940,10 @@ module tb_btb_train;
       @(negedge clk);
     end
 
-    $display("random entries: %0d writes, %0d without, %0d replaced, %0d moved, %0d dropped, %0d skipped, %0d with queued victims",
-             writes, no_write, replaced, moved, dropped, skipped, victims);
+    $display("random entries: %0d writes, %0d without, %0d with queued victims", writes, no_write,
+             victims);
+    $display("random placements: %0d replaced, %0d moved, %0d dropped, %0d moves skipped",
+             replaced, moved, dropped, skipped);
     check(writes > 100 && no_write > 100 && replaced > 100 && moved > 100 && dropped > 20 &&
           skipped > 5 && victims > 20, "random entries reach every kind of placement");
   endtask
