@@ -287,12 +287,12 @@ An entry forms at most one BTB record, a row write of the block's set with a lan
 The final taken branch trains the BTB when it is found and the entry is not trapped:
 
 1. When ``b`` is a main slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way.
-2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it. An L2 slot is held in no way, so it starts here.
+2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it, the highest such way when several hit. An L2 slot is held in no way, so it starts here.
 3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, the branch's offset ``off`` in the window gives ``r = off[1:0] ^ off[3:2]``, and way r (short fit) or way ``{1, r[0]}`` (long only) is replaced. A branch therefore always replaces the same way of a full set, whatever was filled before it.
 
 Then every L2 slot s of the entry that is moved and is not the final taken branch is placed, slot 0 before slot 1. Its entry holds the slot's type and compressed flag and its predicted target (the slot's rebuilt target, since a not-taken branch records no target of its own). Among the ways that the record has not used yet, it takes
 
-* a way that hits the block at the slot's offset, if the target fits it, else
+* a way that hits the block at the slot's offset, if the target fits it (the highest such way), else
 * the lowest invalid allowed way, else
 * its own replacement way, way r or ``{1, r[0]}`` as in rule 3 with the slot's offset,
 
