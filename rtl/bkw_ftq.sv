@@ -21,8 +21,7 @@ module bkw_ftq
     input bkw_commit_t [1:0] commit_i,
     output bkw_redirect_t redirect_o,
     output bkw_hist_upd_t repair_o,  // history repair, a cycle after redirect_o
-    output bkw_l2_trig_t trig_o,  // prefetch trigger, a cycle after redirect_o
-    input epoch_t epoch_i,
+    output logic trig_o,  // L2 trigger, a cycle after redirect_o
     output logic train_valid_o,
     output bkw_ftq_entry_t train_entry_o,
     input logic train_ready_i,
@@ -385,42 +384,25 @@ module bkw_ftq
   assign repair_o.leave = repair_leave_q[repair_port_q];
   assign repair_o.op    = repair_op_q[repair_port_q];
 
-  // PREFETCH TRIGGER
+  // L2 TRIGGER
   // A taken branch that no slot of its block knew. Each port registers its own
-  // trigger from the slot match that the outcome record already uses, and the
+  // flag from the slot match that the outcome record already uses, and the
   // registered winner of the repair picks one, so the trigger adds nothing to
   // the resolve path.
-  typedef struct packed {
-    logic       unknown;  // taken branch at no valid slot
-    priv_t      priv;
-    asid_hash_t asid_hash;
-    vaddr_t     target;
-    logic       call;
-    vaddr_t     ret_addr;
-  } trig_port_t;
-
-  trig_port_t [1:0] trig_port;
-  trig_port_t [1:0] trig_port_q;
-  epoch_t trig_epoch_q;
+  logic [1:0] trig_port;
+  logic [1:0] trig_port_q;
 
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      trig_port[p].unknown = resolve_i[p].taken && (resolve_i[p].br_type != BR_NONE) &&
+      trig_port[p] = resolve_i[p].taken && (resolve_i[p].br_type != BR_NONE) &&
           (slot_hit[p] == 2'b00);
-      trig_port[p].priv = resolve_block[p].priv;
-      trig_port[p].asid_hash = resolve_block[p].asid_hash;
-      trig_port[p].target = resolve_i[p].target;
-      trig_port[p].call = is_call(resolve_i[p].br_type);
-      trig_port[p].ret_addr = resolve_op[p].ret_addr;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_port_q  <= '0;
-      trig_epoch_q <= '0;
+      trig_port_q <= '0;
     end else begin
-      trig_epoch_q <= epoch_i;
       for (int unsigned p = 0; p < 2; p++) begin
         if (resolve_valid_i[p]) begin
           trig_port_q[p] <= trig_port[p];
@@ -429,15 +411,7 @@ module bkw_ftq
     end
   end
 
-  always_comb begin
-    trig_o.valid = repair_valid_q && trig_port_q[repair_port_q].unknown;
-    trig_o.epoch = trig_epoch_q;
-    trig_o.priv = trig_port_q[repair_port_q].priv;
-    trig_o.asid_hash = trig_port_q[repair_port_q].asid_hash;
-    trig_o.target = trig_port_q[repair_port_q].target;
-    trig_o.call = trig_port_q[repair_port_q].call;
-    trig_o.ret_addr = trig_port_q[repair_port_q].ret_addr;
-  end
+  assign trig_o = repair_valid_q && trig_port_q[repair_port_q];
 
   // DEFERRED ENTRY UPDATE
   // Resolves are written into their entries one cycle late, from registers, so
@@ -902,13 +876,13 @@ module bkw_ftq
 
   // The trigger follows the redirect of the last cycle only
   a_trig_after_redirect :
-  assert property (rst_ni && trig_o.valid |-> $past(redirect_valid));
+  assert property (rst_ni && trig_o |-> $past(redirect_valid));
 
   a_trig_taken_branch :
   assert property (rst_ni && redirect_valid |=>
-                   trig_o.valid == ($past(win_resolve.taken) &&
-                                    $past(win_resolve.br_type) != BR_NONE &&
-                                    !$past(win[1] ? slot_hit[1] != 2'b00 : slot_hit[0] != 2'b00)));
+                   trig_o == ($past(win_resolve.taken) &&
+                              $past(win_resolve.br_type) != BR_NONE &&
+                              !$past(win[1] ? slot_hit[1] != 2'b00 : slot_hit[0] != 2'b00)));
 
   a_redirect_alloc :
   assert property (rst_ni && redirect_valid |=>

@@ -89,11 +89,11 @@ module bkw_ftq_patch
 
   // MATCHES PER SOURCE
   sources_t [NumWays-1:0] way_match;
+  sources_t [NumWays-1:0] written_valid;
+  sources_t [NumWays-1:0] written_hit;
   sources_t [1:0] slot_match;
   sources_t [BimLanes-1:0] lane_match;
   sources_t [NumTables-1:0][1:0] low_match;
-  logic [Sources-1:0] written_valid;
-  logic [Sources-1:0] written_hit;
 
   always_comb begin
     for (int unsigned i = 0; i < Sources; i++) begin
@@ -101,21 +101,24 @@ module bkw_ftq_patch
       logic row_match;
       set_match = btb_i[i].valid && (btb_i[i].set == set);
       row_match = bim_i[i].valid && (bim_i[i].row == row);
-      written_valid[i] = btb_i[i].entry.br_type != BR_NONE;
-      written_hit[i] = written_valid[i] && (btb_i[i].entry.tag == tag) &&
-          (btb_i[i].entry.priv == block.priv) && (btb_i[i].entry.asid_hash == block.asid_hash);
 
       for (int unsigned w = 0; w < NumWays; w++) begin
-        way_match[w][i] = set_match && (btb_i[i].way == way_t'(w));
+        way_match[w][i] = set_match && btb_i[i].way_en[w];
+        written_valid[w][i] = btb_i[i].entry[w].br_type != BR_NONE;
+        written_hit[w][i] = written_valid[w][i] && (btb_i[i].entry[w].tag == tag) &&
+            (btb_i[i].entry[w].priv == block.priv) &&
+            (btb_i[i].entry[w].asid_hash == block.asid_hash);
       end
 
-      // A slot follows its way only while the way holds the same branch. Buffer
+      // A slot follows its way only while the way holds the same branch. L2
       // slots belong to no way.
       for (int unsigned s = 0; s < 2; s++) begin
-        slot_match[s][i] = set_match && !entry_i.meta.btb.pf && block.slot[s].valid &&
-            (block.slot[s].way == btb_i[i].way) &&
-            written_hit[i] && (btb_i[i].entry.off == block.slot[s].off) &&
-            (btb_i[i].entry.br_type == block.slot[s].br_type);
+        way_t way;
+        way = block.slot[s].way;
+        slot_match[s][i] = way_match[way][i] && !entry_i.meta.btb.slot_l2[s] &&
+            block.slot[s].valid && written_hit[way][i] &&
+            (btb_i[i].entry[way].off == block.slot[s].off) &&
+            (btb_i[i].entry[way].br_type == block.slot[s].br_type);
       end
 
       for (int unsigned l = 0; l < BimLanes; l++) begin
@@ -141,12 +144,12 @@ module bkw_ftq_patch
       sources_t pick;
       pick = newest(way_match[w]);
       if (pick != '0) begin
-        entry_o.meta.btb.way_valid[w] = (pick & written_valid) != '0;
-        entry_o.meta.btb.way_hit[w]   = (pick & written_hit) != '0;
+        entry_o.meta.btb.way_valid[w] = (pick & written_valid[w]) != '0;
+        entry_o.meta.btb.way_hit[w]   = (pick & written_hit[w]) != '0;
         entry_o.meta.btb.way_off[w]   = '0;
         for (int unsigned i = 0; i < Sources; i++) begin
           if (pick[i]) begin
-            entry_o.meta.btb.way_off[w] |= btb_i[i].entry.off;
+            entry_o.meta.btb.way_off[w] |= btb_i[i].entry[w].off;
           end
         end
       end
@@ -154,20 +157,22 @@ module bkw_ftq_patch
 
     for (int unsigned s = 0; s < 2; s++) begin
       sources_t pick;
+      way_t way;
       logic rvc;
       logic [LongW-1:0] target;
       pick = newest(slot_match[s]);
+      way = block.slot[s].way;
       rvc = 1'b0;
       target = '0;
       for (int unsigned i = 0; i < Sources; i++) begin
         if (pick[i]) begin
-          rvc |= btb_i[i].entry.rvc;
-          target |= btb_i[i].entry.target;
+          rvc |= btb_i[i].entry[way].rvc;
+          target |= btb_i[i].entry[way].target;
         end
       end
       if (pick != '0) begin
         entry_o.block.slot[s].rvc = rvc;
-        if (32'(block.slot[s].way) < ShortWays) begin
+        if (32'(way) < ShortWays) begin
           entry_o.block.slot[s].target[ShortW:HalfW] = target[ShortW-1:0];
         end else begin
           entry_o.block.slot[s].target[LongW:HalfW] = target;

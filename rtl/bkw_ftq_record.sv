@@ -13,7 +13,7 @@ module bkw_ftq_record
     input  bkw_block_t                           block_i,
     input  bkw_tage_meta_t                       tage_meta_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_record_i,   // newest write per way
+    input  bkw_btb_wr_t    [   Cfg.btb_ways-1:0] btb_record_i,   // newest write of each way
     input  bkw_btb_wr_t    [                1:0] slot_record_i,  // newest that holds each slot
     input  bkw_bim_wr_t                          bim_record_i,   // lane_en marks the lanes held
     input  bkw_tage_wr_t   [Cfg.tage_tables-1:0] tage_record_i,  // low columns only
@@ -26,37 +26,57 @@ module bkw_ftq_record
   localparam int unsigned NumWays = Cfg.btb_ways;
   localparam int unsigned NumTables = Cfg.tage_tables;
 
-  typedef logic [BtbWayW-1:0] way_t;
+  // The lane of one way of a row write. Records keep single lanes, so records
+  // of different ways never cover each other in the entry patch, and the other
+  // lanes are constant.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bkw_btb_wr_t way_lane(bkw_btb_wr_t wr, int unsigned way);
+    bkw_btb_wr_t result;
+    result = '0;
+    result.valid = wr.valid;
+    result.set = wr.set;
+    result.way_en[way] = 1'b1;
+    result.entry[way] = wr.entry[way];
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // BTB WAYS OF THE SET
   logic set_match;
-  logic written_hit;
+  logic [NumWays-1:0] written_hit;
 
   assign set_match = btb_i.valid && (btb_i.set == btb_set(block_i.start_pc));
-  assign written_hit = (btb_i.entry.br_type != BR_NONE) && (btb_i.entry.tag == btb_tag(
-      block_i.start_pc
-  )) && (btb_i.entry.priv == block_i.priv) && (btb_i.entry.asid_hash == block_i.asid_hash);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      written_hit[w] = (btb_i.entry[w].br_type != BR_NONE) &&
+          (btb_i.entry[w].tag == btb_tag(block_i.start_pc)) &&
+          (btb_i.entry[w].priv == block_i.priv) && (btb_i.entry[w].asid_hash == block_i.asid_hash);
+    end
+  end
 
   always_comb begin
     for (int unsigned w = 0; w < NumWays; w++) begin
       btb_record_o[w] = btb_record_i[w];
-      if (set_match && (btb_i.way == way_t'(w))) begin
-        btb_record_o[w] = btb_i;
+      if (set_match && btb_i.way_en[w]) begin
+        btb_record_o[w] = way_lane(btb_i, w);
       end
     end
   end
 
   // A slot follows only a write that still holds its branch. Applied before
   // the way writes, it only shows when the newest write of the way does not
-  // hold the branch. Slots of a block from the prefetch buffer may collect
-  // writes here too, and the entry patch drops them.
+  // hold the branch. L2 slots of the block may collect writes to way 0 here
+  // too, and the entry patch drops them.
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
+      logic [BtbWayW-1:0] way;
+      way = block_i.slot[s].way;
       slot_record_o[s] = slot_record_i[s];
-      if (set_match && written_hit && block_i.slot[s].valid &&
-          (btb_i.way == block_i.slot[s].way) && (btb_i.entry.off == block_i.slot[s].off) &&
-          (btb_i.entry.br_type == block_i.slot[s].br_type)) begin
-        slot_record_o[s] = btb_i;
+      if (set_match && btb_i.way_en[way] && written_hit[way] && block_i.slot[s].valid &&
+          (btb_i.entry[way].off == block_i.slot[s].off) &&
+          (btb_i.entry[way].br_type == block_i.slot[s].br_type)) begin
+        slot_record_o[s] = way_lane(btb_i, 32'(way));
       end
     end
   end

@@ -118,7 +118,7 @@ module bkw_ftq_snoop
 
   // BLOCKS IN FLIGHT
   // Each block between its early read and the FTQ keeps the newest landed
-  // write per BTB way of its set, the newest that still holds each of its
+  // write of each BTB way of its set, the newest that still holds each of its
   // slots, the bimodal lanes of its row and, once it has read them, the low
   // columns of the tagged tables at its indices. All of it is kept for the
   // block in S2 and for the entry written in the last cycle. The S1 block is
@@ -398,13 +398,14 @@ module bkw_ftq_snoop
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      fresh_record_q.btb[w].valid |->
                      (fresh_record_q.btb[w].set == fresh_set) &&
-                     (fresh_record_q.btb[w].way == BtbWayW'(w)));
+                     $onehot(fresh_record_q.btb[w].way_en) && fresh_record_q.btb[w].way_en[w]);
   end
 
   for (genvar s = 0; s < 2; s++) begin : gen_slot_checks
     a_fresh_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     fresh_record_q.slot[s].valid |-> fresh_record_q.slot[s].set == fresh_set);
+                     fresh_record_q.slot[s].valid |-> (fresh_record_q.slot[s].set == fresh_set) &&
+                     $onehot(fresh_record_q.slot[s].way_en));
   end
 
   a_fresh_bim_row :

@@ -3,10 +3,10 @@ module tb_ftq;
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW, bkw_pkg::BtbLongW,
       bkw_pkg::BimLanes, bkw_pkg::BimLaneW, bkw_pkg::BimIdxW, bkw_pkg::TageIdxW, bkw_pkg::TageProvW,
       bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::path_t, bkw_pkg::priv_t,
-      bkw_pkg::asid_hash_t, bkw_pkg::epoch_t, bkw_pkg::br_type_e, bkw_pkg::taken_slot_e,
+      bkw_pkg::asid_hash_t, bkw_pkg::br_type_e, bkw_pkg::taken_slot_e,
       bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_slot_t,
       bkw_pkg::bkw_spec_op_t, bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_wr_t,
-      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_rd_req_t,
+      bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_rd_req_t,
       bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_sweep_t,
       bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
       bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
@@ -47,8 +47,7 @@ module tb_ftq;
   logic s1_fire;
   bkw_rd_req_t s1_blk;
   bkw_slot_t [1:0] s1_slot;
-  bkw_l2_trig_t trig;
-  epoch_t epoch;
+  logic trig;
 
   bkw_ftq dut (
       .clk_i          (clk),
@@ -66,7 +65,6 @@ module tb_ftq;
       .redirect_o     (redirect),
       .repair_o       (repair),
       .trig_o         (trig),
-      .epoch_i        (epoch),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -134,7 +132,7 @@ module tb_ftq;
   int train_n;
   int stage_n;  // entries copied to the training stage
   bkw_hist_upd_t repair_expected;  // from the redirect of the last cycle
-  bkw_l2_trig_t trig_expected;
+  bit trig_expected;
   bit stage_valid;
   bkw_ftq_entry_t stage_entry;
   int unsigned serial;
@@ -155,7 +153,6 @@ module tb_ftq;
     logic [1:0] commit_valid;
     bkw_commit_t commit[2];
     logic train_ready;
-    epoch_t epoch;
   } stimulus_t;
 
   function automatic void model_reset();
@@ -262,29 +259,18 @@ module tb_ftq;
     return op;
   endfunction
 
-  // Prefetch trigger of a winning mispredict, from the block before the resolve
-  function automatic bkw_l2_trig_t expect_trig(bkw_resolve_t request, epoch_t at_epoch);
-    bkw_l2_trig_t expected;
+  // L2 trigger of a winning mispredict: a taken branch that no slot of its block holds
+  function automatic bit expect_trig(bkw_resolve_t request);
     bkw_ftq_entry_t entry;
-    vaddr_t br_pc;
     bit known;
     entry = model_entry[request.ftq_idx];
-    br_pc = addr_at(entry.block.start_pc, int'(request.off));
     known = 0;
     for (int i = 0; i < 2; i++) begin
       if (entry.block.slot[i].valid && entry.block.slot[i].off == request.off &&
           entry.block.slot[i].br_type == request.br_type)
         known = 1;
     end
-    expected = '0;
-    expected.valid = request.taken && request.br_type != BR_NONE && !known;
-    expected.epoch = at_epoch;
-    expected.priv = entry.block.priv;
-    expected.asid_hash = entry.block.asid_hash;
-    expected.target = request.target;
-    expected.call = request.br_type == BR_CALL || request.br_type == BR_INDCALL;
-    expected.ret_addr = br_pc + (request.rvc ? 2 : 4);
-    return expected;
+    return request.taken && request.br_type != BR_NONE && !known;
   endfunction
 
   function automatic int age_key(resolve_effect_t effect, bkw_resolve_t request);
@@ -310,8 +296,8 @@ module tb_ftq;
 
     if (in_reset) begin
       repair_expected = '0;
-      trig_expected = '0;
-      check(trig == '0, "trig_o not cleared in reset");
+      trig_expected = 0;
+      check(!trig, "trig_o high in reset");
       check(!repair.valid, "repair_o.valid high in reset");
       check(!fetch_valid, "fetch_valid_o high in reset");
       check(!train_valid, "train_valid_o high in reset");
@@ -349,11 +335,8 @@ module tb_ftq;
       check(repair.op == repair_expected.op, "repair_o.op");
     end
 
-    // Prefetch trigger, one cycle after its redirect
-    check(trig.valid == trig_expected.valid, "trig_o.valid");
-    if (trig.valid && trig_expected.valid) begin
-      check(trig == trig_expected, "trig_o");
-    end
+    // L2 trigger, one cycle after its redirect
+    check(trig == trig_expected, "trig_o");
 
     // Redirect
     effect[0] = classify_resolve(stimulus.resolve_valid[0], stimulus.resolve[0], 0);
@@ -368,9 +351,9 @@ module tb_ftq;
       check(redirect.op == expect_op(stimulus.resolve[win]), "redirect_o.op");
     end
     repair_expected = '0;
-    trig_expected = '0;
+    trig_expected = 0;
     if (win >= 0) begin
-      trig_expected = expect_trig(stimulus.resolve[win], epoch);
+      trig_expected = expect_trig(stimulus.resolve[win]);
       entry = model_entry[stimulus.resolve[win].ftq_idx];
       repair_expected = '{
           valid: 1'b1,
@@ -444,10 +427,11 @@ module tb_ftq;
       if (op.call) seen[Call]++;
       if (op.ret) seen[Ret]++;
       begin
-        bkw_l2_trig_t raised;
-        raised = expect_trig(request, epoch);
-        if (raised.valid) seen[TrigUnknown]++;
-        if (raised.valid && raised.call) seen[TrigCall]++;
+        bit raised;
+        raised = expect_trig(request);
+        if (raised) seen[TrigUnknown]++;
+        if (raised && (request.br_type == BR_CALL || request.br_type == BR_INDCALL))
+          seen[TrigCall]++;
         if (effect[win].slot >= 0 && request.taken && request.br_type != BR_NONE)
           seen[TrigKnownSlot]++;
         if (!request.taken && request.br_type != BR_NONE) seen[TrigNotTaken]++;
@@ -670,7 +654,6 @@ module tb_ftq;
     stimulus.wr.entry = rand_entry();
     if (stimulus.wr.valid) serial++;
     stimulus.fetch_ready   = chance(fetch_percent);
-    stimulus.epoch         = epoch_t'($urandom());
     stimulus.train_ready   = chance(train_percent);
 
     stimulus.resolve_valid = '0;
@@ -706,7 +689,6 @@ module tb_ftq;
     commit[0] = stimulus.commit[0];
     commit[1] = stimulus.commit[1];
     train_ready = stimulus.train_ready;
-    epoch = stimulus.epoch;
   endtask
 
   // One cycle: drive after the falling edge, check, then advance the model
@@ -803,20 +785,32 @@ module tb_ftq;
     return entry;
   endfunction
 
+  // A row write of the block's set with one way enabled
   function automatic bkw_btb_wr_t patch_btb(int way, int off, br_type_e br_type, logic rvc,
                                             logic [BtbLongW-1:0] target);
     bkw_btb_wr_t write;
     write = '0;
     write.valid = 1'b1;
     write.set = btb_set(PatchPc);
-    write.way = BtbWayW'(way);
-    write.entry.tag = btb_tag(PatchPc);
-    write.entry.priv = PatchPriv;
-    write.entry.asid_hash = PatchAsid;
-    write.entry.off = off_t'(off);
-    write.entry.br_type = br_type;
-    write.entry.rvc = rvc;
-    write.entry.target = target;
+    write.way_en[way] = 1'b1;
+    write.entry[way].tag = btb_tag(PatchPc);
+    write.entry[way].priv = PatchPriv;
+    write.entry[way].asid_hash = PatchAsid;
+    write.entry[way].off = off_t'(off);
+    write.entry[way].br_type = br_type;
+    write.entry[way].rvc = rvc;
+    write.entry[way].target = target;
+    return write;
+  endfunction
+
+  // Adds the lane of another way to a row write
+  function automatic bkw_btb_wr_t add_lane(bkw_btb_wr_t write, int way, int off,
+                                           br_type_e br_type, logic rvc,
+                                           logic [BtbLongW-1:0] target);
+    bkw_btb_wr_t lane;
+    lane = patch_btb(way, off, br_type, rvc, target);
+    write.way_en[way] = 1'b1;
+    write.entry[way] = lane.entry[way];
     return write;
   endfunction
 
@@ -1182,14 +1176,14 @@ module tb_ftq;
     // Way 1: evicted, then refilled with another branch of the block
     patch_cycle();
     evict = patch_btb(1, 3, BR_COND, 1'b1, 20'h000bb);
-    evict.entry.tag = evict.entry.tag ^ 8'h01;
+    evict.entry[1].tag = evict.entry[1].tag ^ 8'h01;
     btb_wr = evict;
     patch_cycle();
     btb_wr = patch_btb(1, 7, BR_JUMP, 1'b1, 20'h000cc);
     // Way 2: evicted by another context, then refilled with the same branch
     patch_cycle();
     evict = patch_btb(2, 6, BR_IND, 1'b1, 20'h54321);
-    evict.entry.asid_hash = evict.entry.asid_hash ^ 4'h8;
+    evict.entry[2].asid_hash = evict.entry[2].asid_hash ^ 4'h8;
     btb_wr = evict;
     patch_cycle();
     btb_wr = patch_btb(2, 6, BR_IND, 1'b1, 20'h6789a);
@@ -1198,7 +1192,7 @@ module tb_ftq;
     btb_wr = patch_btb(3, 11, BR_CALL, 1'b1, 20'h0dcba);
     patch_cycle();
     evict = patch_btb(3, 13, BR_CALL, 1'b0, 20'h0ffff);
-    evict.entry.tag = evict.entry.tag ^ 8'h80;
+    evict.entry[3].tag = evict.entry[3].tag ^ 8'h80;
     btb_wr = evict;
     patch_cycle();
     patch_write(other);
@@ -1223,21 +1217,23 @@ module tb_ftq;
     landed_finish(expected, "BTB eviction and refill");
   endtask
 
-  // Blocks whose slots came from the prefetch buffer. Their slots name way 0, which means
-  // nothing, so writes of way 0 that hit a slot's offset and type leave the slot alone. The
-  // way metadata still follows every write. The writes land while the blocks are in S1 and
-  // S2, in the cycle after the first is written, and after both are written.
-  task automatic landed_buffer_slots();
+  // Blocks with slot 0 from the L2 and slot 1 from main way 2. The L2 slot names way 0 but
+  // is held in no way, so writes of way 0 that hit its offset and type leave it alone, while
+  // the main slot follows way 2. The way metadata follows every write. The writes land while
+  // the blocks are in S1 and S2, in the cycle after the first is written, and after both are
+  // written.
+  task automatic landed_l2_slots();
     bkw_ftq_entry_t first;
     bkw_ftq_entry_t second;
     bkw_ftq_entry_t expected[$];
     landed_begin();
     first = patch_entry();
-    first.meta.btb.pf = 1'b1;
+    first.meta.btb.l2_read = 1'b1;
+    first.meta.btb.slot_l2 = 2'b01;
+    set_way(first, 2, 11);
     set_slot(first, 0, 0, 6, BR_IND, 1'b0, 20'h00345);
-    set_slot(first, 1, 0, 11, BR_CALL, 1'b0, 20'h00abc);
+    set_slot(first, 1, 2, 11, BR_CALL, 1'b0, 20'h00abc);
     first.block.slot[0].target = 39'h00_0765_4320;
-    first.block.slot[1].target = 39'h00_1234_5670;
     second = first;
     second.ckpt.path = path_t'(patch_serial);
     patch_serial++;
@@ -1246,11 +1242,11 @@ module tb_ftq;
     patch_cycle();
     btb_wr = patch_btb(0, 6, BR_IND, 1'b1, 20'h6789a);
     patch_cycle();
-    btb_wr = patch_btb(0, 11, BR_CALL, 1'b1, 20'h0dcba);
+    btb_wr = patch_btb(2, 11, BR_CALL, 1'b1, 20'h0dcba);
     patch_cycle();
     patch_write(first);
     patch_cycle();
-    btb_wr = patch_btb(2, 6, BR_IND, 1'b1, 20'h13579);
+    btb_wr = add_lane(patch_btb(0, 6, BR_IND, 1'b0, 20'h13579), 2, 11, BR_CALL, 1'b0, 20'h0beef);
     patch_cycle();
     patch_write(second);
     patch_cycle();
@@ -1261,10 +1257,71 @@ module tb_ftq;
       bkw_ftq_entry_t entry;
       entry = i == 0 ? first : second;
       set_way(entry, 0, 6);
-      set_way(entry, 2, 6);
+      entry.block.slot[1].rvc = 1'b0;
+      entry.block.slot[1].target[20:1] = 20'h0beef;
       expected.push_back(entry);
     end
-    landed_finish(expected, "prefetch buffer slots");
+    landed_finish(expected, "L2 slots");
+  endtask
+
+  // Row writes with several ways. One write moves a branch into way 1, fills way 3 over
+  // another context and writes way 2 at the offset and type of slot 0, which way 0 holds, so
+  // the slot does not follow it. The next write updates ways 0 and 1 in place. The first
+  // block is in S2 and the second in S1 when the first write lands, and the second enters
+  // the queue in the cycle of the second write.
+  task automatic landed_row_writes();
+    bkw_ftq_entry_t ahead;
+    bkw_ftq_entry_t behind;
+    bkw_ftq_entry_t last;
+    bkw_btb_wr_t row;
+    bkw_ftq_entry_t expected[$];
+    landed_begin();
+    ahead = patch_entry();
+    set_way(ahead, 0, 2);
+    set_slot(ahead, 0, 0, 2, BR_COND, 1'b0, 20'h00111);
+    ahead.meta.btb.way_valid[3] = 1'b1;
+    ahead.meta.btb.way_off[3] = 4'd14;
+    behind = ahead;
+    behind.ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    last = ahead;
+    last.ckpt.path = path_t'(patch_serial);
+    patch_serial++;
+    view = ahead;
+
+    patch_cycle();
+    s0_fire = 1'b1;
+    patch_cycle();
+    row = patch_btb(1, 9, BR_JUMP, 1'b1, 20'h00222);
+    row = add_lane(row, 3, 12, BR_RET, 1'b1, 20'h0);
+    row = add_lane(row, 2, 2, BR_COND, 1'b1, 20'h0aaaa);
+    row.move[1] = 1'b1;
+    row.replace[3] = 1'b1;
+    btb_wr = row;
+    patch_cycle();
+    patch_write(ahead);
+    s1_fire = 1'b1;
+    patch_cycle();
+    row = patch_btb(0, 2, BR_COND, 1'b1, 20'h00333);
+    row = add_lane(row, 1, 9, BR_JUMP, 1'b0, 20'h00444);
+    btb_wr = row;
+    patch_write(behind);
+    patch_cycle();
+    patch_write(last);
+    repeat (3) patch_cycle();
+
+    for (int i = 0; i < 3; i++) begin
+      bkw_ftq_entry_t entry;
+      entry = i == 0 ? ahead : (i == 1 ? behind : last);
+      set_way(entry, 0, 2);
+      set_way(entry, 1, 9);
+      set_way(entry, 2, 2);
+      set_way(entry, 3, 12);
+      entry.block.slot[0].rvc = 1'b1;
+      entry.block.slot[0].target[12:1] = 12'h333;
+      expected.push_back(entry);
+    end
+    landed_finish(expected, "row writes of several ways");
   endtask
 
   // Tagged writes apply through their low columns only, and only to entries
@@ -1569,9 +1626,8 @@ module tb_ftq;
     landed_finish(expected, "blocks held in S1 and S2");
   endtask
 
-  // PREFETCH TRIGGER CASES
+  // L2 TRIGGER CASES
   // Blocks in one window with a conditional slot at offset 5 and a call slot at offset 9.
-  // The expected triggers are worked out by hand from the prefetch trigger rule.
   localparam vaddr_t TrigPc = 39'h00_4000_1204;
 
   int trig_alloc;  // entries written since the last reset
@@ -1604,38 +1660,26 @@ module tb_ftq;
     trig_alloc++;
   endtask
 
-  // The resolves apply in this cycle with epoch at_epoch, and the trigger shows in the next,
-  // while the epoch input has moved on
+  // The resolves apply in this cycle, and the trigger shows in the next only
   task automatic trig_check(bkw_resolve_t first, logic second_valid, bkw_resolve_t second,
-                            epoch_t at_epoch, bkw_l2_trig_t expected, string name);
+                            logic expected, string name);
     patch_cycle();
     resolve_valid = {second_valid, 1'b1};
     resolve[0] = first;
     resolve[1] = second;
-    epoch = at_epoch;
     #2;
     check(redirect.valid, $sformatf("%s: redirect", name));
-    patch_cycle();
-    epoch = ~at_epoch;
-    #2;
-    check(trig.valid == expected.valid, $sformatf("%s: trig_o.valid", name));
-    if (expected.valid) begin
-      check(trig == expected, $sformatf("%s: trig_o", name));
-      if (trig != expected) $display("  seen %p\n  expected %p", trig, expected);
-    end
+    check(!trig, $sformatf("%s: trig_o in the redirect cycle", name));
     patch_cycle();
     #2;
-    check(!trig.valid, $sformatf("%s: trig_o.valid drops", name));
+    check(trig == expected, $sformatf("%s: trig_o", name));
+    patch_cycle();
+    #2;
+    check(!trig, $sformatf("%s: trig_o drops", name));
     // The redirect leaves the resolved entry last, so the next write follows it
     trig_alloc = int'(first.ftq_idx) + 1;
     if (second_valid && int'(second.ftq_idx) == trig_alloc % Depth) trig_alloc++;
   endtask
-
-  function automatic bkw_l2_trig_t trig_value(epoch_t at_epoch, priv_t priv, asid_hash_t asid,
-                                              vaddr_t target, logic call, vaddr_t ret_addr);
-    return '{valid: 1'b1, epoch: at_epoch, priv: priv, asid_hash: asid, target: target,
-             call: call, ret_addr: ret_addr};
-  endfunction
 
   task automatic trigger_cases();
     int idx;
@@ -1647,86 +1691,89 @@ module tb_ftq;
 
     // Taken jump at offset 7, which no slot holds
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 7, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 2'd2,
-               trig_value(2'd2, 2'd2, 4'hA, 39'h00_5000_0000, 1'b0, 39'h00_4000_1212),
+    trig_check(trig_resolve(idx, 7, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 1'b1,
                "unknown jump");
 
     // Taken conditional at the slot of offset 5
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 1'b0, none, 2'd1,
-               '0, "known slot");
+    trig_check(trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 1'b0, none, 1'b0,
+               "known slot");
 
     // A call at the slot of offset 9 is known too
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 2'd1,
-               '0, "known call slot");
+    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 1'b0,
+               "known call slot");
+
+    // A jump at the offset of the conditional slot has another type
+    trig_write(trig_entry(2'd2, 4'hA), idx);
+    trig_check(trig_resolve(idx, 5, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 1'b1,
+               "slot offset, other type");
 
     // Not-taken conditional at offset 7
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 7, BR_COND, 1'b0, 1'b0, 39'h00_4000_1212), 1'b0, none, 2'd1,
-               '0, "not taken");
+    trig_check(trig_resolve(idx, 7, BR_COND, 1'b0, 1'b0, 39'h00_4000_1212), 1'b0, none, 1'b0,
+               "not taken");
 
     // Non-branch redirect at offset 7, with the taken flag set
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 7, BR_NONE, 1'b0, 1'b1, 39'h00_0000_8000), 1'b0, none, 2'd1,
-               '0, "BR_NONE");
+    trig_check(trig_resolve(idx, 7, BR_NONE, 1'b0, 1'b1, 39'h00_0000_8000), 1'b0, none, 1'b0,
+               "BR_NONE");
 
-    // Calls at offset 11, compressed and not, and an indirect call
+    // Calls at offset 11 and an indirect call
     trig_write(trig_entry(2'd3, 4'h5), idx);
-    trig_check(trig_resolve(idx, 11, BR_CALL, 1'b1, 1'b1, 39'h00_0ABC_0000), 1'b0, none, 2'd3,
-               trig_value(2'd3, 2'd3, 4'h5, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_1218),
+    trig_check(trig_resolve(idx, 11, BR_CALL, 1'b1, 1'b1, 39'h00_0ABC_0000), 1'b0, none, 1'b1,
                "compressed call");
-    trig_write(trig_entry(2'd3, 4'h5), idx);
-    trig_check(trig_resolve(idx, 11, BR_CALL, 1'b0, 1'b1, 39'h00_0ABC_0000), 1'b0, none, 2'd0,
-               trig_value(2'd0, 2'd3, 4'h5, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_121A),
-               "full call");
     trig_write(trig_entry(2'd1, 4'h0), idx);
     trig_check(trig_resolve(idx, 11, BR_INDCALL, 1'b0, 1'b1, 39'h7F_FFFF_FFF0), 1'b0, none,
-               2'd1, trig_value(2'd1, 2'd1, 4'h0, 39'h7F_FFFF_FFF0, 1'b1, 39'h00_4000_121A),
-               "indirect call");
+               1'b1, "indirect call");
 
     // Return at offset 7, no slot
     trig_write(trig_entry(2'd1, 4'h9), idx);
-    trig_check(trig_resolve(idx, 7, BR_RET, 1'b1, 1'b1, 39'h00_0000_4444), 1'b0, none, 2'd2,
-               trig_value(2'd2, 2'd1, 4'h9, 39'h00_0000_4444, 1'b0, 39'h00_4000_1210),
+    trig_check(trig_resolve(idx, 7, BR_RET, 1'b1, 1'b1, 39'h00_0000_4444), 1'b0, none, 1'b1,
                "return");
 
     // Two resolves of one entry, the older at a known slot wins
     trig_write(trig_entry(2'd2, 4'hA), idx);
     trig_check(trig_resolve(idx, 11, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b1,
-               trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 2'd1, '0,
+               trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 1'b0,
                "two resolves, older known");
 
     // Two resolves of one entry, the older is unknown and wins on port 1
     trig_write(trig_entry(2'd2, 4'hA), idx);
     trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b1,
-               trig_resolve(idx, 7, BR_JUMP, 1'b1, 1'b1, 39'h00_6000_0000), 2'd3,
-               trig_value(2'd3, 2'd2, 4'hA, 39'h00_6000_0000, 1'b0, 39'h00_4000_1210),
+               trig_resolve(idx, 7, BR_JUMP, 1'b1, 1'b1, 39'h00_6000_0000), 1'b1,
                "two resolves, older unknown");
 
-    // Two entries, the older one on port 1 gives its own context
+    // Two entries, the older one on port 1 wins with a known slot
     trig_write(trig_entry(2'd1, 4'h6), older);
     trig_write(trig_entry(2'd3, 4'hC), idx);
     trig_check(trig_resolve(idx, 7, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b1,
-               trig_resolve(older, 11, BR_CALL, 1'b0, 1'b1, 39'h00_0ABC_0000), 2'd2,
-               trig_value(2'd2, 2'd1, 4'h6, 39'h00_0ABC_0000, 1'b1, 39'h00_4000_121A),
-               "two entries, older wins");
+               trig_resolve(older, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0,
+               "two entries, older known");
+    trig_alloc = older + 1;
+
+    // And with an unknown branch
+    trig_write(trig_entry(2'd1, 4'h6), older);
+    trig_write(trig_entry(2'd3, 4'hC), idx);
+    trig_check(trig_resolve(idx, 5, BR_COND, 1'b0, 1'b1, 39'h00_4000_1100), 1'b1,
+               trig_resolve(older, 11, BR_CALL, 1'b0, 1'b1, 39'h00_0ABC_0000), 1'b1,
+               "two entries, older unknown");
     trig_alloc = older + 1;
 
     // A truncated entry keeps its slots, so a later resolve before the end still sees them
     trig_write(trig_entry(2'd2, 4'hA), idx);
-    trig_check(trig_resolve(idx, 12, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 2'd1,
-               trig_value(2'd1, 2'd2, 4'hA, 39'h00_5000_0000, 1'b0, 39'h00_4000_121C),
+    trig_check(trig_resolve(idx, 12, BR_JUMP, 1'b0, 1'b1, 39'h00_5000_0000), 1'b0, none, 1'b1,
                "truncating jump");
-    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 2'd1,
-               '0, "known call slot after truncation");
+    trig_check(trig_resolve(idx, 9, BR_CALL, 1'b1, 1'b1, 39'h00_4001_0000), 1'b0, none, 1'b0,
+               "known call slot after truncation");
     patch_cycle();
   endtask
 
   task automatic landed_cases();
     landed_consecutive();
     landed_evict_refill();
-    landed_buffer_slots();
+    landed_l2_slots();
+    landed_row_writes();
     landed_tage_columns();
     landed_stage_cycle();
     landed_sweep_edges();
@@ -1759,7 +1806,6 @@ module tb_ftq;
     s1_fire = 1'b0;
     s1_blk = '0;
     s1_slot = '0;
-    epoch = '0;
 
     foreach (Seeds[i]) run_round(Seeds[i]);
     patch_case();
