@@ -22,7 +22,6 @@ module bkw_pm
     output sweep_t                     sweep_o,
     output logic                       tage_pwr_off_o,
     output logic                       l2_pwr_off_o,
-    output epoch_t                     epoch_o,
     output logic                       l2_hold_o,       // transfer cycle up to maint_done_o
     output logic       [NumGroups-1:0] clk_en_o
 );
@@ -308,21 +307,16 @@ module bkw_pm
     end
   end
 
-  // EPOCH AND L2 HOLD
-  logic   transfer;
-  epoch_t epoch_q;
-  logic   hold_q;  // after the transfer edge, through the done cycle
+  // L2 HOLD
+  logic transfer;
+  logic hold_q;  // after the transfer edge, through the done cycle
 
   assign transfer = maint_valid_i && maint_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= '0;
-      hold_q  <= 1'b0;
+      hold_q <= 1'b0;
     end else begin
-      if (transfer) begin
-        epoch_q <= epoch_q + EpochW'(1);
-      end
       if (transfer) begin
         hold_q <= 1'b1;
       end else if (maint_done_q) begin
@@ -389,7 +383,6 @@ module bkw_pm
   assign clk_en_o = (group_busy_i | active_now) & ~gated;
   assign tage_pwr_off_o = pwr_off_q;
   assign l2_pwr_off_o = pwr_off_q;
-  assign epoch_o = epoch_q;
   assign l2_hold_o = transfer || hold_q;
 
   assign maint_ready_o = maint_ready_q;
@@ -447,11 +440,7 @@ module bkw_pm
       state_q
   ) == PM_SWEEP);
 
-  // EPOCH AND HOLD
-  a_epoch_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rst_ni |=> epoch_q == $past(epoch_q) + EpochW'($past(transfer)));
-
+  // L2 HOLD
   a_hold_during_operation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hold_q == (req_valid_q || state_q == PM_DRAIN ||

@@ -1,7 +1,7 @@
 // Formal harness of the sweep and power controller at its shipped size.
 module bkw_pm_formal
-  import bkw_pkg::BKW_CFG, bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW, bkw_pkg::EpochW,
-      bkw_pkg::NumGroups, bkw_pkg::ftq_ptr_t, bkw_pkg::epoch_t, bkw_pkg::maint_op_e,
+  import bkw_pkg::BKW_CFG, bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW,
+      bkw_pkg::NumGroups, bkw_pkg::ftq_ptr_t, bkw_pkg::maint_op_e,
       bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_sweep_t, bkw_pkg::GRP_TAGE, bkw_pkg::GRP_SC,
       bkw_pkg::GRP_IND, bkw_pkg::GRP_L2;
   import bkw_ref_rules_pkg::*;
@@ -70,7 +70,6 @@ module bkw_pm_formal
   bkw_sweep_t  sweep;
   logic        tage_pwr_off;
   logic        l2_pwr_off;
-  epoch_t      epoch;
   logic        l2_hold;
   logic [NumGroups-1:0] clk_en;
 
@@ -91,7 +90,6 @@ module bkw_pm_formal
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
       .l2_pwr_off_o  (l2_pwr_off),
-      .epoch_o       (epoch),
       .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
@@ -192,17 +190,6 @@ module bkw_pm_formal
     end
   end
 
-  // EPOCH
-  epoch_t epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else if (transfer) begin
-      epoch_q <= epoch_q + EpochW'(1);
-    end
-  end
-
   // SWEEP RUN
   // Cycles of the current sweep before this one, or the length of the sweep that ended
   run_t run_q;
@@ -270,9 +257,8 @@ module bkw_pm_formal
       assert (!maint_done || pending_q);
       assert (!pending_q || (age_q <= age_t'(DoneLimit)));
 
-      // L2 power, epoch and hold
+      // L2 power and hold
       assert (l2_pwr_off == tage_pwr_off);
-      assert (epoch == epoch_q);
       assert (l2_hold == (transfer || pending_q));
     end
   end

@@ -1,7 +1,7 @@
 // Unit testbench of the sweep, maintenance and reduced-mode controller.
 module tb_pm;
-  import bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW, bkw_pkg::EpochW, bkw_pkg::NumGroups,
-      bkw_pkg::ftq_ptr_t, bkw_pkg::asid_t, bkw_pkg::asid_hash_t, bkw_pkg::epoch_t,
+  import bkw_pkg::FtqIdxW, bkw_pkg::SweepRowW, bkw_pkg::NumGroups,
+      bkw_pkg::ftq_ptr_t, bkw_pkg::asid_t, bkw_pkg::asid_hash_t,
       bkw_pkg::maint_op_e, bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_sweep_t, bkw_pkg::MAINT_FLUSH_ALL,
       bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::MAINT_FENCE_I;
   import bkw_ref_rules_pkg::*;
@@ -34,7 +34,6 @@ module tb_pm;
   bkw_sweep_t                     sweep;
   logic                           tage_pwr_off;
   logic                           l2_pwr_off;
-  epoch_t                         epoch;
   logic                           l2_hold;
   logic           [NumGroups-1:0] clk_en;
 
@@ -55,7 +54,6 @@ module tb_pm;
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
       .l2_pwr_off_o  (l2_pwr_off),
-      .epoch_o       (epoch),
       .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
@@ -140,7 +138,6 @@ module tb_pm;
   bit [NumGroups-1:0] m_drop_set;
   bit [NumGroups-1:0] m_drop_taking;
   int m_drop_pos[NumGroups];
-  epoch_t m_epoch;
   bit m_hold;  // after a transfer edge, up to its done pulse
 
   function automatic void model_reset();
@@ -160,7 +157,6 @@ module tb_pm;
     m_accepted = 0;
     m_drop_set = '0;
     m_drop_taking = '0;
-    m_epoch = '0;
     m_hold = 0;
   endfunction
 
@@ -219,10 +215,9 @@ module tb_pm;
     done_before = m_done;
     m_done = 0;
 
-    // epoch and L2 hold
+    // L2 hold
     if (transfer) begin
-      m_epoch = m_epoch + EpochW'(1);
-      m_hold  = 1;
+      m_hold = 1;
     end else if (done_before) begin
       m_hold = 0;
     end
@@ -339,7 +334,6 @@ module tb_pm;
           "%s: TAGE power-down %b, expected %b", when, tage_pwr_off, m_down));
     check(l2_pwr_off == m_down, $sformatf(
           "%s: L2 power-down %b, expected %b", when, l2_pwr_off, m_down));
-    check(epoch == m_epoch, $sformatf("%s: epoch %0d, expected %0d", when, epoch, m_epoch));
     check(l2_hold == (m_hold || (maint_valid && m_ready)), $sformatf(
           "%s: L2 hold %b, expected %b", when, l2_hold, m_hold || (maint_valid && m_ready)));
     check(clk_en == ((group_busy & ~gated) | active), $sformatf(
@@ -391,7 +385,7 @@ module tb_pm;
       @(negedge clk);
       #1;
       check(!maint_ready && !maint_done && !pwr_ack, "handshakes low in reset");
-      check(!l2_hold && epoch == '0, "L2 hold low and epoch cleared in reset");
+      check(!l2_hold, "L2 hold low in reset");
     end
     @(posedge clk);
     #1;
@@ -480,7 +474,6 @@ module tb_pm;
     int swept;
     int drop_cycles;
     logic [NumGroups-1:0] groups;
-    epoch_t epoch_before;
     start_case($sformatf("operation %s", op.name()), 1'b0);
     cycles(SweepCycles + 2);
     alloc_rate  = 60;
@@ -492,10 +485,9 @@ module tb_pm;
     commit_pos = train_pos + 20;
     commit_lag = commit_pos;
     train_rate = 0;
-    epoch_before = epoch;
     request(op, asid, waited);
     check(waited == 0, "operation accepted at once when idle");
-    check(epoch == epoch_before + EpochW'(1) && l2_hold, "epoch steps and the L2 is held");
+    check(l2_hold, "the L2 is held after the transfer");
     cycles(30);
     check(sweep.active == '0, "no sweep while training lags the commit position");
     train_rate = 100;
