@@ -1,43 +1,37 @@
-// Maintenance partner and tracked generation shared by the L2 and prefetch-buffer harnesses.
+// Maintenance partner and tracked generation of the L2 harness.
 module bkw_maint_formal
-  import bkw_pkg::EpochW, bkw_pkg::epoch_t;
   import bkw_ref_rules_pkg::*;
 (
-    input  logic   clk_i,
-    input  logic   rst_ni,
-    input  logic   accept_i,  // an operation is accepted at the end of this cycle
-    input  logic   done_i,    // last hold cycle of the operation
-    input  logic   mark_i,    // the generation that starts now is the tracked one
-    output logic   hold_o,
-    output logic   hold_q_o,  // held in an earlier cycle of the same operation
-    output epoch_t epoch_o,
-    output logic   start_q_o,  // first cycle of a generation
-    output logic   chose_q_o,
-    output logic   in_gen_q_o,
-    output logic   in_gen_o    // this cycle belongs to the tracked generation
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic accept_i,   // an operation is accepted at the end of this cycle
+    input  logic done_i,     // last hold cycle of the operation
+    input  logic mark_i,     // the generation that starts now is the tracked one
+    output logic hold_o,
+    output logic hold_q_o,   // held in an earlier cycle of the same operation
+    output logic start_q_o,  // first cycle of a generation
+    output logic chose_q_o,
+    output logic in_gen_q_o,
+    output logic in_gen_o    // this cycle belongs to the tracked generation
 );
 
   // MAINTENANCE PARTNER
-  // The epoch steps at the edge that ends the transfer cycle, and the hold covers the transfer
-  // cycle up to the last cycle of the operation. A new operation needs the hold low.
-  logic   hold_q;
-  epoch_t epoch_q;
+  // The hold covers the transfer cycle up to the last cycle of the operation. A new operation
+  // needs the hold low.
+  logic hold_q;
 
   assign hold_o   = accept_i || hold_q;
   assign hold_q_o = hold_q;
-  assign epoch_o  = epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q  <= 1'b0;
-      epoch_q <= '0;
+      hold_q <= 1'b0;
     end else begin
       if (accept_i) begin
         hold_q <= 1'b1;
       end else if (done_i) begin
         hold_q <= 1'b0;
       end
-      epoch_q <= epoch_q + EpochW'(accept_i);
     end
   end
 
