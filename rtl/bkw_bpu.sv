@@ -155,20 +155,20 @@ module bkw_bpu
   vaddr_t                                ras_s1_addr;
   bkw_ras_train_t                        ras_train;
 
-  // L2 AND PREFETCH NETS
-  epoch_t                                epoch;
+  // L2 AND VICTIM NETS
   logic                                  l2_hold;
   logic                                  l2_pwr_off;
-  bkw_l2_trig_t                          l2_trig;
-  bkw_vic_rd_t                           vic_rd;
-  bkw_btb_entry_t                        vic_entry;
-  bkw_l2_victim_t                        l2_vic;
-  logic                                  vic_lost;
-  bkw_l2_wr_t                            l2_wr;
-  logic                                  l2_vic_drop;
+  logic                                  l2_trig;
+  logic                                  l2_load;
+  bkw_l2_resp_t                          l2_resp;
   bkw_l2_rd_t                            l2_rd;
-  logic            [                1:0] l2_filtered;
-  bkw_pf_rec_t     [     Cfg.l2_banks-1:0] pf_rec;
+  bkw_vic_rd_t                           vic_rd;
+  bkw_btb_row_t                          side_row;
+  bkw_btb_row_t                          s1_row;
+  bkw_l2_victim_t                        l2_vic;
+  logic            [   Cfg.btb_ways-1:0] vic_lost;
+  bkw_l2_wr_t                            l2_wr;
+  logic            [   Cfg.btb_ways-1:0] l2_vic_drop;
   logic                                  l2_busy;
 
   // QUEUE AND TRAINING NETS
@@ -314,18 +314,18 @@ module bkw_bpu
   bkw_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i      (btb_clk),
-      .rst_ni     (rst_n),
-      .rd_i       (early_rd),
-      .resp_o     (btb_resp),
-      .wr_i       (btb_wr),
-      .sweep_i    (sweep),
-      .vic_rd_i   (vic_rd),
-      .vic_entry_o(vic_entry),
-      .rec_i      (pf_rec),
-      .epoch_i    (epoch),
-      .hold_i     (l2_hold),
-      .busy_o     (btb_busy)
+      .clk_i     (btb_clk),
+      .rst_ni    (rst_n),
+      .rd_i      (early_rd),
+      .resp_o    (btb_resp),
+      .wr_i      (btb_wr),
+      .sweep_i   (sweep),
+      .l2_i      (l2_resp),
+      .l2_load_o (l2_load),
+      .vic_rd_i  (vic_rd),
+      .side_row_o(side_row),
+      .s1_row_o  (s1_row),
+      .busy_o    (btb_busy)
   );
 
   bkw_bimodal #(
@@ -346,16 +346,17 @@ module bkw_bpu
   ) u_l2btb (
       .clk_i     (l2_clk),
       .rst_ni    (rst_n),
+      .rd_i      (early_rd),
+      .s0_fire_i (s0_fire),
       .trig_i    (l2_trig),
-      .victim_i  (l2_vic),
-      .epoch_i   (epoch),
+      .load_i    (l2_load),
       .hold_i    (l2_hold),
       .sweep_i   (sweep),
       .pwr_off_i (l2_pwr_off),
-      .rec_o     (pf_rec),
-      .wr_o      (l2_wr),
+      .victim_i  (l2_vic),
+      .resp_o    (l2_resp),
       .rd_o      (l2_rd),
-      .filtered_o(l2_filtered),
+      .wr_o      (l2_wr),
       .vic_drop_o(l2_vic_drop),
       .busy_o    (l2_busy)
   );
@@ -444,7 +445,6 @@ module bkw_bpu
       .redirect_o     (be_redirect),
       .repair_o       (be_repair),
       .trig_o         (l2_trig),
-      .epoch_i        (epoch),
       .train_valid_o  (train_valid),
       .train_entry_o  (train_entry),
       .train_ready_i  (train_ready),
@@ -468,7 +468,8 @@ module bkw_bpu
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .vic_rd_o     (vic_rd),
-      .vic_entry_i  (vic_entry),
+      .side_row_i   (side_row),
+      .s1_row_i     (s1_row),
       .l2_vic_o     (l2_vic),
       .vic_lost_o   (vic_lost),
       .train_valid_i(train_valid),
@@ -524,17 +525,16 @@ module bkw_bpu
       .sweep_o       (sweep),
       .tage_pwr_off_o(tage_pwr_off),
       .l2_pwr_off_o  (l2_pwr_off),
-      .epoch_o       (epoch),
       .l2_hold_o     (l2_hold),
       .clk_en_o      (clk_en)
   );
 
   // The return stack belongs to no clock group. The overrides, the summary busy flag, the
-  // rule-stage writes and the L2 counters are left for the testbench to observe.
+  // rule-stage writes and the L2 reads, writes and counters are left for the testbench.
   logic unused_nets;
 
   assign unused_nets = ^{late_rd, s1_redirect, s2_redirect, clk_en, update_busy, sc_wr, imli_wr,
-                        ind_wr, ras_train, vic_lost, l2_wr, l2_rd, l2_filtered, l2_vic_drop};
+                        ind_wr, ras_train, vic_lost, l2_wr, l2_rd, l2_vic_drop};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -1,7 +1,8 @@
 module tb_bpu_smoke;
   import bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::bkw_fetch_t,
       bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_ctx_t, bkw_pkg::BR_NONE,
-      bkw_pkg::BR_COND;
+      bkw_pkg::BR_COND, bkw_pkg::GRP_L2, bkw_pkg::L2WindowW, bkw_pkg::BKW_CFG, bkw_pkg::btb_set,
+      bkw_pkg::btb_tag, bkw_pkg::l2_set;
   import bkw_ref_rules_pkg::*;
 
   localparam int unsigned Watchdog = 4000;
@@ -83,6 +84,7 @@ module tb_bpu_smoke;
   vaddr_t     expect_write_pc;
   int         mispredicts = 0;
   int         traps = 0;
+  bit         taken_redirect;  // a mispredict of the loop branch is applied in this cycle
 
   task automatic drive_back_end();
     bkw_fetch_t entry;
@@ -90,6 +92,7 @@ module tb_bpu_smoke;
     resolve       = '0;
     commit_valid  = '0;
     commit        = '0;
+    taken_redirect = 0;
 
     // Commit what was resolved in earlier cycles
     for (int port = 0; port < 2; port++) begin
@@ -128,6 +131,7 @@ module tb_bpu_smoke;
           mispredict: entry.target != LoopHead || entry.end_off != LoopOff
       };
       if (resolve[0].mispredict) mispredicts++;
+      taken_redirect = resolve[0].mispredict;
     end else begin
       check(entry.target == true_next(entry.start_pc) && entry.end_off == 4'd15, $sformatf(
             "block at %h predicted %h without a branch", entry.start_pc, entry.target));
@@ -150,6 +154,10 @@ module tb_bpu_smoke;
   int     tail_writes = 0;
   int     tail_redirects = 0;
   int     ubtb_hits = 0;
+  bit     taken_redirect_q;
+  logic [L2WindowW-1:0] l2_count = '0;  // activity window
+  int     l2_triggers = 0;
+  int     l2_reads = 0;
 
   task automatic sample ();
     if (u_dut.be_redirect.valid) begin
@@ -178,6 +186,37 @@ module tb_bpu_smoke;
     if (cycle >= RunCycles - SteadyCycles) begin
       tail_writes += int'(u_dut.ftq_wr.valid);
       tail_redirects += int'(u_dut.s1_redirect || u_dut.s2_redirect || u_dut.be_redirect.valid);
+    end
+
+    // L2 window. The program has a single branch, so the main BTB never evicts one, the L2
+    // stays empty and no victim step ever takes a bank.
+    begin
+      bit l2_open;
+      bit window;
+      l2_open = !u_dut.sweep.active[GRP_L2] && !u_dut.sweep.off[GRP_L2];
+      window = l2_count != '0 || u_dut.l2_trig;
+      check(!u_dut.l2_trig || taken_redirect_q,
+            "L2 trigger without a taken mispredict in the cycle before");
+      check(!u_dut.l2_hold, "L2 hold without maintenance");
+      check(!u_dut.l2_load, "L2 slot load from an empty L2");
+      check(u_dut.l2_rd.valid == (u_dut.early_rd.valid && window && l2_open) &&
+            !u_dut.l2_rd.yield, "L2 read in the activity window");
+      if (u_dut.l2_rd.valid) begin
+        check(u_dut.l2_rd.set == l2_set(btb_set(u_dut.early_rd.pc), btb_tag(u_dut.early_rd.pc)),
+              "L2 read set");
+        l2_reads++;
+      end
+      check(u_dut.l2_vic.valid == '0 && u_dut.vic_lost == '0 && u_dut.l2_vic_drop == '0 &&
+            !u_dut.l2_wr.valid, "L2 victim from a program with one branch");
+      if (u_dut.l2_trig) l2_triggers++;
+      if (!l2_open) begin
+        l2_count = '0;
+      end else if (u_dut.l2_trig) begin
+        l2_count = L2WindowW'(BKW_CFG.l2_window);
+      end else if (u_dut.s0_fire && l2_count != '0) begin
+        l2_count--;
+      end
+      taken_redirect_q = taken_redirect && u_dut.be_redirect.valid;
     end
 
     // Without requests the maintenance port is ready from the end of the post-reset sweep on
@@ -214,8 +253,11 @@ module tb_bpu_smoke;
     check(tail_writes == SteadyCycles, $sformatf(
           "%0d writes in the last %0d cycles", tail_writes, SteadyCycles));
     check(tail_redirects == 0, $sformatf("%0d redirects in the steady loop", tail_redirects));
+    check(l2_triggers > 0 && l2_reads > 0, $sformatf(
+          "%0d L2 triggers, %0d L2 reads", l2_triggers, l2_reads));
 
-    $display("%0d writes, %0d mispredicts, micro-BTB hits %0d", writes, mispredicts, ubtb_hits);
+    $display("%0d writes, %0d mispredicts, micro-BTB hits %0d, %0d L2 triggers, %0d L2 reads",
+             writes, mispredicts, ubtb_hits, l2_triggers, l2_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("smoke test failed");
     $finish;
