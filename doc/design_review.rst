@@ -266,6 +266,46 @@ The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faul
      - After two cycles in a row in which a region read refuses a victim step, the next region read waits one cycle. A victim accepted with n queued is written within 7n + 6 cycles (7 with an empty queue) unless the L2 group closes
      - ``l2btb_bound``, ``a_vic_bound``, ``top_l2_close_victim_bound``, ``unit-l2btb``
 
+L2 BTB redesign review
+----------------------
+
+The first L2 BTB removed about 1% of the mispredicts it was built for, because its region records reached the prefetch buffer after S0 had passed their windows. Its plan was rewritten: the L2 is read beside the main BTB under an activity window, training moves its slots into the main BTB, the main-BTB tag folds in the set's bits (F1) and a block read during a sweep fills nothing (F2). One reviewer who had no part in the rewrite read it with the requirements and the whole plan. The prefetch buffer, region reads, recent-region filter and maintenance epoch of rows L1, L3, L5, L6 and L7 are gone with it, and the tests that covered them were reworked for the new design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L8
+     - Window W keeps a not-taken conditional in a main way while its taken jump was evicted to the L2. A late select that takes the L2 only when no main way hits keeps the main slots, the jump mispredicts, and its fill evicts another window's branch, which then repeats the pattern. Most evictions leave a window partly resident, so the goal was out of reach
+     - high
+     - The L2's hitting ways are four further candidates of S1's slot rule, a main way wins at the same offset, and the FTQ entry records each slot's source (``meta.btb.slot_l2``)
+     - L8_TESTS
+   * - L9
+     - W's L2 conditional at offset 3 and taken jump at offset 12 both map to way 3 of a full set. One row write lands one of them, and if it is the conditional the jump mispredicts again
+     - medium
+     - The final taken branch is placed first. Each further slot takes a way the record has not used, an invalid way first, else its own replacement way, or is skipped. A record is one row write with a lane per way
+     - L9_TESTS
+   * - L10
+     - Records for windows A and B both move into way 3 of set X in consecutive cycles. B's victim copy was read before A's write landed, so A's victim is offered twice and A's branch is lost
+     - medium
+     - The victim comes from the newest older queued record that writes that way, else from a read of the set made after the record was formed (the engine's side read or S0's read for a block), else it is lost and counted. A fill is never held back for its victim
+     - L10_TESTS
+   * - L11
+     - Two processes whose ASIDs share a hash run different programs at one address. B's window hits A's L2 conditional at an offset where B has an add. Nothing resolves there, yet training would move the phantom branch into the main BTB
+     - medium
+     - Only L2 slots with a recorded outcome of their type, and before the trap offset of a trapped entry, are moved
+     - L11_TESTS
+   * - L12
+     - 392,352 + 176,128 bits is 69.4 KB against the first build's about 45 KB
+     - medium
+     - Not changed. The L2 is the later-work item of the requirement, and a second-level BTB is SRAM that the first build does not have. The README gives the totals with and without it
+     - the storage tables of the README
+
 Faults of the released block
 ----------------------------
 
