@@ -108,12 +108,11 @@ The tagged indirect entries carry a valid bit, so that a swept entry with tag 0 
 
 ### L2 BTB
 
-The L2 BTB is built from macros and the prefetch buffer from flops. The totals above leave both out, and the prefetch buffer, like the FTQ, is not counted with the tables.
+The L2 BTB is built from macros. The totals above leave it out.
 
 | structure | organization | bits |
 |---|---|---|
 | L2 BTB | 4,096 entries, 4 ways, tag 8, privilege 2, ASID hash 4, offset 4, type 3, compressed 1, long flag 1, target 20 | 176,128 |
-| prefetch buffer | 32 records of valid 1, window 34, privilege 2, ASID hash 4, epoch 2 and four branches of 29 bits (valid, offset, type, compressed, target bits 20:1) | 5,088 flops |
 | total of the tables with the L2 BTB | | 568,800 (69.4 KB) |
 | total with the return stack, the S1 direction table and the L2 BTB | | 585,504 (71.5 KB) |
 
