@@ -21,15 +21,15 @@ package bkw_ref_pkg;
       bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
       bkw_pkg::bkw_extra_outcome_t, bkw_pkg::bkw_outcome_t, bkw_pkg::bkw_ftq_entry_t,
       bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_l2_entry_t,
-      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t, bkw_pkg::bkw_l2_trig_t,
-      bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_branch_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t,
+      bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_bim_wr_t,
       bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_sc_lane_wr_t,
       bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_base_t, bkw_pkg::bkw_ind_entry_t,
       bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ind_req_t, bkw_pkg::bkw_ras_train_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t,
       bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::off_t,
       bkw_pkg::ghist_ptr_t, bkw_pkg::path_t, bkw_pkg::imli_t, bkw_pkg::imli_vec_t,
-      bkw_pkg::sc_sum_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t,
+      bkw_pkg::sc_sum_t, bkw_pkg::priv_t, bkw_pkg::asid_hash_t, bkw_pkg::window_t,
       bkw_pkg::bkw_bim_row_t, bkw_pkg::bkw_leave_t, bkw_pkg::tage_use_alt_t, bkw_pkg::BR_NONE,
       bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND,
       bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
@@ -74,6 +74,7 @@ package bkw_ref_pkg;
 
   localparam int unsigned TageTables = BKW_CFG.tage_tables;
   localparam int FirstWrite = 2;  // cycles from a record's acceptance to its first write
+  localparam int VictimRecords = 6;  // queued records that the rule stage searches for victims
   typedef bkw_tage_entry_t [1:0] tage_row_t;  // one lane per slot
   typedef bkw_tage_wr_t [TageTables-1:0] tage_writes_t;
 
@@ -101,8 +102,9 @@ package bkw_ref_pkg;
     bkw_ind_req_t ind_req;
     bit           s0_ras_known;
     vaddr_t       s0_ras_addr;  // return address S0 showed in the cycle it fired
-    bit           pf_hit;       // prefetch buffer record of the block's window
-    bkw_pf_rec_t  pf_rec;
+    bit           l2_read;      // l2_rd with the early read
+    l2_ways_t     l2_ways;      // the L2 set as the read saw it
+    bit           l2_swept;     // a BTB or L2 sweep voided the L2 ways in S1
   } read_snap_t;
 
   typedef struct {
@@ -114,7 +116,8 @@ package bkw_ref_pkg;
 
   typedef struct {
     bkw_btb_wr_t wr;
-    bit          blind;     // way that training could not see
+    logic [3:0]  blind;     // ways that training could not see
+    logic [3:0]  vic_known; // replaced ways whose victim an older queued record gives
     longint      cycle;
     int unsigned ftq_idx;
     vaddr_t      start_pc;
@@ -296,43 +299,7 @@ package bkw_ref_pkg;
   // BTB LOOKUP
   function automatic bkw_btb_resp_t btb_lookup(vaddr_t pc, priv_t priv, asid_hash_t hash,
                                                btb_set_t set, bit swept);
-    bkw_btb_resp_t resp;
-    int way_at[16];
-    int count;
-    resp = '0;
-    resp.valid = !swept;
-    foreach (way_at[o]) way_at[o] = -1;
-
-    for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
-      bkw_btb_entry_t entry = set[way];
-      bit valid = !swept && btb_entry_valid(entry);
-      resp.meta.way_valid[way] = valid;
-      resp.meta.way_off[way] = valid ? entry.off : '0;
-      resp.meta.way_hit[way] = valid && entry.tag == btb_tag(pc) && entry.priv == priv &&
-          entry.asid_hash == hash;
-      if (resp.meta.way_hit[way] && entry.off >= pc[WinLsb-1:1]) way_at[entry.off] = way;
-    end
-
-    // Slots in offset order, higher way wins a shared offset
-    count = 0;
-    for (int o = 0; o < 16; o++) begin
-      if (way_at[o] >= 0) begin
-        if (count < 2) begin
-          bkw_btb_entry_t entry = set[way_at[o]];
-          vaddr_t br_pc = slot_pc(pc, off_t'(o));
-          resp.slot[count].valid = 1'b1;
-          resp.slot[count].off = off_t'(o);
-          resp.slot[count].br_type = entry.br_type;
-          resp.slot[count].rvc = entry.rvc;
-          resp.slot[count].way = BtbWayW'(way_at[o]);
-          resp.slot[count].target = rebuild_target(br_pc, entry.target, way_at[o] >= 2);
-        end else begin
-          resp.cut = 1'b1;
-        end
-        count++;
-      end
-    end
-    return resp;
+    return s1_candidates(pc, priv, hash, set, !swept, '0, 1'b0);
   endfunction
 
   // BLOCK FORMATION
@@ -907,34 +874,46 @@ package bkw_ref_pkg;
       foreach (bim[r]) bim[r] = bim_row_init();
     endfunction
 
-    // A fill that leaves another valid way holding the same branch
+    // Pairs of valid ways that hold one branch after a write
     int unsigned btb_duplicates;
 
-    function void write_btb(bkw_btb_wr_t wr);
-      if (wr.entry.br_type != BR_NONE) begin
-        for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
-          if (way != int'(wr.way) && btb[wr.set][way].br_type != BR_NONE &&
-              btb[wr.set][way].tag == wr.entry.tag && btb[wr.set][way].priv == wr.entry.priv &&
-              btb[wr.set][way].asid_hash == wr.entry.asid_hash &&
-              btb[wr.set][way].off == wr.entry.off) begin
-            btb_duplicates++;
-          end
-        end
+    function bit same_branch(bkw_btb_entry_t a, bkw_btb_entry_t b);
+      return btb_entry_valid(a) && btb_entry_valid(b) && a.tag == b.tag && a.priv == b.priv &&
+          a.asid_hash == b.asid_hash && a.off == b.off;
+    endfunction
+
+    // A long way written over a branch whose short way cannot hold the target leaves that way
+    // behind, and the higher way shadows it. Every other pair is counted in bad.
+    function void write_btb(bkw_btb_wr_t wr, output int unsigned bad);
+      bad = 0;
+      for (int way = 0; way < BKW_CFG.btb_ways; way++)
+      if (wr.way_en[way]) btb[wr.set][way] = wr.entry[way];
+      for (int low = 0; low < BKW_CFG.btb_ways; low++)
+      for (int high = low + 1; high < BKW_CFG.btb_ways; high++)
+      if (same_branch(btb[wr.set][low], btb[wr.set][high])) begin
+        btb_duplicates++;
+        if (!(low < 2 && high >= 2 && !wr.way_en[low])) bad++;
       end
-      btb[wr.set][wr.way] = wr.entry;
     endfunction
 
     // WRITE EFFECT
-    function bit btb_write_changes(bkw_btb_wr_t wr);
-      bkw_btb_entry_t old = btb[wr.set][wr.way];
-      bkw_btb_entry_t next = wr.entry;
+    function bit btb_way_changes(bkw_btb_wr_t wr, int way);
+      bkw_btb_entry_t old = btb[wr.set][way];
+      bkw_btb_entry_t next = wr.entry[way];
       if (!btb_entry_valid(old) || !btb_entry_valid(next))
         return btb_entry_valid(old) != btb_entry_valid(next);
-      if (wr.way < 2) begin
+      if (way < 2) begin
         old.target  = BtbLongW'(old.target[BtbShortW-1:0]);
         next.target = BtbLongW'(next.target[BtbShortW-1:0]);
       end
       return old != next;
+    endfunction
+
+    function logic [3:0] btb_write_changes(bkw_btb_wr_t wr);
+      logic [3:0] changed = '0;
+      for (int way = 0; way < BKW_CFG.btb_ways; way++)
+      changed[way] = wr.way_en[way] && btb_way_changes(wr, way);
+      return changed;
     endfunction
 
     function bit bim_write_changes(bkw_bim_wr_t wr);
@@ -984,140 +963,38 @@ package bkw_ref_pkg;
       snap.ind_req = '0;
       snap.s0_ras_known = 1'b0;
       snap.s0_ras_addr = '0;
-      snap.pf_hit = 1'b0;
-      snap.pf_rec = '0;
+      snap.l2_read = 1'b0;
+      snap.l2_ways = '0;
+      snap.l2_swept = 1'b0;
       return snap;
     endfunction
   endclass
 
-  // L2 BTB AND PREFETCH BUFFER
+  // L2 BTB
   localparam int L2Ways = BKW_CFG.l2_ways;
   localparam int L2Banks = BKW_CFG.l2_banks;
-  localparam int PfRecords = BKW_CFG.pf_records;
-  localparam int PfFilter = BKW_CFG.pf_filter_entries;
-  localparam int PfPending = BKW_CFG.l2_pending_groups;
   localparam int L2VictimQueue = BKW_CFG.l2_victim_entries;
-  localparam int GroupWindows = L2Banks;  // windows read per group
-
-  typedef bkw_l2_entry_t [L2Ways-1:0] l2_set_t;
-  typedef bkw_pf_rec_t [L2Banks-1:0] pf_group_t;
-
-  typedef struct {
-    window_t    window;
-    priv_t      priv;
-    asid_hash_t asid_hash;
-  } region_key_t;
-
-  typedef struct {
-    window_t    first;
-    priv_t      priv;
-    asid_hash_t asid_hash;
-    epoch_t     epoch;
-    bit         chained;
-  } region_group_t;
+  localparam int L2Window = BKW_CFG.l2_window;
 
   function automatic bkw_l2_entry_t l2_from_btb(bkw_btb_entry_t entry, int way);
-    bkw_l2_entry_t l2;
-    l2.tag = entry.tag;
-    l2.priv = entry.priv;
-    l2.asid_hash = entry.asid_hash;
-    l2.off = entry.off;
-    l2.br_type = entry.br_type;
-    l2.rvc = entry.rvc;
-    l2.long_form = way >= 2;
-    l2.target = l2.long_form ? entry.target : BtbLongW'(entry.target[BtbShortW-1:0]);
-    return l2;
+    return l2_from_main(entry, way);
   endfunction
 
-  function automatic bit l2_hits(bkw_l2_entry_t entry, window_t window, priv_t priv,
-                                 asid_hash_t hash);
-    return entry.br_type != BR_NONE && entry.tag == btb_tag(window_pc(window)) &&
-        entry.priv == priv && entry.asid_hash == hash;
-  endfunction
+  // Victim taken into the queue, with the last cycle by which it must be written
+  typedef struct {
+    logic [BtbSetW-1:0] main_set;
+    bkw_l2_entry_t      entry;
+    longint             taken;
+    longint             due;
+  } l2_victim_t;
 
-  function automatic int l2_bank(window_t window);
-    logic [BtbSetW-1:0] set = btb_set(window_pc(window));
-    return int'(set[L2BankW-1:0]);
-  endfunction
-
-  // Way that a victim takes: the same branch, else the lowest invalid way, else by offset
-  function automatic int l2_victim_rule(l2_set_t set, bkw_l2_entry_t victim);
-    for (int w = 0; w < L2Ways; w++)
-    if (set[w].br_type != BR_NONE && set[w].tag == victim.tag && set[w].priv == victim.priv &&
-        set[w].asid_hash == victim.asid_hash && set[w].off == victim.off)
-      return w;
-    for (int w = 0; w < L2Ways; w++) if (set[w].br_type == BR_NONE) return w;
-    return int'(l2_victim_way(victim.off));
-  endfunction
-
-  // Record of one window, invalid when no way hits
-  function automatic bkw_pf_rec_t l2_record(l2_set_t set, window_t window, priv_t priv,
-                                            asid_hash_t hash, epoch_t epoch);
-    bkw_pf_rec_t rec = '0;
-    rec.window = window;
-    rec.priv = priv;
-    rec.asid_hash = hash;
-    rec.epoch = epoch;
-    for (int w = 0; w < L2Ways; w++) begin
-      bkw_l2_entry_t entry = set[w];
-      vaddr_t br_pc = {window, entry.off, 1'b0};
-      if (!l2_hits(entry, window, priv, hash)) continue;
-      rec.valid = 1'b1;
-      rec.branch[w].valid = 1'b1;
-      rec.branch[w].off = entry.off;
-      rec.branch[w].br_type = entry.br_type;
-      rec.branch[w].rvc = entry.rvc;
-      if (entry.long_form) rec.branch[w].target = entry.target;
-      else rec.branch[w].target = target_field(field_target(br_pc, entry.target, 1'b0), 1'b1);
-    end
-    return rec;
-  endfunction
-
-  // Buffer slots by the main BTB's slot rule, targets rebuilt as a long way's
-  function automatic bkw_btb_resp_t pf_slots(bkw_pf_rec_t rec, vaddr_t pc);
-    bkw_btb_resp_t resp = '0;
-    int way_at[16];
-    int count = 0;
-    foreach (way_at[o]) way_at[o] = -1;
-    for (int w = 0; w < L2Ways; w++)
-    if (rec.branch[w].valid && rec.branch[w].off >= pc[WinLsb-1:1]) way_at[rec.branch[w].off] = w;
-    for (int o = 0; o < 16; o++) begin
-      if (way_at[o] < 0) continue;
-      if (count < 2) begin
-        bkw_pf_branch_t branch = rec.branch[way_at[o]];
-        resp.slot[count].valid = 1'b1;
-        resp.slot[count].off = off_t'(o);
-        resp.slot[count].br_type = branch.br_type;
-        resp.slot[count].rvc = branch.rvc;
-        resp.slot[count].way = BtbWayW'(way_at[o]);
-        resp.slot[count].target = rebuild_target(slot_pc(pc, off_t'(o)), branch.target, 1'b1);
-      end else begin
-        resp.cut = 1'b1;
-      end
-      count++;
-    end
-    return resp;
-  endfunction
-
-  // Own L2, queues and prefetch buffer. The testbench replays the unit's events on it, and the
-  // baseline steps it once per block.
+  // Own L2 and victim queue. The testbench replays the unit's writes on it, and the baseline
+  // writes every victim at once.
   class bkw_ref_l2;
-    l2_set_t l2[BKW_CFG.l2_sets];
-    bkw_l2_victim_t victims[$];
-    region_key_t filter[$];
-    region_group_t pending[$];
-    bkw_pf_rec_t buffer[PfRecords];
-    int fifo_ptr;
-    epoch_t epoch;
-    int filtered_now;  // regions skipped in this cycle or step
-
-    // Counts
-    longint unsigned triggers_taken;
-    longint unsigned regions_opened;
-    longint unsigned regions_filtered;
-    longint unsigned groups_read;
+    l2_ways_t l2[BKW_CFG.l2_sets];
+    l2_victim_t victims[$];
+    int count;  // activity window in blocks
     longint unsigned victims_written;
-    longint unsigned records_installed;
 
     function new();
       reset();
@@ -1126,16 +1003,8 @@ package bkw_ref_pkg;
     function void reset();
       init();
       victims.delete();
-      clear_regions();
-      clear_buffer();
-      epoch = '0;
-      filtered_now = 0;
-      triggers_taken = 0;
-      regions_opened = 0;
-      regions_filtered = 0;
-      groups_read = 0;
+      count = 0;
       victims_written = 0;
-      records_installed = 0;
     endfunction
 
     function void init();
@@ -1148,19 +1017,12 @@ package bkw_ref_pkg;
       if (l2[s][w].asid_hash == hash) l2[s][w].br_type = BR_NONE;
     endfunction
 
-    function void clear_regions();
-      filter.delete();
-      pending.delete();
+    function l2_ways_t read(vaddr_t pc);
+      return l2[l2_set_of(pc)];
     endfunction
 
-    function void clear_buffer();
-      foreach (buffer[i]) buffer[i] = '0;
-      fifo_ptr = 0;
-    endfunction
-
-    // VICTIMS
-    function int victim_way(bkw_l2_victim_t victim);
-      return l2_victim_rule(l2[victim.set], victim.entry);
+    function int victim_way(l2_victim_t victim);
+      return l2_write_way(l2[l2_set(victim.main_set, victim.entry.tag)], victim.entry);
     endfunction
 
     function void write(int set, int way, bkw_l2_entry_t entry);
@@ -1169,103 +1031,9 @@ package bkw_ref_pkg;
     endfunction
 
     // Victim written at once, as the baseline does
-    function void write_victim(bkw_l2_victim_t victim);
-      write(victim.set, victim_way(victim), victim.entry);
-    endfunction
-
-    // BUFFER
-    function bit lookup(vaddr_t pc, priv_t priv, asid_hash_t hash, output bkw_pf_rec_t rec);
-      rec = '0;
-      foreach (buffer[i])
-      if (buffer[i].valid && buffer[i].window == pc[VaW-1:WinLsb] && buffer[i].priv == priv &&
-          buffer[i].asid_hash == hash && buffer[i].epoch == epoch) begin
-        rec = buffer[i];
-        return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    function void install(bkw_pf_rec_t rec);
-      foreach (buffer[i])
-      if (buffer[i].valid && buffer[i].window == rec.window && buffer[i].priv == rec.priv &&
-          buffer[i].asid_hash == rec.asid_hash)
-        buffer[i].valid = 1'b0;
-      buffer[fifo_ptr] = rec;
-      fifo_ptr = (fifo_ptr + 1) % PfRecords;
-      records_installed++;
-    endfunction
-
-    // REGIONS
-    // A region joins the pending queue only with room for all its groups, and enters the
-    // filter only when it is opened.
-    function void open_region(window_t first, int windows, priv_t priv, asid_hash_t hash,
-                              bit chained);
-      int groups = (windows + GroupWindows - 1) / GroupWindows;
-      foreach (filter[i])
-      if (filter[i].window == first && filter[i].priv == priv && filter[i].asid_hash == hash) begin
-        filtered_now++;
-        regions_filtered++;
-        return;
-      end
-      if (pending.size() + groups > PfPending) return;
-      filter.push_back('{window: first, priv: priv, asid_hash: hash});
-      if (filter.size() > PfFilter) void'(filter.pop_front());
-      for (int g = 0; g < groups; g++)
-      pending.push_back('{first: first + window_t'(g * GroupWindows), priv: priv,
-                          asid_hash: hash, epoch: epoch, chained: chained});
-      regions_opened++;
-    endfunction
-
-    function void take_trigger(bkw_l2_trig_t trig);
-      triggers_taken++;
-      pending.delete();
-      open_region(trig.target[VaW-1:WinLsb], BKW_CFG.pf_target_windows, trig.priv, trig.asid_hash,
-                  1'b0);
-      if (trig.call)
-        open_region(trig.ret_addr[VaW-1:WinLsb], BKW_CFG.pf_return_windows, trig.priv,
-                    trig.asid_hash, 1'b0);
-    endfunction
-
-    // Lanes read by a group, a bank taken by an earlier lane is skipped
-    function logic [L2Banks-1:0] lanes(window_t first);
-      logic [L2Banks-1:0] taken = '0;
-      logic [L2Banks-1:0] valid = '0;
-      for (int k = 0; k < L2Banks; k++) begin
-        int bank = l2_bank(first + window_t'(k));
-        if (!taken[bank]) valid[k] = 1'b1;
-        taken[bank] = 1'b1;
-      end
-      return valid;
-    endfunction
-
-    function pf_group_t read_group(region_group_t group);
-      pf_group_t recs = '0;
-      logic [L2Banks-1:0] valid = lanes(group.first);
-      groups_read++;
-      for (int k = 0; k < L2Banks; k++) begin
-        window_t window = group.first + window_t'(k);
-        if (valid[k])
-          recs[k] = l2_record(l2[btb_set(window_pc(window))], window, group.priv,
-                              group.asid_hash, group.epoch);
-      end
-      return recs;
-    endfunction
-
-    // Jumps and calls of a trigger's region open chained regions at their targets
-    function void chain(pf_group_t recs, bit chained);
-      int opened = 0;
-      if (chained) return;
-      for (int k = 0; k < L2Banks; k++)
-      for (int w = 0; w < L2Ways; w++) begin
-        bkw_pf_branch_t branch = recs[k].branch[w];
-        vaddr_t target;
-        if (opened >= BKW_CFG.pf_chains || !recs[k].valid || !branch.valid) continue;
-        if (branch.br_type != BR_JUMP && branch.br_type != BR_CALL) continue;
-        target = rebuild_target({recs[k].window, branch.off, 1'b0}, branch.target, 1'b1);
-        open_region(target[VaW-1:WinLsb], BKW_CFG.pf_chain_windows, recs[k].priv,
-                    recs[k].asid_hash, 1'b1);
-        opened++;
-      end
+    function void write_victim(logic [BtbSetW-1:0] main_set, bkw_l2_entry_t entry);
+      l2_victim_t victim = '{main_set: main_set, entry: entry, taken: 0, due: 0};
+      write(l2_set(main_set, entry.tag), victim_way(victim), entry);
     endfunction
   endclass
 
@@ -1459,42 +1227,32 @@ package bkw_ref_pkg;
     int unsigned ind_sweeps;
     int unsigned s1_fire_late;  // S1 held a block longer than the cycle-by-cycle view showed
 
-    // L2 BTB and prefetch buffer
+    // L2 BTB
     bkw_ref_l2 l2;
     bit l2_on = 1'b0;  // the design has the L2 and shows its nets
-    bit l2_baseline = 1'b1;  // the baseline keeps an L2 and a prefetch buffer
-    bkw_l2_victim_t l2_vic_now;  // victim offered with this cycle's btb_wr
-    bit vic_lost_now;
+    bit l2_baseline = 1'b1;  // the baseline keeps an L2
+    bkw_l2_victim_t l2_vic_now;  // victims offered with this cycle's btb_wr
+    logic [3:0] vic_lost_now;
     bit vic_checked_now;  // this cycle's btb_wr accounted for the victim nets
     bit trig_due;
     longint trig_cycle;
-    bkw_l2_trig_t trig_expected;
-    bit read_due;  // a group read in the cycle before compares now
-    region_group_t read_group_prev;
-    pf_group_t read_recs;
-    bit epoch_step_due;
-    bit read_no_chain;  // the group read in the last cycle met a trigger and opens no chain
-    bit read_last;  // region reads of the two cycles before
-    bit read_before_last;
-    bit vic_read_seen;  // the oldest queued replacing fill has had its victim read
-    longint vic_read_record;  // formation cycle of that fill's record
+    bit load_due;  // the block read in the last cycle is known to S1 now
+    longint load_read_cycle;
     longint btb_wr_cycle;  // banks that this cycle's BTB write and early read take
     bit btb_wr_bank;
     longint early_cycle;
     bit early_bank;
-    bit chain_due;
-    pf_group_t chain_recs;
-    bit chain_chained;
     longint unsigned l2_triggers_seen;
-    longint unsigned l2_filtered_seen;
+    longint unsigned l2_loads_seen;
     longint unsigned l2_reads_seen;
+    longint unsigned l2_yields_seen;
     longint unsigned l2_writes_seen;
-    longint unsigned l2_victims_seen;
-    longint unsigned l2_lost_seen;
-    longint unsigned l2_dropped_seen;
-    longint unsigned pf_records_seen;
-    longint unsigned pf_used;
-    longint unsigned pf_blocks;  // blocks written with buffer slots
+    longint unsigned l2_victims_seen;  // ways
+    longint unsigned l2_lost_seen;  // ways
+    longint unsigned l2_dropped_seen;  // ways
+    longint unsigned l2_slot_blocks;  // blocks written with an L2 slot
+    longint unsigned l2_moves;  // btb_wr ways with move set
+    longint unsigned l2_reads_compared;
     longint unsigned unknown_applied;  // redirects at unknown branches, wrong path included
     longint unsigned unknown_misp;  // committed, or in the baseline mispredicted
 
@@ -1509,17 +1267,17 @@ package bkw_ref_pkg;
       hist = new();
       hist.targets = targets;
       l2 = new();
-      read_no_chain = 1'b0;
       l2_triggers_seen = 0;
-      l2_filtered_seen = 0;
+      l2_loads_seen = 0;
       l2_reads_seen = 0;
+      l2_yields_seen = 0;
       l2_writes_seen = 0;
       l2_victims_seen = 0;
       l2_lost_seen = 0;
       l2_dropped_seen = 0;
-      pf_records_seen = 0;
-      pf_used = 0;
-      pf_blocks = 0;
+      l2_slot_blocks = 0;
+      l2_moves = 0;
+      l2_reads_compared = 0;
       unknown_applied = 0;
       unknown_misp = 0;
       ret_slots = 0;
@@ -1629,18 +1387,12 @@ package bkw_ref_pkg;
       ras_check_pending = 1'b0;
       if (l2 != null) l2.reset();
       l2_vic_now = '0;
-      vic_lost_now = 1'b0;
+      vic_lost_now = '0;
       vic_checked_now = 1'b0;
       trig_due = 1'b0;
-      read_due = 1'b0;
-      read_last = 1'b0;
-      read_before_last = 1'b0;
-      epoch_step_due = 1'b0;
-      chain_due = 1'b0;
-      read_no_chain = 1'b0;
+      load_due = 1'b0;
       btb_wr_cycle = -1;
       early_cycle = -1;
-      vic_read_seen = 1'b0;
       reset_maint_state();
     endfunction
 
@@ -1699,9 +1451,9 @@ package bkw_ref_pkg;
       $display("ref: %0d BTB writes left a second way holding the same branch",
                tables.btb_duplicates);
       if (l2_on)
-        $display("ref: %0d triggers taken, %0d regions opened, %0d groups read, %0d records, %0d blocks with buffer slots",
-                 l2.triggers_taken, l2.regions_opened, l2.groups_read, l2.records_installed,
-                 pf_blocks);
+        $display("ref: L2 %0d triggers, %0d loads, %0d reads, %0d yields, %0d blocks with L2 slots, %0d moves, %0d victims, %0d written, %0d lost, %0d dropped",
+                 l2_triggers_seen, l2_loads_seen, l2_reads_seen, l2_yields_seen, l2_slot_blocks,
+                 l2_moves, l2_victims_seen, l2_writes_seen, l2_lost_seen, l2_dropped_seen);
       $display("ref: %0d redirects at branches no main-BTB way gave, %0d of their entries committed",
                unknown_applied, unknown_misp);
       $display("ref: %0d bimodal reads while the BTB group alone was swept, %0d of their blocks written",
@@ -1773,7 +1525,8 @@ package bkw_ref_pkg;
                                bkw_meta_t seen, logic [1:0] cond);
       check({where, ".btb.way_valid"}, idx, pc, expected.btb.way_valid, seen.btb.way_valid);
       check({where, ".btb.way_hit"}, idx, pc, expected.btb.way_hit, seen.btb.way_hit);
-      check({where, ".btb.pf"}, idx, pc, expected.btb.pf, seen.btb.pf);
+      check({where, ".btb.l2_read"}, idx, pc, expected.btb.l2_read, seen.btb.l2_read);
+      check({where, ".btb.slot_l2"}, idx, pc, expected.btb.slot_l2, seen.btb.slot_l2);
       check({where, ".btb.swept"}, idx, pc, expected.btb.swept, seen.btb.swept);
       for (int way = 0; way < BKW_CFG.btb_ways; way++)
       if (expected.btb.way_valid[way])
@@ -1885,6 +1638,7 @@ package bkw_ref_pkg;
       tgt_predict(snap, entry, resp);
       if (full) entry.leave = hist.leave();
       entry.meta.btb = resp.meta;
+      entry.meta.btb.l2_read = snap.l2_read;
       entry.meta.bim = snap.bim;
 
       for (int i = 0; i < 2; i++) cond_dir[i] = bim_dir(snap.bim, resp.slot[i].off);
@@ -1912,17 +1666,10 @@ package bkw_ref_pkg;
       end
     endfunction
 
-    // S1 takes the buffer slots when no way hits the window
+    // S1 forms the slots from the main ways and, after an L2 read, the L2 ways
     function bkw_btb_resp_t s1_resp(read_snap_t snap);
-      bkw_btb_resp_t resp;
-      bkw_btb_resp_t buffered;
-      resp = btb_lookup(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, snap.btb_swept);
-      if (snap.btb_swept || !snap.pf_hit || resp.meta.way_hit != '0) return resp;
-      buffered = pf_slots(snap.pf_rec, snap.rd.pc);
-      resp.slot = buffered.slot;
-      resp.cut = buffered.cut;
-      resp.meta.pf = 1'b1;
-      return resp;
+      return s1_candidates(snap.rd.pc, snap.rd.priv, snap.rd.asid_hash, snap.btb, !snap.btb_swept,
+                           snap.l2_ways, snap.l2_read && !snap.l2_swept);
     endfunction
 
     // CORRECTOR
@@ -2034,7 +1781,6 @@ package bkw_ref_pkg;
       snap = tables.snapshot(rd, sweep_now[GRP_BTB], sweep_now[GRP_BIM]);
       snap.cycle = cycle;
       snap.sc_read = sc_on && !closed_now[GRP_SC];
-      if (l2_on) snap.pf_hit = l2.lookup(rd.pc, rd.priv, rd.asid_hash, snap.pf_rec);
       early_cycle = cycle;
       early_bank = btb_set(rd.pc) & 1'b1;
       if (!sweep_now[GRP_BTB]) note_kept_hits(rd);
@@ -2089,6 +1835,7 @@ package bkw_ref_pkg;
       foreach (inflight[i]) begin
         if (inflight[i].cycle < cycle && inflight[i].s1_cycle < 0) begin
           if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
+          if (sweep_now[GRP_BTB] || sweep_now[GRP_L2]) inflight[i].l2_swept = 1'b1;
           if (sweep_now[GRP_BIM]) begin
             inflight[i].bim_swept = 1'b1;
             inflight[i].bim = bim_row_init();
@@ -2203,21 +1950,26 @@ package bkw_ref_pkg;
       end
       if (tage_on && cond != 0 && !snap.late && closed_at[GRP_TAGE] < snap.cycle - 1)
         mismatch("late_rd missing for a block with a conditional slot", idx, next_pc, 1, 0);
-      // A block written while its BTB or bimodal group is swept saves no values of that group
-      if (sweep_now[GRP_BTB]) entry.meta.btb = '0;
+      // A block written while its BTB or bimodal group is swept saves no values of that group.
+      // Whether its L2 read is still flagged is left open.
+      if (sweep_now[GRP_BTB]) begin
+        entry.meta.btb = '0;
+        entry.meta.btb.l2_read = wr.entry.meta.btb.l2_read;
+      end
       if (sweep_now[GRP_BIM]) entry.meta.bim = bim_row_init();
 
       // Sweep mark. swept_at holds the last BTB sweep cycle up to this one, so it falls in the
       // block's span exactly when some sweep cycle lies between its S0 fire and this write.
       entry.meta.btb.swept = snap.fired_in_bim_sweep || swept_at[GRP_BTB] >= snap.cycle;
-      compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1, !entry.meta.btb.pf);
+      compare_block("ftq_wr.block", idx, entry.block, wr.entry.block, 1'b1);
+      if (snap.l2_read) l2_reads_compared++;
       compare_meta("ftq_wr.meta", idx, next_pc, entry.meta, wr.entry.meta, cond);
       compare_sc_meta("ftq_wr.meta", idx, entry.block, entry.meta.sc, wr.entry.meta.sc);
       compare_ckpt("ftq_wr", idx, next_pc, entry.ckpt, wr.entry.ckpt, entry.leave, wr.entry.leave);
       tgt_check_write(snap, entry, wr, idx);
 
       if (entry.block.cut) cut_blocks++;
-      if (entry.meta.btb.pf) pf_blocks++;
+      if (entry.meta.btb.slot_l2 != '0) l2_slot_blocks++;
       if (snap.bim_only) bim_only_writes++;
       if (entry.block.taken && entry.block.taken_slot) taken_slot1++;
       ftq[idx].entry = entry;
@@ -2361,7 +2113,7 @@ package bkw_ref_pkg;
         bkw_spec_op_t op;
         int idx = win.ftq_idx;
         vaddr_t pc = ftq[idx].entry.block.start_pc;
-        prefetch_trigger(ftq[idx], win);
+        l2_trigger(ftq[idx], win);
         truncate(win, position[winner], op);
         expected.valid = 1'b1;
         expected.target = win.target;
@@ -2409,40 +2161,28 @@ package bkw_ref_pkg;
       return winner >= 0;
     endfunction
 
-    // Trigger of an applied mispredict at a branch that no valid slot gave the block
-    function void prefetch_trigger(ftq_slot_t slot, bkw_resolve_t win);
+    // Trigger of an applied mispredict at a branch that no valid slot gave the block. A slot of
+    // another type is an aliased entry and does not know the branch.
+    function void l2_trigger(ftq_slot_t slot, bkw_resolve_t win);
       bkw_block_t block = slot.entry.block;
       bit known = 1'b0;
       bit main_way = 1'b0;
-      // A slot of another type is an aliased entry and does not know the branch
       for (int i = 0; i < 2; i++)
       if (block.slot[i].valid && block.slot[i].off == win.off &&
           block.slot[i].br_type == win.br_type) begin
         known = 1'b1;
-        main_way = !slot.entry.meta.btb.pf;
+        main_way = !slot.entry.meta.btb.slot_l2[i];
       end
       ftq[win.ftq_idx].unknown_misp = !main_way;
       if (!main_way) unknown_applied++;
       if (!l2_on || known || !win.taken || win.br_type == BR_NONE) return;
       trig_due = 1'b1;
       trig_cycle = cycle;
-      trig_expected = '0;
-      trig_expected.valid = 1'b1;
-      trig_expected.epoch = l2.epoch;
-      trig_expected.priv = block.priv;
-      trig_expected.asid_hash = block.asid_hash;
-      trig_expected.target = win.target;
-      trig_expected.call = is_call(win.br_type);
-      if (trig_expected.call)
-        trig_expected.ret_addr = after_insn(slot_pc(block.start_pc, win.off), win.rvc);
     endfunction
 
     function void commit(bit [1:0] valid, bkw_commit_t [1:0] req);
       for (int p = 0; p < 2; p++)
       if (valid[p] && alloc_n != commit_n && req[p].ftq_idx == slot_of(commit_n)) begin
-        bkw_ftq_entry_t entry = ftq[slot_of(commit_n)].entry;
-        if (entry.meta.btb.pf && (entry.block.slot[0].valid || entry.block.slot[1].valid))
-          pf_used++;
         if (ftq[slot_of(commit_n)].unknown_misp) unknown_misp++;
         ftq[slot_of(commit_n)].commit_seq = commit_n;
         commit_n++;
@@ -2550,6 +2290,7 @@ package bkw_ref_pkg;
           if (by_asid) l2.flush_asid(asid_hash(maint_req.asid));
           else l2.init();
           l2.victims.delete();
+          l2.count = 0;
         end
         default: ;
       endcase
@@ -2655,22 +2396,25 @@ package bkw_ref_pkg;
     endfunction
 
     function void patch_btb(ref bkw_ftq_entry_t entry, input bkw_btb_wr_t wr);
-      int way = wr.way;
-      bit valid = btb_entry_valid(wr.entry);
-      bit hit;
       if (wr.set != btb_set(entry.block.start_pc)) return;
-      hit = valid && wr.entry.tag == btb_tag(entry.block.start_pc) &&
-          wr.entry.priv == entry.block.priv && wr.entry.asid_hash == entry.block.asid_hash;
-      entry.meta.btb.way_valid[way] = valid;
-      entry.meta.btb.way_hit[way] = hit;
-      entry.meta.btb.way_off[way] = valid ? wr.entry.off : '0;
-      for (int i = 0; i < 2; i++) begin
-        bkw_slot_t slot = entry.block.slot[i];
-        if (!slot.valid || slot.way != way || !hit || entry.meta.btb.pf) continue;
-        if (wr.entry.off != slot.off || wr.entry.br_type != slot.br_type) continue;
-        entry.block.slot[i].rvc = wr.entry.rvc;
-        if (way < 2) entry.block.slot[i].target[BtbShortW:1] = wr.entry.target[BtbShortW-1:0];
-        else entry.block.slot[i].target[BtbLongW:1] = wr.entry.target;
+      for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
+        bkw_btb_entry_t written = wr.entry[way];
+        bit valid = btb_entry_valid(written);
+        bit hit;
+        if (!wr.way_en[way]) continue;
+        hit = valid && written.tag == btb_tag(entry.block.start_pc) &&
+            written.priv == entry.block.priv && written.asid_hash == entry.block.asid_hash;
+        entry.meta.btb.way_valid[way] = valid;
+        entry.meta.btb.way_hit[way] = hit;
+        entry.meta.btb.way_off[way] = valid ? written.off : '0;
+        for (int i = 0; i < 2; i++) begin
+          bkw_slot_t slot = entry.block.slot[i];
+          if (!slot.valid || slot.way != way || !hit || entry.meta.btb.slot_l2[i]) continue;
+          if (written.off != slot.off || written.br_type != slot.br_type) continue;
+          entry.block.slot[i].rvc = written.rvc;
+          if (way < 2) entry.block.slot[i].target[BtbShortW:1] = written.target[BtbShortW-1:0];
+          else entry.block.slot[i].target[BtbLongW:1] = written.target;
+        end
       end
     endfunction
 
@@ -2741,7 +2485,7 @@ package bkw_ref_pkg;
       view.entry = '0;
       for (int i = 0; i < 2; i++) begin
         bkw_slot_t slot = entry.block.slot[i];
-        if (slot.valid && slot.way == way && !entry.meta.btb.pf) begin
+        if (slot.valid && slot.way == way && !entry.meta.btb.slot_l2[i]) begin
           view.known = 1'b1;
           view.entry.off = slot.off;
           view.entry.br_type = slot.br_type;
@@ -2751,8 +2495,8 @@ package bkw_ref_pkg;
       end
       if (use_queue)
         for (int q = queue.size() - 1; q >= 0; q--)
-        if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way == way) begin
-          bkw_btb_entry_t stored = queue[q].btb.entry;
+        if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way_en[way]) begin
+          bkw_btb_entry_t stored = queue[q].btb.entry[way];
           view.valid = btb_entry_valid(stored);
           view.hit = view.valid && stored.tag == btb_tag(entry.block.start_pc) &&
               stored.priv == entry.block.priv && stored.asid_hash == entry.block.asid_hash;
@@ -2772,77 +2516,92 @@ package bkw_ref_pkg;
       return view.entry.target != next.target;
     endfunction
 
+    // One placement of a record. A placement in place is kept only when it changes the way.
+    // The way counts as used by the record either way.
+    function void place(ref bkw_btb_wr_t wr, ref logic [3:0] used, input way_view_t view[4],
+                        int preferred, bkw_btb_entry_t next, vaddr_t br_pc, vaddr_t target,
+                        bit move);
+      logic [3:0] hit_at_off;
+      logic [3:0] fits;
+      logic [3:0] valid;
+      logic fill;
+      int way;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        hit_at_off[w] = view[w].hit && view[w].off == next.off;
+        fits[w] = fits_way(next.br_type, br_pc, target, w);
+        valid[w] = view[w].valid;
+      end
+      way = place_way(preferred, hit_at_off, fits, valid, used, next.off,
+                      fits_short(br_pc, target), fits_way(next.br_type, br_pc, target, 2), fill);
+      if (way < 0) return;
+      used[way] = 1'b1;
+      next.target = target_field(target, way >= 2);
+      if (!fill && !entry_differs(view[way], next, way)) return;
+      if (fill) btb_fills++;
+      if (fill && valid[way]) begin
+        btb_replacements++;
+        wr.replace[way] = 1'b1;
+      end
+      wr.way_en[way] = 1'b1;
+      wr.move[way] = move;
+      wr.entry[way] = next;
+    endfunction
+
+    // L2 slots that the entry moves: resolved with their type, trained, and not swept
+    function logic [1:0] moved_slots(bkw_ftq_entry_t entry);
+      logic [1:0] moved = '0;
+      if (entry.meta.btb.swept) return moved;
+      for (int s = 0; s < 2; s++)
+      moved[s] = entry.meta.btb.slot_l2[s] && entry.block.slot[s].valid &&
+          entry.outcome.slot[s].valid && trained_off(entry, entry.block.slot[s].off);
+      return moved;
+    endfunction
+
     function bkw_btb_wr_t train_btb(bkw_ftq_entry_t entry, bit use_queue);
       bkw_btb_wr_t wr = '0;
       bkw_block_t block = entry.block;
       bkw_final_branch_t branch;
-      bit is_slot = 1'b0;
-      int slot_idx = 0;
-      off_t off;
-      br_type_e br_type;
-      bit rvc;
-      vaddr_t target;
-      vaddr_t br_pc;
       way_view_t view[BKW_CFG.btb_ways];
-      int way = -1;
+      logic [3:0] used = '0;
+      logic [1:0] moved;
+      int final_slot = -1;
       bkw_btb_entry_t next;
 
-      // Final taken branch, none for a trapped entry or one whose BTB view a sweep voided
-      branch = find_final_branch(block, entry.outcome);
-      if (entry.meta.btb.swept || !branch.found) return wr;
-      is_slot = !branch.extra;
-      slot_idx = branch.slot;
-      off = block.end_off;
-      br_type = branch.br_type;
-      rvc = branch.rvc;
-      target = branch.target;
-      br_pc = slot_pc(block.start_pc, off);
-
+      if (entry.meta.btb.swept) return wr;
       for (int w = 0; w < BKW_CFG.btb_ways; w++) view[w] = view_way(entry, w, use_queue);
-
       next = '0;
       next.tag = btb_tag(block.start_pc);
       next.priv = block.priv;
       next.asid_hash = block.asid_hash;
-      next.off = off;
-      next.br_type = br_type;
-      next.rvc = rvc;
+      moved = moved_slots(entry);
 
-      // Rule 1, the slot's own way
-      if (is_slot && !entry.meta.btb.pf) begin
-        int w = block.slot[slot_idx].way;
-        if (view[w].hit && view[w].off == off && fits_way(br_type, br_pc, target, w)) way = w;
+      // Final taken branch, none for a trapped entry
+      branch = find_final_branch(block, entry.outcome);
+      if (branch.found) begin
+        bit from_l2;
+        int preferred = -1;
+        vaddr_t br_pc = slot_pc(block.start_pc, block.end_off);
+        if (!branch.extra) final_slot = branch.slot;
+        from_l2 = final_slot >= 0 && entry.meta.btb.slot_l2[final_slot];
+        if (final_slot >= 0 && !from_l2) preferred = block.slot[final_slot].way;
+        next.off = block.end_off;
+        next.br_type = branch.br_type;
+        next.rvc = branch.rvc;
+        place(wr, used, view, preferred, next, br_pc, branch.target, from_l2);
       end
 
-      // Rule 2, a way hitting at the offset
-      if (way < 0)
-        for (int w = BKW_CFG.btb_ways - 1; w >= 0; w--)
-        if (way < 0 && view[w].hit && view[w].off == off && fits_way(br_type, br_pc, target, w))
-          way = w;
-
-      if (way >= 0) begin
-        next.target = target_field(target, way >= 2);
-        if (!entry_differs(view[way], next, way)) return wr;
-      end else begin
-        // Rule 3, fill
-        bit short_fit = fits_short(br_pc, target);
-        if (!short_fit && !fits_way(br_type, br_pc, target, 2)) return wr;
-        for (int w = 0; w < BKW_CFG.btb_ways; w++)
-        if (way < 0 && (short_fit || w >= 2) && !view[w].valid) way = w;
-        btb_fills++;
-        if (way < 0) begin
-          logic [1:0] r = off[1:0] ^ off[3:2];
-          btb_replacements++;
-          way = short_fit ? int'(r) : int'({1'b1, r[0]});
-          wr.replace = 1'b1;
-        end
-        next.target = target_field(target, way >= 2);
+      // Moves of the other L2 slots, slot 0 first, with the slot's rebuilt target
+      for (int s = 0; s < 2; s++) begin
+        bkw_slot_t slot = block.slot[s];
+        if (!moved[s] || s == final_slot) continue;
+        next.off = slot.off;
+        next.br_type = slot.br_type;
+        next.rvc = slot.rvc;
+        place(wr, used, view, -1, next, slot_pc(block.start_pc, slot.off), slot.target, 1'b1);
       end
 
-      wr.valid = 1'b1;
-      wr.set   = btb_set(block.start_pc);
-      wr.way   = BtbWayW'(way);
-      wr.entry = next;
+      wr.valid = wr.way_en != '0;
+      if (wr.valid) wr.set = btb_set(block.start_pc);
       return wr;
     endfunction
 
@@ -3145,7 +2904,8 @@ package bkw_ref_pkg;
       logic [15:0] held = '0;
       foreach (btb_expected[k])
       if (btb_expected[k].wr.set == btb_set(pc))
-        ways[btb_expected[k].wr.way] = btb_expected[k].wr.entry;
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (btb_expected[k].wr.way_en[w]) ways[w] = btb_expected[k].wr.entry[w];
       foreach (ways[way])
       if (btb_entry_valid(ways[way]) && ways[way].tag == btb_tag(pc) &&
           ways[way].priv == entry.block.priv && ways[way].asid_hash == entry.block.asid_hash)
@@ -3220,7 +2980,8 @@ package bkw_ref_pkg;
       bit btb_dropped;
       bit bim_dropped;
       bit tage_dropped;
-      bit btb_blind;
+      logic [3:0] btb_blind;
+      logic [3:0] vic_known;
       logic [3:0] tage_blinds[TageTables];
 
       if (train_n == commit_n) begin
@@ -3235,7 +2996,7 @@ package bkw_ref_pkg;
       slot.entry  = patched(slot, train_shown - 1);
       train_shown = -1;
       compare_block("train.block", idx, slot.entry.block, seen.block,
-                    !slot.entry.outcome.truncated, !slot.entry.meta.btb.pf);
+                    !slot.entry.outcome.truncated);
       compare_meta("train.meta", idx, pc, slot.entry.meta, seen.meta, cond_slots(slot.entry.block));
       compare_sc_meta("train.meta", idx, slot.entry.block, slot.entry.meta.sc, seen.meta.sc);
       compare_ckpt("train", idx, pc, slot.entry.ckpt, seen.ckpt, slot.entry.leave, seen.leave);
@@ -3262,15 +3023,20 @@ package bkw_ref_pkg;
       for (int t = 0; t < TageTables; t++) any_tage |= record.tage[t].valid;
       if (!record.btb.valid && !record.bim.valid && !any_tage) return;
 
-      btb_blind = record.btb.valid && !way_known(slot.entry, record.btb.way);
+      btb_blind = '0;
+      vic_known = '0;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        btb_blind[w] = record.btb.way_en[w] && !way_known(slot.entry, w);
+        vic_known[w] = record.btb.replace[w] && queued_way(record.btb.set, w, VictimRecords);
+      end
       for (int t = 0; t < TageTables; t++) tage_blinds[t] = tage_blind(slot.entry, t);
 
       record.valid = 1'b1;
       queue.push_back(record);
       if (queue.size() > BKW_CFG.updq_entries) void'(queue.pop_front());
       if (record.btb.valid)
-        btb_expected.push_back('{wr: record.btb, blind: btb_blind, cycle: cycle, ftq_idx: idx,
-                               start_pc: pc});
+        btb_expected.push_back('{wr: record.btb, blind: btb_blind, vic_known: vic_known,
+                               cycle: cycle, ftq_idx: idx, start_pc: pc});
       if (record.bim.valid)
         bim_expected.push_back('{wr: record.bim, blind: slot.bim_unread, cycle: cycle, ftq_idx: idx,
                                start_pc: pc});
@@ -3884,12 +3650,17 @@ package bkw_ref_pkg;
     // Training writes these even when the row holds the same value. Call before the
     // entry's own record enters the queue.
     function bit way_known(bkw_ftq_entry_t entry, int way);
-      logic [BtbSetW-1:0] set = btb_set(entry.block.start_pc);
       for (int i = 0; i < 2; i++)
-      if (entry.block.slot[i].valid && entry.block.slot[i].way == way && !entry.meta.btb.pf)
+      if (entry.block.slot[i].valid && entry.block.slot[i].way == way &&
+          !entry.meta.btb.slot_l2[i])
         return 1'b1;
-      foreach (queue[q])
-      if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way == way) return 1'b1;
+      return queued_way(btb_set(entry.block.start_pc), way);
+    endfunction
+
+    // Newest records first, up to depth of them
+    function bit queued_way(logic [BtbSetW-1:0] set, int way, int depth = BKW_CFG.updq_entries);
+      for (int q = queue.size() - 1; q >= 0 && q >= queue.size() - depth; q--)
+      if (queue[q].btb.valid && queue[q].btb.set == set && queue[q].btb.way_en[way]) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -3917,16 +3688,22 @@ package bkw_ref_pkg;
     endfunction
 
     function void btb_write(bkw_btb_wr_t seen);
-      exp_btb_t expected = '{wr: '0, blind: 1'b0, cycle: 0, ftq_idx: -1, start_pc: '0};
-      int unsigned duplicates;
+      exp_btb_t expected = '{wr: '0, blind: '0, vic_known: '0, cycle: 0, ftq_idx: -1,
+                             start_pc: '0};
+      int unsigned bad;
+      int unsigned pairs;
       if (sweep_now[GRP_BTB]) return;
       writes++;
       btb_wr_cycle = cycle;
       btb_wr_bank = seen.set[0];
-      kept_way[seen.set][seen.way] = 1'b0;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        if (seen.way_en[w]) kept_way[seen.set][w] = 1'b0;
+        if (seen.way_en[w] && seen.move[w]) l2_moves++;
+      end
       if (r7_armed) begin
         r7_fills_checked++;
-        if (btb_entry_valid(seen.entry) && seen.entry.asid_hash == r7_hash)
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (seen.way_en[w] && btb_entry_valid(seen.entry[w]) && seen.entry[w].asid_hash == r7_hash)
           mismatch("R7: btb_wr fills the flushed ASID hash from an entry allocated before the sweep ended",
                    -1, '0, 0, seen);
       end
@@ -3934,84 +3711,78 @@ package bkw_ref_pkg;
         mismatch("btb_wr not expected", -1, '0, 0, seen);
       end else begin
         expected = btb_expected.pop_front();
-        check("btb_wr.set", expected.ftq_idx, expected.start_pc, expected.wr.set, seen.set);
-        check("btb_wr.way", expected.ftq_idx, expected.start_pc, expected.wr.way, seen.way);
-        check("btb_wr.tag", expected.ftq_idx, expected.start_pc, expected.wr.entry.tag,
-              seen.entry.tag);
-        check("btb_wr.priv", expected.ftq_idx, expected.start_pc, expected.wr.entry.priv,
-              seen.entry.priv);
-        check("btb_wr.asid_hash", expected.ftq_idx, expected.start_pc, expected.wr.entry.asid_hash,
-              seen.entry.asid_hash);
-        check("btb_wr.off", expected.ftq_idx, expected.start_pc, expected.wr.entry.off,
-              seen.entry.off);
-        check("btb_wr.br_type", expected.ftq_idx, expected.start_pc, expected.wr.entry.br_type,
-              seen.entry.br_type);
-        check("btb_wr.rvc", expected.ftq_idx, expected.start_pc, expected.wr.entry.rvc,
-              seen.entry.rvc);
-        if (expected.wr.way < 2)
-          check("btb_wr.target", expected.ftq_idx, expected.start_pc,
-                expected.wr.entry.target[BtbShortW-1:0], seen.entry.target[BtbShortW-1:0]);
-        else
-          check("btb_wr.target", expected.ftq_idx, expected.start_pc, expected.wr.entry.target,
-                seen.entry.target);
-        if (l2_on)
-          check("btb_wr.replace", expected.ftq_idx, expected.start_pc, expected.wr.replace,
-                seen.replace);
+        compare_btb_wr(expected, seen);
       end
-      if (l2_on) victim_check(seen, expected.ftq_idx, expected.start_pc,
-                              vic_read_seen && vic_read_record == expected.cycle);
-      vic_read_seen = 1'b0;
-      if (!tables.btb_write_changes(seen))
-        unchanged_write("btb_wr", expected.ftq_idx, expected.start_pc, seen, expected.blind);
+      if (l2_on) victim_check(seen, expected);
+      if (tables.btb_write_changes(seen) == '0)
+        unchanged_write("btb_wr", expected.ftq_idx, expected.start_pc, seen,
+                        (seen.way_en & ~expected.blind) == '0);
       note_landed(GRP_BTB, 0, seen, '0, '0);
-      duplicates = tables.btb_duplicates;
-      tables.write_btb(seen);
-      if (no_btb_duplicates && tables.btb_duplicates != duplicates)
-        mismatch("btb_wr fills a second way for a branch the set holds", -1, '0, 0, seen);
-      else if (l2_on && tables.btb_duplicates != duplicates && !shadowed(seen))
+      pairs = tables.btb_duplicates;
+      tables.write_btb(seen, bad);
+      if (no_btb_duplicates && tables.btb_duplicates != pairs)
         mismatch("btb_wr leaves one branch in two valid ways", expected.ftq_idx,
                  expected.start_pc, 0, seen);
+      else if (bad != 0)
+        mismatch("btb_wr leaves one branch in two valid ways, not shadowed by a long way",
+                 expected.ftq_idx, expected.start_pc, 0, seen);
     endfunction
 
-    // A long fill over a branch whose short way cannot hold the target leaves that way
-    // shadowed. Every other duplicate is an error.
-    function bit shadowed(bkw_btb_wr_t wr);
-      if (wr.way < 2) return 1'b0;
-      for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
-        bkw_btb_entry_t other = tables.btb[wr.set][way];
-        if (way == int'(wr.way) || !btb_entry_valid(other)) continue;
-        if (other.tag == wr.entry.tag && other.priv == wr.entry.priv &&
-            other.asid_hash == wr.entry.asid_hash && other.off == wr.entry.off && way >= 2)
-          return 1'b0;
+    function void compare_btb_wr(exp_btb_t expected, bkw_btb_wr_t seen);
+      int idx = expected.ftq_idx;
+      vaddr_t pc = expected.start_pc;
+      check("btb_wr.set", idx, pc, expected.wr.set, seen.set);
+      check("btb_wr.way_en", idx, pc, expected.wr.way_en, seen.way_en);
+      check("btb_wr.replace", idx, pc, expected.wr.replace, seen.replace);
+      check("btb_wr.move", idx, pc, expected.wr.move, seen.move);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bkw_btb_entry_t want = expected.wr.entry[w];
+        bkw_btb_entry_t got = seen.entry[w];
+        string name = $sformatf("btb_wr.entry[%0d]", w);
+        if (!expected.wr.way_en[w] || !seen.way_en[w]) continue;
+        check({name, ".tag"}, idx, pc, want.tag, got.tag);
+        check({name, ".priv"}, idx, pc, want.priv, got.priv);
+        check({name, ".asid_hash"}, idx, pc, want.asid_hash, got.asid_hash);
+        check({name, ".off"}, idx, pc, want.off, got.off);
+        check({name, ".br_type"}, idx, pc, want.br_type, got.br_type);
+        check({name, ".rvc"}, idx, pc, want.rvc, got.rvc);
+        if (w < 2)
+          check({name, ".target"}, idx, pc, want.target[BtbShortW-1:0],
+                got.target[BtbShortW-1:0]);
+        else check({name, ".target"}, idx, pc, want.target, got.target);
       end
-      return 1'b1;
     endfunction
 
-    // The victim of a replacing fill, from the way as it was before the write
-    function void victim_check(bkw_btb_wr_t seen, int ftq_idx, vaddr_t pc, bit read_done);
+    // Victims of a landing write, from the ways as they were before it
+    function void victim_check(bkw_btb_wr_t seen, exp_btb_t expected);
       bit open = !closed_now[GRP_BTB] && !closed_now[GRP_L2];
-      bkw_btb_entry_t old = tables.btb[seen.set][seen.way];
-      bit old_valid = btb_entry_valid(old);
-      if (l2_vic_now.valid || vic_lost_now) vic_checked_now = 1'b1;
-      if (l2_vic_now.valid && vic_lost_now)
-        mismatch("l2_vic and vic_lost for one fill", ftq_idx, pc, 0, 1);
-      if ((l2_vic_now.valid || vic_lost_now) && !seen.replace)
-        mismatch("l2_vic or vic_lost for a btb_wr without replace", ftq_idx, pc, 0, 1);
-      if ((l2_vic_now.valid || vic_lost_now) && !open)
-        mismatch("l2_vic or vic_lost while the BTB or L2 group is closed", ftq_idx, pc, 0, 1);
-      if (seen.replace && open && old_valid && !l2_vic_now.valid && !vic_lost_now)
-        mismatch("btb_wr with replace gives neither l2_vic nor vic_lost", ftq_idx, pc, 1, 0);
-      if (seen.replace && open && read_done && vic_lost_now)
-        mismatch("vic_lost after the victim was read", ftq_idx, pc, 0, 1);
-      if (seen.replace && open && !read_done && l2_vic_now.valid)
-        mismatch("l2_vic without a victim read", ftq_idx, pc, 0, 1);
-      if (!l2_vic_now.valid) return;
-      if (!old_valid) begin
-        mismatch("l2_vic offers an invalid way", ftq_idx, pc, 0, l2_vic_now);
-        return;
+      int idx = expected.ftq_idx;
+      vaddr_t pc = expected.start_pc;
+      vic_checked_now = 1'b1;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bkw_btb_entry_t old = tables.btb[seen.set][w];
+        bit offered = l2_vic_now.valid[w] === 1'b1;
+        bit lost = vic_lost_now[w] === 1'b1;
+        string name = $sformatf("way %0d", w);
+        if (offered && lost) mismatch({"l2_vic and vic_lost for one ", name}, idx, pc, 0, 1);
+        if ((offered || lost) && !seen.replace[w])
+          mismatch({"l2_vic or vic_lost for a btb_wr without replace, ", name}, idx, pc, 0, 1);
+        if ((offered || lost) && !open)
+          mismatch({"l2_vic or vic_lost while the BTB or L2 group is closed, ", name}, idx, pc,
+                   0, 1);
+        if (seen.way_en[w] && seen.replace[w] && open && btb_entry_valid(old) && !offered && !lost)
+          mismatch({"btb_wr with replace gives neither l2_vic nor vic_lost, ", name}, idx, pc, 1,
+                   0);
+        if (lost && expected.vic_known[w])
+          mismatch({"vic_lost for a victim that an older queued record gives, ", name}, idx, pc,
+                   0, 1);
+        if (!offered) continue;
+        if (!btb_entry_valid(old)) mismatch({"l2_vic offers an invalid way, ", name}, idx, pc, 0,
+                                            l2_vic_now.entry[w]);
+        else check($sformatf("l2_vic.entry[%0d]", w), idx, pc, l2_from_btb(old, w),
+                   l2_vic_now.entry[w]);
       end
-      check("l2_vic.set", ftq_idx, pc, seen.set, l2_vic_now.set);
-      check("l2_vic.entry", ftq_idx, pc, l2_from_btb(old, seen.way), l2_vic_now.entry);
+      if (l2_vic_now.valid != '0) check("l2_vic.set", idx, pc, seen.set, l2_vic_now.set);
     endfunction
 
     function void bim_write(bkw_bim_wr_t seen);
@@ -4124,172 +3895,133 @@ package bkw_ref_pkg;
     endfunction
 
     // L2 REPLAY
-    // Epoch and hold of this cycle, after the transfer and before the done pulse are applied
-    function void l2_hold_check(epoch_t epoch, logic hold, bit transfer);
+    // Hold of this cycle, after the transfer and before the done pulse are applied
+    function void l2_hold_check(logic hold);
       if (!l2_on) return;
-      if (epoch_step_due) l2.epoch++;
-      epoch_step_due = transfer;
-      check("epoch", -1, '0, l2.epoch, epoch);
       check("l2_hold", -1, '0, maint_pending, hold);
     endfunction
 
-    function bit records_differ(bkw_pf_rec_t expected, bkw_pf_rec_t seen);
-      if (expected.window != seen.window || expected.priv != seen.priv ||
-          expected.asid_hash != seen.asid_hash || expected.epoch != seen.epoch)
-        return 1'b1;
-      for (int w = 0; w < L2Ways; w++) begin
-        if (expected.branch[w].valid != seen.branch[w].valid) return 1'b1;
-        if (expected.branch[w].valid && expected.branch[w] != seen.branch[w]) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    function void l2_step(logic hold, bkw_l2_trig_t trig, bkw_vic_rd_t vic_rd,
-                          bkw_l2_victim_t vic, logic vic_lost, bkw_l2_wr_t wr, logic vic_drop,
-                          bkw_l2_rd_t rd, logic [1:0] filtered, bkw_pf_rec_t [3:0] rec);
+    // Called after this cycle's early read and BTB write. A read of this cycle sees the L2 as
+    // the writes of earlier cycles left it, and the victims offered now enter the queue at its
+    // end.
+    function void l2_step(logic hold, logic trig, logic load, bkw_l2_rd_t rd, bkw_vic_rd_t vic_rd,
+                          bkw_l2_victim_t vic, logic [3:0] vic_lost, bkw_l2_wr_t wr,
+                          logic [3:0] vic_drop, bkw_rd_req_t early, bit s0_fire);
       bit closed = closed_now[GRP_L2];
-      int queued = l2.victims.size();
-      bit clear = hold || sweep_now[GRP_BTB] || closed;
-      bit compare = read_due;
-      region_group_t compared = read_group_prev;
-      pf_group_t compared_recs = read_recs;
+      bit window;
+      bit want_read;
+      int queued;
+      int taken_now = 0;
       if (!l2_on) return;
-      l2.filtered_now = 0;
+      l2_triggers_seen += trig === 1'b1;
+      l2_loads_seen += load === 1'b1;
+      l2_reads_seen += rd.valid === 1'b1;
+      l2_yields_seen += rd.yield === 1'b1;
+      l2_writes_seen += wr.valid === 1'b1;
+      l2_victims_seen += $countones(vic.valid);
+      l2_lost_seen += $countones(vic_lost);
+      l2_dropped_seen += $countones(vic_drop);
 
-      if (trig.valid) l2_triggers_seen++;
-      l2_filtered_seen += filtered;
-      if (rd.valid) l2_reads_seen++;
-      if (wr.valid) l2_writes_seen++;
-      if (vic.valid) l2_victims_seen++;
-      if (vic_lost) l2_lost_seen++;
-      if (vic_drop) l2_dropped_seen++;
-      for (int k = 0; k < L2Banks; k++) if (rec[k].valid) pf_records_seen++;
+      // Trigger of the redirect in the cycle before. The window ignores it under the hold or
+      // while the group is closed, so it is not compared then.
+      if (!hold && !closed)
+        check("l2_trig", -1, '0, trig_due && trig_cycle == cycle - 1, trig);
+      trig_due = 1'b0;
 
-      // Victims
-      if (vic_rd.valid && (closed || closed_now[GRP_BTB]))
-        mismatch("vic_rd while the BTB or L2 group is closed", -1, '0, 0, vic_rd);
-      if (vic_rd.valid) begin
-        if (btb_expected.size() == 0 || !btb_expected[0].wr.replace ||
-            btb_expected[0].wr.set != vic_rd.set || btb_expected[0].wr.way != vic_rd.way ||
-            btb_expected[0].cycle >= cycle)
-          mismatch("vic_rd is not for the oldest queued BTB write, a replacing fill", -1, '0,
-                   btb_expected.size() > 0 ? {btb_expected[0].wr.set, btb_expected[0].wr.way} : 0,
-                   {vic_rd.set, vic_rd.way});
+      // Load from the block that read the L2 in the cycle before, unless it was squashed
+      if (load_due && load_read_cycle == cycle - 1) begin
+        foreach (inflight[i])
+        if (inflight[i].cycle == cycle - 1 && inflight[i].l2_read && !hold && !closed)
+          check("l2_load", -1, inflight[i].rd.pc, s1_resp(inflight[i]).meta.slot_l2 != '0, load);
+      end else if (load === 1'b1) begin
+        mismatch("l2_load without an L2 read in the cycle before", -1, '0, 0, 1);
+      end
+      load_due = 1'b0;
+
+      // Read of S0's block
+      window = l2.count != 0 || trig === 1'b1;
+      want_read = early.valid === 1'b1 && window && !closed && hold !== 1'b1;
+      if (rd.valid === 1'b1 && rd.yield === 1'b1)
+        mismatch("l2_rd with valid and yield", -1, early.pc, 0, rd);
+      if (want_read != (rd.valid === 1'b1 || rd.yield === 1'b1))
+        mismatch($sformatf("l2_rd against the activity window (count %0d, trigger %0b)",
+                           l2.count, trig), -1, early.pc, want_read, rd);
+      if (rd.yield === 1'b1 && l2.victims.size() == 0)
+        mismatch("l2_rd.yield without a victim step due", -1, early.pc, 0, rd);
+      if (rd.valid === 1'b1) begin
+        int last = inflight.size() - 1;
+        check("l2_rd.set", -1, early.pc, l2_set_of(early.pc), rd.set);
+        if (last >= 0 && inflight[last].cycle == cycle && early.valid === 1'b1) begin
+          inflight[last].l2_read = 1'b1;
+          inflight[last].l2_ways = l2.l2[rd.set];
+        end
+        load_due = 1'b1;
+        load_read_cycle = cycle;
+      end
+
+      // Victim reads on the side port
+      if (vic_rd.valid === 1'b1) begin
+        bit served = 1'b0;
+        foreach (btb_expected[k])
+        if (btb_expected[k].wr.set == vic_rd.set && btb_expected[k].wr.replace != '0)
+          served = 1'b1;
+        if (closed || closed_now[GRP_BTB])
+          mismatch("vic_rd while the BTB or L2 group is closed", -1, '0, 0, vic_rd);
+        if (!served)
+          mismatch("vic_rd of a set that no queued replacing record writes", -1, '0, 0, vic_rd);
         if (btb_wr_cycle == cycle && btb_wr_bank == vic_rd.set[0])
           mismatch("vic_rd and btb_wr on one bank", -1, '0, 0, vic_rd);
         if (early_cycle == cycle && early_bank == vic_rd.set[0])
           mismatch("vic_rd on the bank of S0's read", -1, '0, 0, vic_rd);
-        if (btb_expected.size() > 0) begin
-          vic_read_seen = 1'b1;
-          vic_read_record = btb_expected[0].cycle;
-        end
       end
-      if ((vic.valid || vic_lost) && !vic_checked_now)
+
+      // Victim write, the queue's oldest victim by the write rule against the own L2
+      queued = l2.victims.size();
+      if ((vic.valid != '0 || vic_lost != '0) && !vic_checked_now)
         mismatch("l2_vic or vic_lost without a btb_wr", -1, '0, 0, {vic.valid, vic_lost});
-      if (vic_drop && !vic.valid) mismatch("l2_vic_drop without l2_vic", -1, '0, 0, 1);
-      if (vic_drop && queued < L2VictimQueue)
-        mismatch("l2_vic_drop with room in the victim queue", -1, '0, queued, L2VictimQueue);
-      if (wr.valid) begin
+      if (wr.valid === 1'b1) begin
         if (closed) mismatch("l2_wr while the L2 group is closed", -1, '0, 0, wr);
         if (l2.victims.size() == 0) begin
           mismatch("l2_wr without a queued victim", -1, '0, 0, wr);
         end else begin
-          bkw_l2_victim_t oldest = l2.victims.pop_front();
-          int way = l2.victim_way(oldest);
-          check("l2_wr.set", -1, '0, oldest.set, wr.set);
-          check("l2_wr.way", -1, '0, way, wr.way);
+          l2_victim_t oldest = l2.victims.pop_front();
+          check("l2_wr.set", -1, '0, l2_set(oldest.main_set, oldest.entry.tag), wr.set);
+          check("l2_wr.way", -1, '0, l2.victim_way(oldest), wr.way);
           check("l2_wr.entry", -1, '0, oldest.entry, wr.entry);
-          l2.write(oldest.set, way, oldest.entry);
         end
+        l2.write(wr.set, wr.way, wr.entry);
       end
-      if (vic.valid && !vic_drop) l2.victims.push_back(vic);
-      if (l2.victims.size() > L2VictimQueue + 1)
-        mismatch("victim queue overflows without l2_vic_drop", -1, '0, L2VictimQueue + 1,
-                 l2.victims.size());
+      if (l2.victims.size() > 0 && cycle > l2.victims[0].due && !closed) begin
+        mismatch($sformatf("victim taken in cycle %0d not written by cycle %0d",
+                           l2.victims[0].taken, l2.victims[0].due), -1, '0, 0, 0);
+        l2.victims[0].due = longint'(1) << 62;
+      end
 
-      // Region read of this cycle, from the groups pending at its start
-      read_due = 1'b0;
-      if (rd.valid) begin
-        if (l2.pending.size() == 0) begin
-          mismatch("l2_rd without a pending group", -1, window_pc(rd.first), 0, rd);
-        end else begin
-          region_group_t head = l2.pending.pop_front();
-          check("l2_rd.first", -1, window_pc(head.first), window_pc(head.first),
-                window_pc(rd.first));
-          check("l2_rd.priv", -1, window_pc(head.first), head.priv, rd.priv);
-          check("l2_rd.asid_hash", -1, window_pc(head.first), head.asid_hash, rd.asid_hash);
-          check("l2_rd.epoch", -1, window_pc(head.first), head.epoch, rd.epoch);
-          check("l2_rd.chained", -1, window_pc(head.first), head.chained, rd.chained);
-          check("l2_rd.win_valid", -1, window_pc(head.first), l2.lanes(head.first), rd.win_valid);
-          read_due = 1'b1;
-          read_group_prev = head;
-          read_recs = l2.read_group(head);
+      // Victims offered now, in way order. The queue here counts the victim whose
+      // read-modify-write is in flight, so a drop needs it full and a taken victim may find one
+      // place more than the queue has.
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        int ahead = queued + taken_now;
+        if (vic_drop[w] === 1'b1 && vic.valid[w] !== 1'b1)
+          mismatch($sformatf("l2_vic_drop without l2_vic, way %0d", w), -1, '0, 0, 1);
+        if (vic.valid[w] !== 1'b1) continue;
+        if (vic_drop[w] === 1'b1) begin
+          if (ahead < L2VictimQueue)
+            mismatch("l2_vic_drop with room in the victim queue", -1, '0, ahead, L2VictimQueue);
+          continue;
         end
-      end else if (l2.pending.size() > 0 && !closed && !hold) begin
-        // The read waits for a victim step refused in the two cycles before, which both read
-        if (queued == 0 || !read_last || !read_before_last)
-          mismatch("pending group not read", -1, window_pc(l2.pending[0].first), 1, 0);
+        if (ahead > L2VictimQueue)
+          mismatch("victim taken into a full queue", -1, '0, L2VictimQueue, ahead);
+        l2.victims.push_back('{main_set: vic.set, entry: vic.entry[w], taken: cycle,
+                              due: ahead == 0 ? cycle + 7 : cycle + 7 * ahead + 6});
+        taken_now++;
       end
-      read_before_last = read_last;
-      read_last = rd.valid;
 
-      // Records of the group read in the cycle before
-      for (int k = 0; k < L2Banks; k++) begin
-        bit install = compare && compared_recs[k].valid && compared.epoch == l2.epoch && !hold &&
-            !closed;
-        vaddr_t pc = window_pc(compare ? compared.first + window_t'(k) : rec[k].window);
-        check($sformatf("pf_rec[%0d].valid", k), -1, pc, install, rec[k].valid);
-        if (install && rec[k].valid && records_differ(compared_recs[k], rec[k]))
-          mismatch($sformatf("pf_rec[%0d]", k), -1, pc, compared_recs[k], rec[k]);
-        if (rec[k].valid && rec[k].epoch != l2.epoch)
-          mismatch($sformatf("pf_rec[%0d].epoch is not the current epoch", k), -1, pc, l2.epoch,
-                   rec[k].epoch);
-        if (install) l2.install(compared_recs[k]);
-      end
-      // Chained regions open in the cycle after their compare. A trigger of the current epoch in
-      // that cycle takes the filter's place, and the chains are dropped unseen.
-      if (chain_due && !clear &&
-          !(trig_due && trig_cycle == cycle - 1 && trig_expected.epoch == l2.epoch))
-        l2.chain(chain_recs, chain_chained);
-      chain_due = compare && !read_no_chain;
-      chain_recs = compared_recs;
-      chain_chained = compared.chained;
-      read_no_chain = 1'b0;
-
-      // Trigger of the redirect in the cycle before
-      if (trig_due && trig_cycle == cycle - 1) begin
-        trig_due = 1'b0;
-        check("l2_trig.valid", -1, trig_expected.target, 1, trig.valid);
-        if (trig.valid) begin
-          check("l2_trig.epoch", -1, trig_expected.target, trig_expected.epoch, trig.epoch);
-          check("l2_trig.priv", -1, trig_expected.target, trig_expected.priv, trig.priv);
-          check("l2_trig.asid_hash", -1, trig_expected.target, trig_expected.asid_hash,
-                trig.asid_hash);
-          check("l2_trig.target", -1, trig_expected.target, trig_expected.target, trig.target);
-          check("l2_trig.call", -1, trig_expected.target, trig_expected.call, trig.call);
-          if (trig_expected.call)
-            check("l2_trig.ret_addr", -1, trig_expected.target, trig_expected.ret_addr,
-                  trig.ret_addr);
-        end
-        // A trigger drops the chains of the groups read and compared in its cycle
-        if (trig_expected.epoch == l2.epoch && !hold && !closed) begin
-          l2.take_trigger(trig_expected);
-          chain_due = 1'b0;
-          read_no_chain = read_due;
-        end
-      end else begin
-        trig_due = 1'b0;
-        if (trig.valid) mismatch("l2_trig without a redirect", -1, trig.target, 0, 1);
-      end
-      check("l2_filtered", -1, '0, l2.filtered_now, filtered);
-
-      // Clears
-      if (clear) begin
-        l2.clear_buffer();
-        l2.clear_regions();
-        chain_due = 1'b0;
-      end
+      // Clears and the window count of the next cycle
       if (closed) l2.victims.delete();
+      if (hold === 1'b1 || closed) l2.count = 0;
+      else if (trig === 1'b1 || load === 1'b1) l2.count = L2Window;
+      else if (s0_fire && l2.count != 0) l2.count--;
       vic_checked_now = 1'b0;
     endfunction
 
@@ -4319,10 +4051,7 @@ package bkw_ref_pkg;
       bit sc_was_on = sc_on;
       bit tgt_was_on = tgt_on;
       bit l2_was_on = l2_on;
-      bit trigger_due = 1'b0;
-      bkw_l2_trig_t trigger = '0;
-      region_group_t groups_read[$];  // one per step, installed two steps later
-      bit groups_valid[$];
+      bit trigger_due = 1'b0;  // the last block ended in a mispredict at an unknown branch
 
       reset();
       l2_on = l2_baseline;
@@ -4365,26 +4094,10 @@ package bkw_ref_pkg;
           continue;
         end
 
-        // L2 step: records of the group read two steps back, then the trigger or one read
-        if (l2_on) begin
-          if (groups_read.size() >= 2) begin
-            region_group_t group = groups_read.pop_front();
-            if (groups_valid.pop_front()) begin
-              pf_group_t recs = l2.read_group(group);
-              for (int k = 0; k < L2Banks; k++) if (recs[k].valid) l2.install(recs[k]);
-              l2.chain(recs, group.chained);
-            end
-          end
-          groups_valid.push_back(1'b0);
-          groups_read.push_back('{first: '0, priv: '0, asid_hash: '0, epoch: '0, chained: 1'b0});
-          if (trigger_due) begin
-            trigger_due = 1'b0;
-            l2.take_trigger(trigger);
-          end else if (l2.pending.size() > 0) begin
-            groups_read[groups_read.size()-1] = l2.pending.pop_front();
-            groups_valid[groups_valid.size()-1] = 1'b1;
-          end
-          snap.pf_hit = l2.lookup(pc, '0, '0, snap.pf_rec);
+        // The window counts blocks. A trigger opens it for this block.
+        if (l2_on && (l2.count != 0 || trigger_due)) begin
+          snap.l2_read = 1'b1;
+          snap.l2_ways = l2.read(pc);
         end
 
         snap.late = 1'b1;
@@ -4394,6 +4107,11 @@ package bkw_ref_pkg;
         predict(snap, entry, op, 1'b0);
         entry.meta.btb.swept = marked;
         block = entry.block;
+        if (l2_on) begin
+          if (trigger_due || entry.meta.btb.slot_l2 != '0) l2.count = L2Window;
+          else if (l2.count != 0) l2.count--;
+          trigger_due = 1'b0;
+        end
         next_block = block.target;
         path_op = op;
         result.blocks++;
@@ -4431,14 +4149,11 @@ package bkw_ref_pkg;
             };
           end
 
-          if (wrong && (slot_idx < 0 || entry.meta.btb.pf)) unknown_misp++;
-          if (wrong && l2_on && slot_idx < 0 && rec.taken && rec.br_type != BR_NONE) begin
-            trigger_due = 1'b1;
-            trigger = '0;
-            trigger.valid = 1'b1;
-            trigger.target = rec.target;
-            trigger.call = is_call(rec.br_type);
-            trigger.ret_addr = after_insn(rec.pc, rec.rvc);
+          // A slot of another type is an aliased entry and does not know the branch
+          if (wrong) begin
+            bit known = slot_idx >= 0 && block.slot[slot_idx].br_type == rec.br_type;
+            if (!known || entry.meta.btb.slot_l2[slot_idx]) unknown_misp++;
+            if (l2_on && !known && rec.taken && rec.br_type != BR_NONE) trigger_due = 1'b1;
           end
 
           if (wrong) begin
@@ -4492,14 +4207,14 @@ package bkw_ref_pkg;
             if (tage_wr[t].valid) tables.write_tage(t, tage_wr[t], -1);
           end
           tage_state = next_state;
-          if (l2_on && btb_wr.valid && btb_wr.replace &&
-              btb_entry_valid(tables.btb[btb_wr.set][btb_wr.way]))
-            l2.write_victim('{
-                valid: 1'b1,
-                set: btb_wr.set,
-                entry: l2_from_btb(tables.btb[btb_wr.set][btb_wr.way], btb_wr.way)
-            });
-          if (btb_wr.valid) tables.write_btb(btb_wr);
+          if (l2_on && btb_wr.valid)
+            for (int w = 0; w < BKW_CFG.btb_ways; w++)
+            if (btb_wr.replace[w] && btb_entry_valid(tables.btb[btb_wr.set][w]))
+              l2.write_victim(btb_wr.set, l2_from_btb(tables.btb[btb_wr.set][w], w));
+          if (btb_wr.valid) begin
+            int unsigned bad;
+            tables.write_btb(btb_wr, bad);
+          end
           if (bim_wr.valid) tables.write_bim(bim_wr);
           train_sc(entry, sc_wr, imli_wr);
           apply_sc(sc_wr, imli_wr, -1);

@@ -24,6 +24,7 @@ package bkw_ref_rules_pkg;
   import bkw_pkg::S1DirIdxW;
   import bkw_pkg::S1DirTagW;
   import bkw_pkg::L2WayW;
+  import bkw_pkg::L2SetW;
   import bkw_pkg::vaddr_t;
   import bkw_pkg::off_t;
   import bkw_pkg::window_t;
@@ -49,6 +50,9 @@ package bkw_ref_rules_pkg;
   import bkw_pkg::bkw_block_t;
   import bkw_pkg::bkw_outcome_t;
   import bkw_pkg::bkw_final_branch_t;
+  import bkw_pkg::bkw_btb_entry_t;
+  import bkw_pkg::bkw_l2_entry_t;
+  import bkw_pkg::bkw_btb_resp_t;
 
   // CONSTANTS
   localparam logic [BimLaneW-1:0] BimLaneInit = 5'b10000;  // weakly not taken, hysteresis set
@@ -140,6 +144,126 @@ package bkw_ref_rules_pkg;
   function automatic vaddr_t rebuild_target(window_t window, off_t off, logic [BtbLongW-1:0] field,
                                             logic long_form);
     return field_target({window, off, 1'b0}, field, long_form);
+  endfunction
+
+  // L2 AND SLOT RULES
+  typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] main_ways_t;
+  typedef bkw_l2_entry_t [BKW_CFG.l2_ways-1:0] l2_ways_t;
+
+  // The tag moves past the bank bits, so the bank is the main set's and the map can be undone
+  function automatic logic [L2SetW-1:0] l2_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
+    return set ^ {tag, 2'b00};
+  endfunction
+
+  function automatic logic [L2SetW-1:0] l2_set_of(vaddr_t pc);
+    return l2_set(btb_set(pc), btb_tag(pc));
+  endfunction
+
+  function automatic logic l2_same_branch(bkw_l2_entry_t a, bkw_l2_entry_t b);
+    return a.br_type != BR_NONE && a.tag == b.tag && a.priv == b.priv &&
+        a.asid_hash == b.asid_hash && a.off == b.off;
+  endfunction
+
+  // Victim write way: the same branch, else the lowest invalid way, else by offset
+  function automatic int l2_write_way(l2_ways_t ways, bkw_l2_entry_t victim);
+    for (int w = 0; w < BKW_CFG.l2_ways; w++) if (l2_same_branch(ways[w], victim)) return w;
+    for (int w = 0; w < BKW_CFG.l2_ways; w++) if (ways[w].br_type == BR_NONE) return w;
+    return int'(l2_victim_way(victim.off));
+  endfunction
+
+  function automatic bkw_l2_entry_t l2_from_main(bkw_btb_entry_t entry, int way);
+    bkw_l2_entry_t l2;
+    l2.tag = entry.tag;
+    l2.priv = entry.priv;
+    l2.asid_hash = entry.asid_hash;
+    l2.off = entry.off;
+    l2.br_type = entry.br_type;
+    l2.rvc = entry.rvc;
+    l2.long_form = way >= 2;
+    l2.target = l2.long_form ? entry.target : BtbLongW'(entry.target[BtbShortW-1:0]);
+    return l2;
+  endfunction
+
+  // SLOT CANDIDATES
+  // Main ways first, then L2 ways. A main way beats an L2 way at the same offset, and within
+  // each group the higher way wins.
+  function automatic bkw_btb_resp_t s1_candidates(vaddr_t pc, priv_t priv, asid_hash_t hash,
+                                                  main_ways_t main, logic main_on, l2_ways_t l2,
+                                                  logic l2_on);
+    bkw_btb_resp_t resp = '0;
+    int main_at[16];
+    int l2_at[16];
+    int count = 0;
+    logic [BtbTagW-1:0] tag = btb_tag(pc);
+    off_t start = pc[4:1];
+    foreach (main_at[o]) begin
+      main_at[o] = -1;
+      l2_at[o] = -1;
+    end
+    resp.valid = main_on;
+
+    for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+      logic valid = main_on && main[w].br_type != BR_NONE;
+      resp.meta.way_valid[w] = valid;
+      resp.meta.way_off[w] = valid ? main[w].off : '0;
+      resp.meta.way_hit[w] = valid && main[w].tag == tag && main[w].priv == priv &&
+          main[w].asid_hash == hash;
+      if (resp.meta.way_hit[w] && main[w].off >= start) main_at[main[w].off] = w;
+    end
+    resp.meta.l2_read = l2_on;
+    if (main_on && l2_on)
+      for (int w = 0; w < BKW_CFG.l2_ways; w++)
+      if (l2[w].br_type != BR_NONE && l2[w].tag == tag && l2[w].priv == priv &&
+          l2[w].asid_hash == hash && l2[w].off >= start)
+        l2_at[l2[w].off] = w;
+
+    for (int o = 0; o < 16; o++) begin
+      vaddr_t br_pc = slot_pc(pc, off_t'(o));
+      if (main_at[o] < 0 && l2_at[o] < 0) continue;
+      if (count >= 2) begin
+        resp.cut = 1'b1;
+        break;
+      end
+      resp.slot[count].valid = 1'b1;
+      resp.slot[count].off = off_t'(o);
+      if (main_at[o] >= 0) begin
+        bkw_btb_entry_t entry = main[main_at[o]];
+        resp.slot[count].br_type = entry.br_type;
+        resp.slot[count].rvc = entry.rvc;
+        resp.slot[count].way = BtbWayW'(main_at[o]);
+        resp.slot[count].target = field_target(br_pc, entry.target, main_at[o] >= 2);
+      end else begin
+        bkw_l2_entry_t entry = l2[l2_at[o]];
+        resp.slot[count].br_type = entry.br_type;
+        resp.slot[count].rvc = entry.rvc;
+        resp.slot[count].way = '0;
+        resp.slot[count].target = field_target(br_pc, entry.target, entry.long_form);
+        resp.meta.slot_l2[count] = 1'b1;
+      end
+      count++;
+    end
+    return resp;
+  endfunction
+
+  // BTB RECORD PLACEMENT
+  // Way of one placement of a record: the preferred way, else a way that hits at the offset,
+  // else the lowest invalid allowed way, else the replacement way. Ways in used are taken by
+  // earlier placements of the record. Returns -1 when nothing is left.
+  function automatic int place_way(int preferred, logic [3:0] hit_at_off, logic [3:0] fits,
+                                   logic [3:0] valid, logic [3:0] used, off_t off,
+                                   logic short_fit, logic long_fit, output logic fill);
+    logic [1:0] r = off[1:0] ^ off[3:2];
+    int own;
+    fill = 1'b0;
+    if (preferred >= 0 && !used[preferred] && hit_at_off[preferred] && fits[preferred])
+      return preferred;
+    for (int w = 3; w >= 0; w--) if (!used[w] && hit_at_off[w] && fits[w]) return w;
+    if (!short_fit && !long_fit) return -1;
+    fill = 1'b1;
+    for (int w = 0; w < 4; w++) if (!used[w] && !valid[w] && (short_fit || w >= 2)) return w;
+    own = short_fit ? int'(r) : int'({1'b1, r[0]});
+    if (used[own]) return -1;
+    return own;
   endfunction
 
   // BIMODAL
