@@ -10,11 +10,10 @@ module bkw_tb_monitor
   import bkw_pkg::bkw_fetch_t, bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t,
       bkw_pkg::bkw_maint_req_t, bkw_pkg::bkw_ctx_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_ftq_entry_t,
       bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t,
-      bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_bim_wr_t,
       bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ind_req_t,
       bkw_pkg::bkw_ras_train_t, bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t,
-      bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::epoch_t,
-      bkw_pkg::bkw_sc_wr_t;
+      bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::bkw_sc_wr_t;
   import bkw_ref_rules_pkg::*;
 (
     input  logic                 clk_i,
@@ -58,17 +57,15 @@ module bkw_tb_monitor
     input  logic                 train_ready_i,
     input  bkw_ftq_entry_t       train_entry_i,
     input  bkw_sweep_t           sweep_i,
-    input  epoch_t               epoch_i,
     input  logic                 l2_hold_i,
-    input  bkw_l2_trig_t         l2_trig_i,
+    input  logic                 l2_trig_i,
+    input  logic                 l2_load_i,
     input  bkw_vic_rd_t          vic_rd_i,
     input  bkw_l2_victim_t       l2_vic_i,
-    input  logic                 vic_lost_i,
+    input  logic           [3:0] vic_lost_i,
     input  bkw_l2_wr_t           l2_wr_i,
-    input  logic                 l2_vic_drop_i,
+    input  logic           [3:0] l2_vic_drop_i,
     input  bkw_l2_rd_t           l2_rd_i,
-    input  logic           [1:0] l2_filtered_i,
-    input  bkw_pf_rec_t    [3:0] pf_rec_i,
     output int unsigned          mismatches_o
 );
   import bkw_ref_pkg::*;
@@ -137,7 +134,7 @@ module bkw_tb_monitor
       model.sweep(sweep_i);
       model.tgt_sweep(sweep_i);
       if (maint_valid_i && maint_ready_i) model.maint_accept(maint_i);
-      model.l2_hold_check(epoch_i, l2_hold_i, maint_valid_i && maint_ready_i);
+      model.l2_hold_check(l2_hold_i);
       if (maint_done_i) model.maint_done();
 
       // FETCH PORT
@@ -173,9 +170,9 @@ module bkw_tb_monitor
       if (model.sc_on) model.sc_rule_stage(sc_wr_i, imli_wr_i);
       if (model.tgt_on) model.tgt_rule_stage(rule_valid_i, ind_wr_i, ras_train_i);
 
-      // L2 AND PREFETCH BUFFER
-      model.l2_step(l2_hold_i, l2_trig_i, vic_rd_i, l2_vic_i, vic_lost_i, l2_wr_i, l2_vic_drop_i,
-                    l2_rd_i, l2_filtered_i, pf_rec_i);
+      // L2 BTB
+      model.l2_step(l2_hold_i, l2_trig_i, l2_load_i, l2_rd_i, vic_rd_i, l2_vic_i, vic_lost_i,
+                    l2_wr_i, l2_vic_drop_i, early_rd_i, early_rd_i.valid || bim_rd_i.valid);
 
       // RESOLVE, COMMIT AND S2 WRITE
       void'(model.resolve(resolve_valid_i, resolve_i, be_redirect_i));

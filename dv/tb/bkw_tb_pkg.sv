@@ -14,12 +14,11 @@ package bkw_tb_pkg;
       bkw_pkg::bkw_ind_meta_t, bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
       bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_vic_rd_t, bkw_pkg::bkw_l2_victim_t,
-      bkw_pkg::bkw_l2_wr_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_pf_branch_t,
-      bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
+      bkw_pkg::bkw_l2_wr_t, bkw_pkg::bkw_l2_rd_t, bkw_pkg::bkw_bim_wr_t, bkw_pkg::bkw_tage_wr_t,
       bkw_pkg::bkw_sc_lane_wr_t, bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_rd_req_t,
       bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t, bkw_pkg::bkw_redirect_t, bkw_pkg::bkw_sweep_t,
       bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::priv_t, bkw_pkg::asid_t,
-      bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::epoch_t, bkw_pkg::bkw_bim_row_t,
+      bkw_pkg::asid_hash_t, bkw_pkg::window_t, bkw_pkg::bkw_bim_row_t,
       bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP, bkw_pkg::BR_CALL, bkw_pkg::BR_RET,
       bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL, bkw_pkg::SLOT_NONE, bkw_pkg::SLOT_0, bkw_pkg::SLOT_1,
       bkw_pkg::MAINT_FLUSH_ALL, bkw_pkg::MAINT_FLUSH_ASID, bkw_pkg::MAINT_FENCE_I, bkw_pkg::GRP_BTB,
@@ -1789,17 +1788,15 @@ package bkw_tb_pkg;
     bkw_sweep_t     sweep;
     logic           sweeping;       // any table group is being swept
     int             since_release;  // rising edges since rst_ni rose
-    epoch_t         epoch;
     logic           l2_hold;
-    bkw_l2_trig_t   l2_trig;
+    logic           l2_trig;
+    logic           l2_load;
     bkw_vic_rd_t    vic_rd;
     bkw_l2_victim_t l2_vic;
-    logic           vic_lost;
+    logic [3:0]     vic_lost;       // by main-BTB way
     bkw_l2_wr_t     l2_wr;
-    logic           l2_vic_drop;
+    logic [3:0]     l2_vic_drop;    // by main-BTB way
     bkw_l2_rd_t     l2_rd;
-    logic [1:0]     l2_filtered;
-    bkw_pf_rec_t [3:0] pf_rec;
   } bkw_sample_t;
 
   // TAGE ALLOCATION FAILURES
@@ -2578,12 +2575,12 @@ package bkw_tb_pkg;
       closed_hit_right = open_hit_right;
     endfunction
 
-    // A block with buffer slots is cut at the record's third branch, which neither the written
+    // A block that read the L2 can be cut at a third L2 candidate, which neither the written
     // block nor the ways' metadata show. Take it from the model's snapshot of the early read,
     // which stays in flight until the model takes the write.
     function bit s1_cut(bkw_ftq_entry_t entry, bkw_cycle_view_t read, output bit found);
       found = 1'b1;
-      if (!entry.meta.btb.pf) return btb_cut(entry.block.start_pc, entry.meta.btb);
+      if (!entry.meta.btb.l2_read) return btb_cut(entry.block.start_pc, entry.meta.btb);
       foreach (model.inflight[i])
       if (model.inflight[i].cycle == read.model_cycle &&
           model.inflight[i].rd.pc == entry.block.start_pc)
@@ -2739,7 +2736,7 @@ package bkw_tb_pkg;
       cut = s1_cut(entry, read, cut_found);
       if (!cut_found) begin
         open_unknown = 1;
-        open_why = "the model holds no read of the block's buffer slots";
+        open_why = "the model holds no read of the block's L2 ways";
         return;
       end
 
@@ -3237,26 +3234,23 @@ package bkw_tb_pkg;
       next_idx = ftq_idx_t'((int'(seen.ftq_wr.idx) + 1) % FtqEntries);
     endfunction
 
+    // Every written way holds a branch of a trained entry of the set
     function void check_btb_write(bkw_btb_wr_t write);
-      bit found = 0;
       btb_writes++;
-      foreach (trained[k]) begin
-        if (btb_set(
-                trained[k].start_pc
-            ) == write.set && btb_tag(
-                trained[k].start_pc
-            ) == write.entry.tag && trained[k].priv == write.entry.priv &&
-                trained[k].asid_hash == write.entry.asid_hash)
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bkw_btb_entry_t entry = write.entry[w];
+        bit found = 0;
+        if (!write.way_en[w]) continue;
+        foreach (trained[k])
+        if (btb_set(trained[k].start_pc) == write.set &&
+            btb_tag(trained[k].start_pc) == entry.tag && trained[k].priv == entry.priv &&
+            trained[k].asid_hash == entry.asid_hash)
           found = 1;
+        if (entry.priv == 2'd3) handler_ctx_writes++;
+        check(found, $sformatf(
+              "BTB write to set %0d way %0d with tag %h, privilege %0d, ASID hash %h matches no trained entry",
+              write.set, w, entry.tag, entry.priv, entry.asid_hash));
       end
-      if (write.entry.priv == 2'd3) handler_ctx_writes++;
-      check(found, $sformatf(
-            "BTB write to set %0d with tag %h, privilege %0d, ASID hash %h matches no trained entry",
-            write.set,
-            write.entry.tag,
-            write.entry.priv,
-            write.entry.asid_hash
-            ));
     endfunction
 
     function void check_bim_write(bkw_bim_wr_t write);
@@ -7139,6 +7133,7 @@ package bkw_tb_pkg;
       real per_taken = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles) / real'(scoreboard.taken_blocks) : 0.0;
       real per_taken_only = scoreboard.taken_blocks > 0 ? real'(scoreboard.bubbles_taken_only) / real'(scoreboard.taken_blocks) : 0.0;
       real ratio = 0.0;
+      real unknown_removed = 0.0;
       $display("METRIC test %s", test.name);
       if (trace_oracle != null) report_trace();
       $display("METRIC program_insns %0d", image.starts.size());
@@ -7182,20 +7177,28 @@ package bkw_tb_pkg;
           if (model != null) $display("METRIC unknown_mispredicts_rtl %0d", model.unknown_misp);
           $display("METRIC unknown_mispredicts_model %0d", baseline.unknown_misp);
           $display("METRIC unknown_mispredicts_nol2 %0d", nol2.unknown_misp);
+          if (model != null) begin
+            unknown_removed = nol2.unknown_misp > 0 ?
+                1.0 - real'(model.unknown_misp) / real'(nol2.unknown_misp) : 0.0;
+            $display("METRIC unknown_removed_rtl %0.3f", unknown_removed);
+            $display("METRIC unknown_removed_model %0.3f", nol2.unknown_misp > 0 ?
+                     1.0 - real'(baseline.unknown_misp) / real'(nol2.unknown_misp) : 0.0);
+          end
         end
       end
 
-      // L2 BTB and prefetch buffer as the unit showed them
+      // L2 BTB as the unit showed it, counts and per 1,000 instructions
       if (model != null) begin
-        $display("METRIC l2_triggers %0d", model.l2_triggers_seen);
-        $display("METRIC l2_filtered %0d", model.l2_filtered_seen);
-        $display("METRIC l2_reads %0d", model.l2_reads_seen);
-        $display("METRIC l2_writes %0d", model.l2_writes_seen);
-        $display("METRIC l2_victims %0d", model.l2_victims_seen);
-        $display("METRIC l2_victims_lost %0d", model.l2_lost_seen);
-        $display("METRIC l2_victims_dropped %0d", model.l2_dropped_seen);
-        $display("METRIC pf_records %0d", model.pf_records_seen);
-        $display("METRIC pf_used %0d", model.pf_used);
+        report_l2("l2_triggers", model.l2_triggers_seen);
+        report_l2("l2_loads", model.l2_loads_seen);
+        report_l2("l2_reads", model.l2_reads_seen);
+        report_l2("l2_yields", model.l2_yields_seen);
+        report_l2("l2_slot_blocks", model.l2_slot_blocks);
+        report_l2("l2_moves", model.l2_moves);
+        report_l2("l2_victims", model.l2_victims_seen);
+        report_l2("l2_writes", model.l2_writes_seen);
+        report_l2("l2_victims_lost", model.l2_lost_seen);
+        report_l2("l2_victims_dropped", model.l2_dropped_seen);
       end
 
       // Baseline with other allocation choices, for the spread of the trace programs
@@ -7248,11 +7251,26 @@ package bkw_tb_pkg;
       $display("METRIC first_write_edge %0d", scoreboard.first_write_since + 1);
       report_pm();
 
-      // Targets are reported and never fail the run
+      // Targets are reported and never fail the run. The L2 goal is judged on the two programs
+      // that overflow the main BTB.
       if (trace_oracle != null) begin
         $display("METRIC target_mpki_ratio 1.04 %s", verdict(ratio <= 1.04));
         $display("METRIC target_restores_late 0 %s", verdict(scoreboard.restores_late == 0));
+        if (model != null && l2_goal_trace())
+          $display("METRIC target_unknown_removed 0.333 %s", verdict(unknown_removed >= 1.0 / 3.0));
       end
+    endfunction
+
+    function bit l2_goal_trace();
+      string name = trace_oracle.trace_path;
+      int n = name.len() - 6;  // without ".trace"
+      return (n >= 12 && name.substr(n - 12, n - 1) == "large_spread") ||
+          (n >= 15 && name.substr(n - 15, n - 1) == "large_footprint");
+    endfunction
+
+    function void report_l2(string name, longint unsigned count);
+      $display("METRIC %s %0d", name, count);
+      $display("METRIC %s_pki %0.3f", name, bkw_ref_pkg::per_kilo(count, backend.insns));
     endfunction
 
     // Mispredicts of every conditional branch by the unit and by the immediate-training model,

@@ -143,17 +143,15 @@ module tb_bpu;
       .train_ready_i  (dut.train_ready),
       .train_entry_i  (dut.train_entry),
       .sweep_i        (dut.sweep),
-      .epoch_i        (dut.epoch),
       .l2_hold_i      (dut.l2_hold),
       .l2_trig_i      (dut.l2_trig),
+      .l2_load_i      (dut.l2_load),
       .vic_rd_i       (dut.vic_rd),
       .l2_vic_i       (dut.l2_vic),
       .vic_lost_i     (dut.vic_lost),
       .l2_wr_i        (dut.l2_wr),
       .l2_vic_drop_i  (dut.l2_vic_drop),
       .l2_rd_i        (dut.l2_rd),
-      .l2_filtered_i  (dut.l2_filtered),
-      .pf_rec_i       (dut.pf_rec),
       .mismatches_o   (mismatches)
   );
 
@@ -257,17 +255,15 @@ module tb_bpu;
     seen.tage_wr = dut.tage_wr;
     seen.sc_wr = dut.sc_wr;
     seen.imli_wr = dut.imli_wr;
-    seen.epoch = dut.epoch;
     seen.l2_hold = dut.l2_hold;
     seen.l2_trig = dut.l2_trig;
+    seen.l2_load = dut.l2_load;
     seen.vic_rd = dut.vic_rd;
     seen.l2_vic = dut.l2_vic;
     seen.vic_lost = dut.vic_lost;
     seen.l2_wr = dut.l2_wr;
     seen.l2_vic_drop = dut.l2_vic_drop;
     seen.l2_rd = dut.l2_rd;
-    seen.l2_filtered = dut.l2_filtered;
-    seen.pf_rec = dut.pf_rec;
     seen.since_release = rst_n ? since_release : 0;
     return seen;
   endfunction
