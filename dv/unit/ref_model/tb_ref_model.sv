@@ -10,7 +10,7 @@ module tb_ref_model;
       bkw_pkg::bkw_tage_slot_meta_t, bkw_pkg::bkw_sc_slot_meta_t, bkw_pkg::bkw_folds_t,
       bkw_pkg::bkw_ras_ckpt_t, bkw_pkg::bkw_sweep_t, bkw_pkg::bkw_spec_t, bkw_pkg::bkw_spec_op_t,
       bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_btb_entry_t, bkw_pkg::bkw_btb_wr_t,
-      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_pf_rec_t, bkw_pkg::bkw_bim_wr_t,
+      bkw_pkg::bkw_l2_entry_t, bkw_pkg::bkw_bim_wr_t,
       bkw_pkg::bkw_tage_entry_t, bkw_pkg::bkw_tage_wr_t, bkw_pkg::bkw_sc_lane_wr_t,
       bkw_pkg::bkw_imli_wr_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_ras_train_t,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_btb_resp_t, bkw_pkg::vaddr_t,
@@ -54,6 +54,22 @@ module tb_ref_model;
     slot.way = way;
     slot.target = target;
     return slot;
+  endfunction
+
+  // Row write of a single way
+  function automatic bkw_btb_wr_t one_way(logic [9:0] set, int way, bkw_btb_entry_t entry);
+    bkw_btb_wr_t wr = '0;
+    wr.valid = 1'b1;
+    wr.set = set;
+    wr.way_en[way] = 1'b1;
+    wr.entry[way] = entry;
+    return wr;
+  endfunction
+
+  // Lowest written way, -1 for none
+  function automatic int way_of(bkw_btb_wr_t wr);
+    for (int w = 0; w < 4; w++) if (wr.way_en[w]) return w;
+    return -1;
   endfunction
 
   // Places a block straight into the FTQ mirror as if written and fetched
@@ -432,38 +448,38 @@ module tb_ref_model;
     wr = model.train_btb(entry, 0);
     expect_eq("fill valid", wr.valid, 1);
     expect_eq("fill set", wr.set, btb_set(pc));
-    expect_eq("fill way", wr.way, 0);
-    expect_eq("fill tag", wr.entry.tag, btb_tag(pc));
-    expect_eq("fill priv", wr.entry.priv, 1);
-    expect_eq("fill asid", wr.entry.asid_hash, 5);
-    expect_eq("fill off", wr.entry.off, 5);
-    expect_eq("fill target", wr.entry.target[11:0], 12'h080);
+    expect_eq("fill way", way_of(wr), 0);
+    expect_eq("fill tag", wr.entry[way_of(wr)].tag, btb_tag(pc));
+    expect_eq("fill priv", wr.entry[way_of(wr)].priv, 1);
+    expect_eq("fill asid", wr.entry[way_of(wr)].asid_hash, 5);
+    expect_eq("fill off", wr.entry[way_of(wr)].off, 5);
+    expect_eq("fill target", wr.entry[way_of(wr)].target[11:0], 12'h080);
 
     // Far target goes to the lowest invalid long way
     entry.meta.btb.way_valid = 4'b0101;
     entry.outcome.extra.target = 39'h6_0000;
     wr = model.train_btb(entry, 0);
-    expect_eq("long fill way", wr.way, 3);
-    expect_eq("long fill target", wr.entry.target, 20'h3_0000);
+    expect_eq("long fill way", way_of(wr), 3);
+    expect_eq("long fill target", wr.entry[way_of(wr)].target, 20'h3_0000);
 
     // In a full set the branch offset picks the way, short then long, on every fill alike
     entry.meta.btb.way_valid = 4'b1111;
     entry.outcome.extra.target = 39'h5_0100;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace offset 5", wr.way, 0);
+    expect_eq("replace offset 5", way_of(wr), 0);
     wr = model.train_btb(entry, 0);
-    expect_eq("replace offset 5 again", wr.way, 0);
+    expect_eq("replace offset 5 again", way_of(wr), 0);
     entry.block.end_off = 6;
     entry.outcome.extra.off = 4'd6;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace offset 6", wr.way, 3);
+    expect_eq("replace offset 6", way_of(wr), 3);
     entry.outcome.extra.target = 39'h6_0000;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace long offset 6", wr.way, 3);
+    expect_eq("replace long offset 6", way_of(wr), 3);
     entry.block.end_off = 5;
     entry.outcome.extra.off = 4'd5;
     wr = model.train_btb(entry, 0);
-    expect_eq("replace long offset 5", wr.way, 2);
+    expect_eq("replace long offset 5", way_of(wr), 2);
 
     // A slot updated in place, and left alone when unchanged
     entry = '0;
@@ -479,27 +495,22 @@ module tb_ref_model;
     expect_eq("unchanged slot no write", wr.valid, 0);
     entry.outcome.slot[0].target = 39'h5_0300;
     wr = model.train_btb(entry, 0);
-    expect_eq("in place way", wr.way, 1);
-    expect_eq("in place target", wr.entry.target[11:0], 12'h180);
+    expect_eq("in place way", way_of(wr), 1);
+    expect_eq("in place target", wr.entry[way_of(wr)].target[11:0], 12'h180);
 
     // Target too far for the short way moves to a long way
     entry.outcome.slot[0].target = 39'h7_0000;
     wr = model.train_btb(entry, 0);
-    expect_eq("too far for way 1", wr.way, 2);
+    expect_eq("too far for way 1", way_of(wr), 2);
 
     // A queued record replaced the way, so the block fills again
     entry.outcome.slot[0].target = 39'h5_0300;
     model.queue.push_back('{valid: 1'b1,
-                          btb: '{
-                              valid: 1'b1,
-                              set: btb_set(pc),
-                              way: 2'd1,
-                              entry: way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0, 39'h5_0000, 1),
-                              replace: 1'b0
-                          },
+                          btb: one_way(btb_set(pc), 1, way_entry(39'h2_0000_0000, 4'd7, BR_COND, 0,
+                                                                 39'h5_0000, 1)),
                           bim: '0, tage: '0});
     wr = model.train_btb(entry, 1);
-    expect_eq("replaced way refills", wr.way, 0);
+    expect_eq("replaced way refills", way_of(wr), 0);
 
     // Trapped entries and not-taken blocks do not train the BTB
     entry.outcome.trap = 1'b1;
@@ -872,15 +883,15 @@ module tb_ref_model;
 
     btb.valid = 1'b1;
     btb.set   = 10'h5;
-    btb.way   = 2'd1;
-    btb.entry = way_entry(39'h1000, 4'd2, BR_JUMP, 0, 39'h1800, 1);
-    expect_eq("btb fill", model.tables.btb_write_changes(btb), 1);
-    model.tables.btb[10'h5][1] = btb.entry;
-    expect_eq("btb same entry", model.tables.btb_write_changes(btb), 0);
-    btb.entry.target[BtbLongW-1:BtbShortW] = '1;
-    expect_eq("btb bits a short way drops", model.tables.btb_write_changes(btb), 0);
-    btb.entry.rvc = 1'b1;
-    expect_eq("btb other size", model.tables.btb_write_changes(btb), 1);
+    btb.way_en = 4'b0010;
+    btb.entry[1] = way_entry(39'h1000, 4'd2, BR_JUMP, 0, 39'h1800, 1);
+    expect_eq("btb fill", model.tables.btb_write_changes(btb) != '0, 1);
+    model.tables.btb[10'h5][1] = btb.entry[1];
+    expect_eq("btb same entry", model.tables.btb_write_changes(btb) != '0, 0);
+    btb.entry[1].target[BtbLongW-1:BtbShortW] = '1;
+    expect_eq("btb bits a short way drops", model.tables.btb_write_changes(btb) != '0, 0);
+    btb.entry[1].rvc = 1'b1;
+    expect_eq("btb other size", model.tables.btb_write_changes(btb) != '0, 1);
 
     tage.valid = 1'b1;
     tage.row = 10'h20;
@@ -910,8 +921,9 @@ module tb_ref_model;
     model.allow_unchanged_writes = 1'b0;
 
     // An in-place update of a way that training could not see is kept as it is
-    btb.entry.rvc = 1'b0;
-    model.btb_expected.push_back('{wr: btb, blind: 1'b1, cycle: model.cycle, ftq_idx: 0,
+    btb.entry[1].rvc = 1'b0;
+    model.btb_expected.push_back('{wr: btb, blind: 4'b0010, vic_known: '0, cycle: model.cycle,
+                                 ftq_idx: 0,
                                  start_pc: '0});
     model.cycle += FirstWrite;
     model.btb_write(btb);
@@ -941,7 +953,7 @@ module tb_ref_model;
     expect_eq("other way", model.way_known(entry, 2), 0);
     record.btb.valid = 1'b1;
     record.btb.set   = btb_set(entry.block.start_pc);
-    record.btb.way   = 2'd2;
+    record.btb.way_en = 4'b0100;
     model.queue.push_back(record);
     expect_eq("way of a queued record", model.way_known(entry, 2), 1);
     expect_eq("way of no record", model.way_known(entry, 3), 0);
@@ -996,9 +1008,10 @@ module tb_ref_model;
     model.cycle++;
     btb.valid = 1'b1;
     btb.set   = set;
-    btb.way   = 2'd2;
-    btb.entry = way_entry(pc, 4'd6, BR_JUMP, 1, 39'h9_1000, 2);
-    model.btb_expected.push_back('{wr: btb, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
+    btb.way_en = 4'b0100;
+    btb.entry[2] = way_entry(pc, 4'd6, BR_JUMP, 1, 39'h9_1000, 2);
+    model.btb_expected.push_back('{wr: btb, blind: '0, vic_known: '0, cycle: 0, ftq_idx: 0,
+                                 start_pc: pc});
     model.btb_write(btb);
 
     // S2 writes the block and the values as read
@@ -1021,8 +1034,9 @@ module tb_ref_model;
     expect_eq("jump way still hits", entry.meta.btb.way_hit, 4'b0101);
 
     // A write of another tag to the slot's way clears its hit and keeps the slot
-    btb.entry = way_entry(39'h2_0000_0000, 4'd6, BR_JUMP, 0, 39'h9_2000, 2);
-    model.btb_expected.push_back('{wr: btb, blind: 1'b0, cycle: 0, ftq_idx: 0, start_pc: pc});
+    btb.entry[2] = way_entry(39'h2_0000_0000, 4'd6, BR_JUMP, 0, 39'h9_2000, 2);
+    model.btb_expected.push_back('{wr: btb, blind: '0, vic_known: '0, cycle: 0, ftq_idx: 0,
+                                 start_pc: pc});
     model.btb_write(btb);
     model.cycle++;
     entry = model.patched(model.ftq[0], model.cycle);
@@ -1871,7 +1885,7 @@ module tb_ref_model;
     expect_eq("stable indirect learns at once", result.ind_misp, 1);
   endtask
 
-  // L2 BTB AND PREFETCH BUFFER
+  // L2 BTB
   function automatic bkw_l2_entry_t l2_entry(vaddr_t pc, off_t off, br_type_e br_type,
                                              bit long_form, logic [BtbLongW-1:0] target);
     bkw_l2_entry_t entry = '0;
@@ -1885,23 +1899,40 @@ module tb_ref_model;
     return entry;
   endfunction
 
+  // Set remap and the way that a victim write takes
   task automatic test_l2_victims();
-    l2_set_t set = '0;
+    l2_ways_t set = '0;
     bkw_l2_entry_t victim = l2_entry(39'h4_0000, 4'd5, BR_JUMP, 1'b0, 20'h0_0123);
     bkw_btb_entry_t way;
+    bkw_ref_l2 l2 = new();
+    l2_victim_t queued;
+    vaddr_t pc = 39'h12_3456_7890;
 
-    expect_eq("victim into an empty set", l2_victim_rule(set, victim), 0);
+    expect_eq("L2 set remap", l2_set(10'h3c5, 8'h12), 10'h38d);
+    expect_eq("L2 set of a window", l2_set_of(pc), l2_set(btb_set(pc), btb_tag(pc)));
+    expect_eq("L2 bank is the main bank", l2_set_of(pc) & 10'h3, btb_set(pc) & 10'h3);
+
+    expect_eq("victim into an empty set", l2_write_way(set, victim), 0);
     set[0] = l2_entry(39'h8_0000, 4'd4, BR_COND, 1'b0, '0);
-    expect_eq("victim into the lowest invalid way", l2_victim_rule(set, victim), 1);
+    expect_eq("victim into the lowest invalid way", l2_write_way(set, victim), 1);
     for (int w = 1; w < 4; w++) set[w] = l2_entry(39'h8_0000, off_t'(w), BR_COND, 1'b0, '0);
-    expect_eq("victim at offset 5 in a full set", l2_victim_rule(set, victim), 0);
+    expect_eq("victim at offset 5 in a full set", l2_write_way(set, victim), 0);
     victim.off = 4'd6;
-    expect_eq("victim at offset 6 in a full set", l2_victim_rule(set, victim), 3);
+    expect_eq("victim at offset 6 in a full set", l2_write_way(set, victim), 3);
     set[2] = victim;
     set[2].target = 20'h0_0456;
-    expect_eq("victim over its own branch", l2_victim_rule(set, victim), 2);
+    expect_eq("victim over its own branch", l2_write_way(set, victim), 2);
     set[2].priv = 2'd0;
-    expect_eq("another privilege is another branch", l2_victim_rule(set, victim), 3);
+    expect_eq("another privilege is another branch", l2_write_way(set, victim), 3);
+
+    // The queue's victim is written in the L2 set of its main set and tag
+    queued = '{main_set: 10'h0c4, entry: victim, taken: 0, due: 0};
+    l2.l2[l2_set(10'h0c4, victim.tag)] = set;
+    expect_eq("queued victim way", l2.victim_way(queued), 3);
+    l2.l2[l2_set(10'h0c4, victim.tag)][1].br_type = BR_NONE;
+    expect_eq("queued victim into a freed way", l2.victim_way(queued), 1);
+    l2.write_victim(10'h0c4, victim);
+    expect_eq("baseline victim written", l2.l2[l2_set(10'h0c4, victim.tag)][1], victim);
 
     // A short way keeps its 12-bit field, zero-extended
     way = way_entry(39'h4_0000, 4'd5, BR_COND, 1'b1, 39'h4_0100, 1);
@@ -1914,134 +1945,124 @@ module tb_ref_model;
     expect_eq("long victim field", victim.target, 20'hf_f080);
   endtask
 
-  task automatic test_pf_records();
-    l2_set_t set = '0;
-    vaddr_t pc = 39'h12_3440;
-    window_t window = pc[38:5];
-    bkw_pf_rec_t rec;
-    vaddr_t short_target = 39'h12_3000;  // backward from offset 3
-
-    rec = l2_record(set, window, 2'd1, 4'h3, 2'd2);
-    expect_eq("record of an empty set", rec.valid, 0);
-    set[1] = l2_entry(pc, 4'd3, BR_COND, 1'b0, target_field(short_target, 1'b0));
-    set[2] = l2_entry(pc, 4'd9, BR_CALL, 1'b1, target_field(39'h13_0000, 1'b1));
-    set[3] = l2_entry(pc, 4'd1, BR_JUMP, 1'b1, '0);
-    set[3].asid_hash = 4'h4;
-    rec = l2_record(set, window, 2'd1, 4'h3, 2'd2);
-    expect_eq("record valid", rec.valid, 1);
-    expect_eq("record window", rec.window, window);
-    expect_eq("record epoch", rec.epoch, 2);
-    expect_eq("record ways", {rec.branch[3].valid, rec.branch[2].valid, rec.branch[1].valid,
-                              rec.branch[0].valid}, 4'b0110);
-    expect_eq("short field rebuilt", rec.branch[1].target, short_target[20:1]);
-    expect_eq("long field kept", rec.branch[2].target, target_field(39'h13_0000, 1'b1));
-    expect_eq("record of another context", l2_record(set, window, 2'd0, 4'h3, 2'd2).valid, 0);
-  endtask
-
-  task automatic test_pf_slots();
-    bkw_pf_rec_t rec = '0;
+  // S1 slots from the main and L2 ways
+  task automatic test_l2_slots();
+    vaddr_t pc = 39'h4_0004;  // start offset 2
+    btb_set_t main = '0;
+    l2_ways_t l2 = '0;
     bkw_btb_resp_t resp;
-    vaddr_t pc = 39'h12_3440;
-    rec.valid = 1'b1;
-    rec.window = pc[38:5];
-    rec.branch[0] = '{valid: 1, off: 4'd2, br_type: BR_COND, rvc: 0, target: 20'h0_0001};
-    rec.branch[1] = '{valid: 1, off: 4'd9, br_type: BR_COND, rvc: 0, target: 20'h0_0002};
-    rec.branch[3] = '{valid: 1, off: 4'd9, br_type: BR_JUMP, rvc: 1, target: 20'h0_0003};
-    rec.branch[2] = '{valid: 1, off: 4'd12, br_type: BR_RET, rvc: 0, target: '0};
+    bkw_btb_entry_t cond = way_entry(pc, 4'd3, BR_COND, 0, pc + 39'h40, 1);
+    cond.priv = 2'd1;
+    cond.asid_hash = 4'h3;
+    main[1] = cond;
+    l2[0] = l2_entry(pc, 4'd3, BR_COND, 1'b0, target_field(pc + 39'h80, 1'b0));
+    l2[2] = l2_entry(pc, 4'd6, BR_JUMP, 1'b0, target_field(39'h4_0200, 1'b0));
+    l2[3] = l2_entry(pc, 4'd1, BR_JUMP, 1'b0, target_field(39'h4_0200, 1'b0));
 
-    resp = pf_slots(rec, pc);
-    expect_eq("buffer slot 0 off", resp.slot[0].off, 2);
-    expect_eq("buffer slot 1 off", resp.slot[1].off, 9);
-    expect_eq("buffer slot 1 from the higher way", resp.slot[1].br_type, BR_JUMP);
-    expect_eq("buffer slot 1 rvc", resp.slot[1].rvc, 1);
-    expect_eq("buffer block cut", resp.cut, 1);
-    expect_eq("buffer target as a long way", resp.slot[0].target,
-              model_target(slot_pc(pc, 4'd2), 20'h0_0001, 1'b1));
+    // An L2 slot beside a main slot at another offset
+    resp = s1_candidates(pc, 2'd1, 4'h3, main, 1'b1, l2, 1'b1);
+    expect_eq("main slot first", resp.slot[0].off, 3);
+    expect_eq("L2 slot second", resp.slot[1].off, 6);
+    expect_eq("L2 slot type", resp.slot[1].br_type, BR_JUMP);
+    expect_eq("L2 slot way", resp.slot[1].way, 0);
+    expect_eq("L2 slot target", resp.slot[1].target, 39'h4_0200);
+    expect_eq("L2 slot flags", resp.meta.slot_l2, 2'b10);
+    expect_eq("L2 read flag", resp.meta.l2_read, 1);
+    expect_eq("main ways only in the way metadata", resp.meta.way_hit, 4'b0010);
+    expect_eq("no cut", resp.cut, 0);
 
-    resp = pf_slots(rec, pc + 39'd6);  // start offset 3
-    expect_eq("buffer slots from the start offset", {resp.slot[1].off, resp.slot[0].off},
-              {4'd12, 4'd9});
-    expect_eq("buffer block not cut", resp.cut, 0);
+    // The main way wins at an equal offset
+    expect_eq("main wins at offset 3", resp.slot[0].target, pc + 39'h40);
+    expect_eq("main slot way", resp.slot[0].way, 1);
+
+    // A third candidate from the L2 cuts the block, one below the start is not a candidate
+    l2[1] = l2_entry(pc, 4'd9, BR_COND, 1'b1, target_field(39'h4_1000, 1'b1));
+    resp = s1_candidates(pc, 2'd1, 4'h3, main, 1'b1, l2, 1'b1);
+    expect_eq("third L2 candidate cuts", resp.cut, 1);
+    expect_eq("slot 1 stays at offset 6", resp.slot[1].off, 6);
+
+    // Another context or no read gives the main slots alone
+    resp = s1_candidates(pc, 2'd0, 4'h3, main, 1'b1, l2, 1'b1);
+    expect_eq("other privilege misses both", resp.slot[0].valid, 0);
+    resp = s1_candidates(pc, 2'd1, 4'h3, main, 1'b1, l2, 1'b0);
+    expect_eq("without the read", resp.meta.slot_l2, 2'b00);
+    expect_eq("without the read slot 1", resp.slot[1].valid, 0);
+    resp = s1_candidates(pc, 2'd1, 4'h3, main, 1'b0, l2, 1'b1);
+    expect_eq("a swept BTB voids the L2 ways too", resp.slot[0].valid, 0);
   endtask
 
-  task automatic test_pf_buffer();
-    bkw_ref_l2 l2 = new();
-    bkw_pf_rec_t rec = '0;
-    bkw_pf_rec_t found;
-    bkw_l2_trig_t trig = '0;
-    vaddr_t pc = 39'h12_3440;
-
-    rec.valid = 1'b1;
-    rec.window = pc[38:5];
-    rec.branch[0] = '{valid: 1, off: 4'd2, br_type: BR_COND, rvc: 0, target: 20'h0_0001};
-    l2.install(rec);
-    rec.branch[0].off = 4'd4;
-    l2.install(rec);
-    expect_eq("buffer hit", l2.lookup(pc, '0, '0, found), 1);
-    expect_eq("newer record replaces the older", found.branch[0].off, 4);
-    expect_eq("other context misses", l2.lookup(pc, 2'd1, '0, found), 0);
-    l2.epoch = 2'd1;
-    expect_eq("other epoch misses", l2.lookup(pc, '0, '0, found), 0);
-    l2.epoch = 2'd0;
-    for (int i = 1; i < PfRecords; i++) begin
-      rec.window = pc[38:5] + window_t'(i);
-      l2.install(rec);
-    end
-    expect_eq("full buffer keeps the newest records", l2.lookup(pc, '0, '0, found), 1);
-    rec.window = pc[38:5] + window_t'(PfRecords);
-    l2.install(rec);
-    expect_eq("the oldest record leaves", l2.lookup(pc, '0, '0, found), 0);
-    l2.clear_buffer();
-
-    // Regions of a call trigger, then the filter
-    trig.valid = 1'b1;
-    trig.target = 39'h20_0000;
-    trig.call = 1'b1;
-    trig.ret_addr = 39'h12_3446;
-    l2.take_trigger(trig);
-    expect_eq("groups of a call", l2.pending.size(), 3);
-    expect_eq("second target group", l2.pending[1].first, trig.target[38:5] + 4);
-    expect_eq("return group", l2.pending[2].first, trig.ret_addr[38:5]);
-    l2.filtered_now = 0;
-    l2.take_trigger(trig);
-    expect_eq("repeated regions filtered", l2.filtered_now, 2);
-    expect_eq("trigger cancels pending groups", l2.pending.size(), 0);
-
-    // A group across a multiple of 1,024 windows leaves a bank out
-    expect_eq("lanes of an aligned group", l2.lanes(window_t'(0)), 4'b1111);
-    expect_eq("lanes across 1,024 windows", l2.lanes(window_t'(1021)), 4'b0111);
-  endtask
-
-  // A buffer slot trains by rule 2 or 3, never in place in its own way
-  task automatic test_pf_training();
+  // Moves of L2 slots in the BTB record
+  task automatic test_l2_moves();
+    vaddr_t pc = 39'h6_0000;
     bkw_ftq_entry_t entry = '0;
     bkw_btb_wr_t wr;
-    vaddr_t pc = 39'h5_0000;
 
+    // A not-taken L2 slot moves beside an unchanged main jump
     model.reset();
     entry.block.start_pc = pc;
-    entry.block.slot[0] = make_slot(4'd5, BR_JUMP, 3, 39'h5_0100);
     entry.block.taken = 1'b1;
-    entry.block.end_off = 5;
-    entry.block.target = 39'h5_0100;
-    entry.outcome.slot[0] = '{valid: 1, taken: 1, target: 39'h5_0100};
-    entry.meta.btb.pf = 1'b1;
+    entry.block.taken_slot = 1'b1;
+    entry.block.end_off = 7;
+    entry.block.target = 39'h6_0200;
+    entry.block.slot[0] = make_slot(4'd3, BR_COND, 0, 39'h6_0100);
+    entry.block.slot[1] = make_slot(4'd7, BR_JUMP, 2, 39'h6_0200);
+    entry.meta.btb.l2_read = 1'b1;
+    entry.meta.btb.slot_l2 = 2'b01;
+    entry.meta.btb.way_valid = 4'b0100;
+    entry.meta.btb.way_hit = 4'b0100;
+    entry.meta.btb.way_off[2] = 4'd7;
+    entry.outcome.slot[0] = '{valid: 1, taken: 0, target: 39'h6_0008};
+    entry.outcome.slot[1] = '{valid: 1, taken: 1, target: 39'h6_0200};
     wr = model.train_btb(entry, 0);
-    expect_eq("buffer slot fills", wr.valid, 1);
-    expect_eq("buffer slot fills the lowest invalid way", wr.way, 0);
-    expect_eq("fill over an invalid way", wr.replace, 0);
+    expect_eq("not-taken move", wr.way_en, 4'b0001);
+    expect_eq("not-taken move flag", wr.move, 4'b0001);
+    expect_eq("not-taken move into a free way", wr.replace, 4'b0000);
+    expect_eq("move keeps the type", wr.entry[0].br_type, BR_COND);
+    expect_eq("move keeps the predicted target", wr.entry[0].target[11:0],
+              target_field(39'h6_0100, 1'b0) & 12'hfff);
 
-    entry.meta.btb.way_valid = 4'b0010;
-    entry.meta.btb.way_hit = 4'b0010;
-    entry.meta.btb.way_off[1] = 4'd5;
-    wr = model.train_btb(entry, 0);
-    expect_eq("buffer slot updates a hitting way", wr.way, 1);
+    // Without a resolve, or for a swept entry, nothing moves
+    entry.outcome.slot[0].valid = 1'b0;
+    expect_eq("unresolved slot stays", model.train_btb(entry, 0).valid, 0);
+    entry.outcome.slot[0].valid = 1'b1;
+    entry.meta.btb.swept = 1'b1;
+    expect_eq("swept entry moves nothing", model.train_btb(entry, 0).valid, 0);
 
+    // Two moves into a full set take their own replacement ways
+    entry = '0;
+    entry.block.start_pc = pc;
+    entry.block.end_off = 15;
+    entry.block.target = next_window(pc);
+    entry.block.slot[0] = make_slot(4'd5, BR_COND, 0, 39'h6_0100);
+    entry.block.slot[1] = make_slot(4'd6, BR_COND, 0, 39'h6_0180);
+    entry.meta.btb.slot_l2 = 2'b11;
     entry.meta.btb.way_valid = 4'b1111;
-    entry.meta.btb.way_hit = 4'b0000;
+    for (int w = 0; w < 4; w++) entry.meta.btb.way_off[w] = off_t'(w + 8);
+    entry.outcome.slot[0] = '{valid: 1, taken: 0, target: 39'h6_0010};
+    entry.outcome.slot[1] = '{valid: 1, taken: 0, target: 39'h6_0010};
     wr = model.train_btb(entry, 0);
-    expect_eq("buffer slot replaces by offset", wr.way, 0);
-    expect_eq("replacing fill", wr.replace, 1);
+    expect_eq("two moves ways", wr.way_en, 4'b1001);
+    expect_eq("two moves replace", wr.replace, 4'b1001);
+    expect_eq("two moves flags", wr.move, 4'b1001);
+    expect_eq("first move offset", wr.entry[0].off, 5);
+    expect_eq("second move offset", wr.entry[3].off, 6);
+
+    // Both slots on one replacement way: the second is skipped
+    entry.block.slot[1].off = 4'd10;
+    wr = model.train_btb(entry, 0);
+    expect_eq("shared replacement way", wr.way_en, 4'b0001);
+
+    // A taken L2 slot is the final branch, placed first and flagged as a move
+    entry.block.slot[1] = make_slot(4'd6, BR_JUMP, 0, 39'h6_0400);
+    entry.block.taken = 1'b1;
+    entry.block.taken_slot = 1'b1;
+    entry.block.end_off = 6;
+    entry.block.target = 39'h6_0400;
+    entry.outcome.slot[1] = '{valid: 1, taken: 1, target: 39'h6_0400};
+    wr = model.train_btb(entry, 0);
+    expect_eq("final L2 slot and move", wr.way_en, 4'b1001);
+    expect_eq("final L2 slot flags", wr.move, 4'b1001);
+    expect_eq("final L2 slot way", wr.entry[3].br_type, BR_JUMP);
   endtask
 
   // The baseline's L2 takes the victims of a set that holds more branches than ways
@@ -2063,7 +2084,6 @@ module tb_ref_model;
     result = model.run_trace(trace, 39'h1000);
     with_l2 = model.unknown_misp;
     expect_eq("baseline victims written", model.l2.victims_written > 0, 1);
-    expect_eq("baseline triggers taken", model.l2.triggers_taken > 0, 1);
     nol2.l2_baseline = 1'b0;
     result = nol2.run_trace(trace, 39'h1000);
     expect_eq("no L2 activity without the option", nol2.l2.victims_written, 0);
@@ -2104,10 +2124,8 @@ module tb_ref_model;
     test_ind_predict();
     test_target_trace();
     test_l2_victims();
-    test_pf_records();
-    test_pf_slots();
-    test_pf_buffer();
-    test_pf_training();
+    test_l2_slots();
+    test_l2_moves();
     test_l2_trace();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "reference model self-test failed");
