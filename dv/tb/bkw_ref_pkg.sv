@@ -1864,7 +1864,11 @@ package bkw_ref_pkg;
       inflight[last].sc_thr = sc_thr;
       resp = s1_resp(inflight[last]);
       tage_reads++;
-      if (!has_cond(resp)) tage_reads_no_cond++;
+      if (!has_cond(resp)) begin
+        tage_reads_no_cond++;
+        mismatch("late_rd for a block without a conditional slot, L2 slots included", -1, rd.pc,
+                 0, 1);
+      end
     endfunction
 
     function void s1_squash(bit fired_now);
