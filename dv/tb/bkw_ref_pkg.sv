@@ -4017,7 +4017,8 @@ package bkw_ref_pkg;
         if (ahead > L2VictimQueue)
           mismatch("victim taken into a full queue", -1, '0, L2VictimQueue, ahead);
         l2.victims.push_back('{main_set: vic.set, entry: vic.entry[w], taken: cycle,
-                              due: ahead == 0 ? cycle + 7 : cycle + 7 * ahead + 6});
+                              due: ahead == 0 ? cycle + 7 :
+                                   queued == 0 ? cycle + 7 * ahead + 7 : cycle + 7 * ahead + 6});
         taken_now++;
       end
 
