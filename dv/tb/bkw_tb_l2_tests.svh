@@ -1,34 +1,35 @@
-  // L2 BTB AND PREFETCH BUFFER TESTS
-  typedef logic [WindowW+PrivW+AsidHashW-1:0] l2_key_t;
+  // L2 BTB TESTS
+  typedef logic [bkw_pkg::L2SetW-1:0] l2_set_t;
+  typedef logic [bkw_pkg::L2WayW-1:0] l2_way_t;
+
+  localparam int L2Window = BKW_CFG.l2_window;
+  localparam int L2QueueEntries = BKW_CFG.l2_victim_entries;
+  localparam int L2VictimStep = 7;  // cycles per victim queued ahead in the write bound
+  localparam int L2MoveWait = 16;  // training to the landing of its record, with margin
 
   typedef struct {
-    epoch_t epoch;
-    int     cycle;    // installed at the end of this cycle
-    bit     chained;
-    bit     old_valid;  // the record it replaced, still seen in the cycle of the install
-    epoch_t old_epoch;
-    bit     old_chained;
-  } l2_record_t;
+    int            cycle;
+    l2_set_t       set;
+    bkw_l2_entry_t entry;
+    int            ahead;  // victims unwritten when it was taken, those of its cycle before it
+  } l2_queued_t;
 
   typedef struct {
-    int     cycle;
-    vaddr_t pc;
-    bit     hit;      // a record of the current epoch was visible to the read
-    bit     chained;
-  } l2_read_t;
+    int            cycle;
+    vaddr_t        pc;
+    bkw_l2_entry_t way[BKW_CFG.l2_ways];
+  } l2_snapshot_t;
 
   typedef struct {
-    int      cycle;
-    window_t target;
-    window_t ret;
-    bit      call;
-    int      groups;    // target and return groups this trigger should read
-    int      read;      // of them, read before a newer trigger
-    bit      filtered;
-  } l2_trigger_t;
+    int                 deadline;
+    logic [BtbSetW-1:0] set;
+    bkw_l2_entry_t      key;  // tag, context, offset and type of the slot
+    bit                 taken;
+    bit                 phantom;  // no branch of that type in the program at the slot
+  } l2_move_due_t;
 
-  function automatic l2_key_t l2_key(window_t window, priv_t priv, asid_hash_t hash);
-    return {window, priv, hash};
+  function automatic l2_set_t l2_home_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
+    return l2_set_t'(set) ^ {tag, 2'b00};
   endfunction
 
   function automatic window_t pc_window(vaddr_t pc);
@@ -49,403 +50,598 @@
     return form;
   endfunction
 
-  // Shadow of the prefetch buffer, the main BTB and the trigger path, built from the sample.
-  // The buffer shadow never evicts, so it holds every record the design may still hold.
+  function automatic bit l2_same_branch(bkw_l2_entry_t a, bkw_l2_entry_t b);
+    return a.tag == b.tag && a.priv == b.priv && a.asid_hash == b.asid_hash && a.off == b.off;
+  endfunction
+
+  function automatic bit btb_same_branch(bkw_btb_entry_t a, bkw_btb_entry_t b);
+    return a.tag == b.tag && a.priv == b.priv && a.asid_hash == b.asid_hash && a.off == b.off;
+  endfunction
+
+  // Shadow of the activity window, the main BTB, the victim queue and the L2, built from the
+  // observation nets alone. The window count needs every fire of S0, which early_rd and bim_rd
+  // show only while the BTB or bimodal group is open, so with both closed it is unknown until a
+  // trigger, a slot load or a clear sets it again.
   class bkw_l2_watch;
     int cycle = 0;
     int unknown_cycles = 0;
-    l2_record_t records[l2_key_t];
-    l2_read_t reads[$];  // early reads of the last 64 cycles
-    l2_read_t pc_reads[vaddr_t][$];  // last four reads of each start PC
-    bkw_btb_entry_t btb[BKW_CFG.btb_sets][BKW_CFG.btb_ways];
-    bkw_block_t blocks[FtqEntries];
+    bkw_image image;  // for the phantom check, set by the test
+    bit strict_direct = 1;  // direct L2 slots never mispredict, the program has no aliases
     bit check_duplicates = 0;
 
-    // state of the previous cycle
-    bit prev_clear = 1;
-    bit prev_transfer = 0;
-    bit prev_rst = 0;
-    bit prev_btb_sweep = 0;
-    epoch_t prev_epoch = '0;
-    bkw_l2_rd_t prev_rd = '0;
+    int count = 0;
+    bit count_known = 1;
+    bkw_btb_entry_t btb[BKW_CFG.btb_sets][BKW_CFG.btb_ways];
+    bkw_l2_entry_t l2[BKW_CFG.l2_sets][BKW_CFG.l2_ways];
+    l2_queued_t queue[$];
+    l2_snapshot_t reads[$];  // L2 reads of the last 64 cycles
+    l2_move_due_t moves_due[$];
+    bkw_block_t blocks[FtqEntries];
     bit trig_due = 0;
-    bkw_l2_trig_t trig_expected;
+    bit prev_rd = 0;
+    bit prev_btb_sweep = 0;
+    bit prev_l2_closed = 0;
+    bit prev_rst = 0;
     bit hold_expected = 0;
-    int parked_for = 0;
+    int last_move_cycle[int];  // per set and way
 
     // this cycle
-    bit trig_taken;
-    int last_done = -1;
-    int installed_now = 0;
+    bit expired_now = 0;
+    bit loaded_now = 0;
 
     // counts
     int triggers = 0;
-    int triggers_taken = 0;
-    int triggers_held = 0;  // seen while l2_hold was high or with an older epoch
-    int region_reads = 0;
-    int chained_reads = 0;
-    int filtered = 0;
-    int installed = 0;
-    int installed_after_done = 0;
-    int pf_blocks = 0;
-    int pf_used = 0;  // written with buffer slots
-    int pf_chained = 0;  // of them, from a chained region
-    int pf_after_done = 0;
-    int early_misses = 0;  // reads of a window whose record came after them
+    int trig_loads = 0;
+    int trig_closed = 0;  // seen under l2_hold or with the group closed
+    int slot_loads = 0;
+    int reloads = 0;  // slot loads with the window still open
+    int expiries = 0;
+    int l2_reads = 0;
+    int l2_reads_after_done = 0;
+    int yields = 0;
+    int l2_blocks = 0;  // FTQ writes with an L2 slot
+    int mixed_blocks = 0;  // with a main slot and an L2 slot
+    int mixed_clean = 0;  // of them trained with both slots resolved and no mispredict
+    int slot_wins = 0;  // L2 slot ahead of a hitting main way at a higher offset
+    int slot_losses = 0;  // main way and hitting L2 way at one offset
+    int moves = 0;
+    int move_records = 0;
+    int two_move_records = 0;  // records with two L2 slots moved
+    int two_move_full = 0;  // of them into a set with every way valid
+    int move_victims = 0;  // victims of a way that a move wrote shortly before
+    int move_victims_lost = 0;
     int victim_reads = 0;
+    int moves_not_taken = 0;
+    int move_skipped = 0;  // eligible slot that no way took
+    int move_kept = 0;  // eligible slot already held by a way, so its placement changed nothing
+    int phantom_slots = 0;
+    int moves_after_done = 0;
     int victims = 0;
     int victims_lost = 0;
-    int victim_drops = 0;
+    int victims_dropped = 0;
+    int victims_back_to_back = 0;  // victim of a way written by the record before
     int l2_writes = 0;
+    int l2_rewrites = 0;  // to the way holding the same branch
+    int max_queue = 0;
+    int max_latency = 0;
     int btb_writes = 0;
-    int replace_fills = 0;
+    int replace_ways = 0;
     int duplicates = 0;
-    int back_to_back = 0;  // victim read of a way filled at most 4 cycles before
-    int last_fill[int];  // cycle of the last write per set and way
-    int taken_at = -1;  // last taken trigger whose first read is still to come
-    int read_delay[5] = '{0, 0, 0, 0, 0};  // cycles from a taken trigger to its first read
+    int last_done = -1;
+    int last_write_cycle[int];  // per set and way
 
-    function bit l2_open(bkw_sample_t seen);
-      return !seen.sweep.active[GRP_L2] && !seen.sweep.off[GRP_L2];
+    function bit l2_closed(bkw_sample_t seen);
+      return group_closed(seen.sweep, GRP_L2);
     endfunction
 
     function bit groups_open(bkw_sample_t seen);
-      return l2_open(seen) && !seen.sweep.active[GRP_BTB] && !seen.sweep.off[GRP_BTB];
-    endfunction
-
-    function bit buffer_clear(bkw_sample_t seen);
-      return seen.l2_hold || seen.sweep.active[GRP_BTB] || !l2_open(seen);
+      return !l2_closed(seen) && !group_closed(seen.sweep, GRP_BTB);
     endfunction
 
     function void reset_state();
-      records.delete();
-      reads.delete();
-      pc_reads.delete();
       foreach (btb[s, w]) btb[s][w] = '0;
-      last_fill.delete();
-      trig_due = 0;
+      foreach (l2[s, w]) l2[s][w] = '0;
+      queue.delete();
+      reads.delete();
+      moves_due.delete();
+      last_write_cycle.delete();
+      last_move_cycle.delete();
       hold_expected = 0;
-      prev_transfer = 0;
-      prev_clear = 1;
-      prev_rd = '0;
-      prev_epoch = '0;
+      count = 0;
+      count_known = 1;
+      trig_due = 0;
+      prev_rd = 0;
       prev_btb_sweep = 0;
-      parked_for = 0;
+      prev_l2_closed = 0;
     endfunction
 
     function void step(bkw_sample_t seen, bkw_backend backend);
       cycle++;
-      trig_taken = 0;
-      installed_now = 0;
+      expired_now = 0;
+      loaded_now = 0;
       if (!seen.rst_n || seen.since_release < 2) begin
         if (!prev_rst) reset_state();
         prev_rst = 1;
         return;
       end
-      // The L2 nets are unknown until the monitor drives them
       if ($isunknown(seen.l2_hold)) begin
         unknown_cycles++;
         return;
       end
-      if (prev_rst) check(seen.epoch == '0, $sformatf("epoch %0d after reset", seen.epoch));
       prev_rst = 0;
 
-      check_epoch(seen);
+      clear_on_sweeps(seen);
+      check_hold(seen);
       check_trigger(seen);
-      check_reads(seen);
-      install(seen);
-      look_up(seen);
-      if (buffer_clear(seen)) records.delete();
+      step_window(seen);
+      take_read(seen);
       check_ftq_write(seen);
-      check_victims(seen);
-      check_parked(seen);
+      take_training(seen);
+      check_btb_write(seen);
+      check_queue(seen);
+      close_moves();
       expect_trigger(seen, backend);
-      prev_clear = buffer_clear(seen);
-      prev_rd = seen.l2_rd;
-      prev_epoch = seen.epoch;
+      prev_rd = seen.l2_rd.valid;
       if (seen.maint_done) last_done = cycle;
     endfunction
 
-    // Epoch moves at the acceptance edge, hold covers transfer to done
-    function void check_epoch(bkw_sample_t seen);
-      bit transfer = seen.maint_valid && seen.maint_ready;
-      if (prev_transfer)
-        check(seen.epoch == epoch_t'(prev_epoch + 1), $sformatf(
-              "epoch %0d after an acceptance, expected %0d", seen.epoch, epoch_t'(prev_epoch + 1)));
-      else
-        check(seen.epoch == prev_epoch, $sformatf(
-              "epoch moved from %0d to %0d without an acceptance", prev_epoch, seen.epoch));
-      if (transfer) hold_expected = 1;
-      check(seen.l2_hold == hold_expected, $sformatf(
-            "l2_hold %0b, expected %0b", seen.l2_hold, hold_expected));
-      if (seen.maint_done) hold_expected = 0;
-      prev_transfer = transfer;
+    // SWEEPS
+    // Sweep writes are not shown, so the first cycle of a sweep stands for all of it. A parked
+    // L2 loses its contents.
+    function void clear_on_sweeps(bkw_sample_t seen);
+      bit btb_sweep = seen.sweep.active[GRP_BTB];
+      bit closed = l2_closed(seen);
+      if (btb_sweep && !prev_btb_sweep)
+        foreach (btb[s, w])
+        if (!seen.sweep.asid_only || btb[s][w].asid_hash == seen.sweep.asid_hash) btb[s][w] = '0;
+      if (closed && !prev_l2_closed)
+        foreach (l2[s, w])
+        if (seen.sweep.off[GRP_L2] || !seen.sweep.asid_only ||
+            l2[s][w].asid_hash == seen.sweep.asid_hash)
+          l2[s][w] = '0;
+      if (closed) queue.delete();
+      prev_btb_sweep = btb_sweep;
+      prev_l2_closed = closed;
     endfunction
 
+    // The hold covers the transfer cycle up to maint_done_o
+    function void check_hold(bkw_sample_t seen);
+      if (seen.maint_valid && seen.maint_ready) hold_expected = 1;
+      check(seen.l2_hold == hold_expected, $sformatf("l2_hold %0b, expected %0b", seen.l2_hold,
+                                                     hold_expected));
+      if (seen.maint_done) hold_expected = 0;
+    endfunction
+
+    // TRIGGERS AND THE WINDOW
     function void check_trigger(bkw_sample_t seen);
-      bkw_l2_trig_t trig = seen.l2_trig;
-      check(trig.valid == trig_due, $sformatf(
-            "l2_trig %0b, expected %0b from the redirect of the cycle before", trig.valid,
+      check(seen.l2_trig == trig_due, $sformatf(
+            "l2_trig %0b, expected %0b from the redirect of the cycle before", seen.l2_trig,
             trig_due));
-      if (trig.valid && trig_due) begin
-        check(trig.target == trig_expected.target && trig.priv == trig_expected.priv &&
-              trig.asid_hash == trig_expected.asid_hash && trig.epoch == trig_expected.epoch &&
-              trig.call == trig_expected.call, $sformatf(
-              "l2_trig to %h call %0b epoch %0d, expected %h call %0b epoch %0d",
-              trig.target, trig.call, trig.epoch, trig_expected.target, trig_expected.call,
-              trig_expected.epoch));
-        if (trig_expected.call)
-          check(trig.ret_addr == trig_expected.ret_addr, $sformatf(
-                "l2_trig return address %h, expected %h", trig.ret_addr, trig_expected.ret_addr));
-      end
-      if (trig.valid) begin
-        triggers++;
-        trig_taken = trig.epoch == seen.epoch && !seen.l2_hold && l2_open(seen);
-        if (trig_taken) begin
-          triggers_taken++;
-          taken_at = cycle;
-        end
-        else triggers_held++;
-      end
+      if (seen.l2_trig) triggers++;
       trig_due = 0;
     endfunction
 
-    // A clear empties the pending queue, so no group is read in the cycle after one
-    function void check_reads(bkw_sample_t seen);
-      filtered += int'(seen.l2_filtered);
-      if (!seen.l2_rd.valid) return;
-      if (taken_at >= 0) begin
-        read_delay[cycle - taken_at < 4 ? cycle - taken_at : 4]++;
-        taken_at = -1;
+    function void step_window(bkw_sample_t seen);
+      bit closed = seen.l2_hold || l2_closed(seen);
+      bit open = count != 0 || seen.l2_trig;
+      bit fired = seen.early_rd.valid || seen.bim_rd.valid;
+      bit fire_seen = !group_closed(seen.sweep, GRP_BTB) || !group_closed(seen.sweep, GRP_BIM);
+      bit due = seen.early_rd.valid && open && !closed;
+
+      if (seen.l2_load) check(prev_rd, "l2_load in a cycle after no L2 read");
+      if (seen.l2_rd.valid) begin
+        l2_reads++;
+        if (last_done >= 0) l2_reads_after_done++;
+        check(seen.early_rd.valid && !closed, "L2 read without an early read or with the L2 held");
+        check(seen.l2_rd.set == l2_home_set(btb_set(seen.early_rd.pc), btb_tag(seen.early_rd.pc)),
+              $sformatf("L2 read of set %0d for pc %h", seen.l2_rd.set, seen.early_rd.pc));
       end
-      region_reads++;
-      if (seen.l2_rd.chained) chained_reads++;
-      check(!prev_clear, "region read in the cycle after a buffer clear");
-      check(seen.l2_rd.epoch == seen.epoch, $sformatf(
-            "region read of epoch %0d in epoch %0d", seen.l2_rd.epoch, seen.epoch));
+      if (seen.l2_rd.yield) begin
+        yields++;
+        check(!seen.l2_rd.valid && seen.early_rd.valid, "yield with an L2 read or without a block");
+      end
+      if (count_known) begin
+        if (seen.l2_rd.valid) check(open, "L2 read with the activity window closed");
+        if (due)
+          check(seen.l2_rd.valid || seen.l2_rd.yield, $sformatf(
+                "block %h went without its L2 read in an open window (count %0d)",
+                seen.early_rd.pc, count));
+        if (seen.l2_rd.yield) check(due, "yield of a block that would not read the L2");
+      end
+
+      // Count at the end of the cycle
+      if (seen.l2_trig && closed) trig_closed++;
+      if (closed) begin
+        count = 0;
+        count_known = 1;
+      end else if (seen.l2_trig || seen.l2_load) begin
+        if (seen.l2_trig) trig_loads++;
+        if (seen.l2_load) slot_loads++;
+        if (seen.l2_load && !seen.l2_trig && count != 0) reloads++;
+        loaded_now = 1;
+        count = L2Window;
+        count_known = 1;
+      end else if (fired && count != 0) begin
+        count--;
+        if (count == 0 && count_known) begin
+          expiries++;
+          expired_now = 1;
+        end
+      end
+      if (!fire_seen && count != 0) count_known = 0;
+      if (!count_known) unknown_cycles++;
     endfunction
 
-    function void install(bkw_sample_t seen);
-      for (int lane = 0; lane < 4; lane++) begin
-        bkw_pf_rec_t record = seen.pf_rec[lane];
-        l2_record_t entry;
-        l2_key_t key;
-        if (!record.valid) continue;
-        installed++;
-        installed_now++;
-        if (last_done >= 0) installed_after_done++;
-        check(record.epoch == seen.epoch, $sformatf(
-              "record of window %h installed with epoch %0d in epoch %0d", record.window,
-              record.epoch, seen.epoch));
-        check(!seen.l2_hold, $sformatf("record of window %h installed under l2_hold",
-                                       record.window));
-        check(l2_open(seen), $sformatf("record of window %h installed with the L2 closed",
-                                       record.window));
-        check(prev_rd.valid && prev_rd.win_valid[lane] &&
-              record.window == window_t'(prev_rd.first + lane) && record.priv == prev_rd.priv &&
-              record.asid_hash == prev_rd.asid_hash, $sformatf(
-              "record of window %h in lane %0d matches no window read in the cycle before",
-              record.window, lane));
-        key = l2_key(record.window, record.priv, record.asid_hash);
-        entry.epoch = record.epoch;
-        entry.cycle = cycle;
-        entry.chained = prev_rd.chained;
-        entry.old_valid = 0;
-        if (records.exists(key) && records[key].cycle < cycle) begin
-          entry.old_valid = 1;
-          entry.old_epoch = records[key].epoch;
-          entry.old_chained = records[key].chained;
+    // READS AND SLOTS
+    // A read sees the victim writes of earlier cycles, so the set is taken before this cycle's
+    // write is applied.
+    function void take_read(bkw_sample_t seen);
+      l2_snapshot_t read;
+      while (reads.size() > 0 && reads[0].cycle < cycle - 64) void'(reads.pop_front());
+      if (!seen.l2_rd.valid) return;
+      read.cycle = cycle;
+      read.pc = seen.early_rd.pc;
+      foreach (read.way[w]) read.way[w] = l2[seen.l2_rd.set][w];
+      reads.push_back(read);
+    endfunction
+
+    function bit l2_hits(bkw_l2_entry_t entry, bkw_block_t block, off_t off);
+      return entry.br_type != BR_NONE && entry.tag == btb_tag(block.start_pc) &&
+          entry.priv == block.priv && entry.asid_hash == block.asid_hash && entry.off == off;
+    endfunction
+
+    // The block's read is the last read of its start PC two or more cycles before the write
+    function int find_read(vaddr_t pc);
+      int found = -1;
+      foreach (reads[k]) if (reads[k].pc == pc && reads[k].cycle <= cycle - 2) found = k;
+      return found;
+    endfunction
+
+    function void check_ftq_write(bkw_sample_t seen);
+      bkw_ftq_wr_t wr = seen.ftq_wr;
+      bkw_block_t block = wr.entry.block;
+      bkw_btb_meta_t meta = wr.entry.meta.btb;
+      int read;
+      bit main_slot = 0;
+      if (!wr.valid || seen.be_redirect.valid) return;
+      blocks[wr.idx] = block;
+      if (!meta.l2_read) begin
+        check(meta.slot_l2 == '0, $sformatf("block %h has L2 slots without an L2 read",
+                                            block.start_pc));
+        return;
+      end
+      read = find_read(block.start_pc);
+      for (int s = 0; s < 2; s++) begin
+        if (!block.slot[s].valid) continue;
+        if (!meta.slot_l2[s]) begin
+          main_slot = 1;
+          if (read >= 0)
+            foreach (reads[read].way[w])
+            if (l2_hits(reads[read].way[w], block, block.slot[s].off)) begin
+              slot_losses++;
+              break;
+            end
+          continue;
         end
-        records[key] = entry;
-        foreach (reads[k])
-        if (pc_window(reads[k].pc) == record.window && !reads[k].hit && reads[k].cycle >= cycle - 4)
-        begin
-          early_misses++;
+        if (read >= 0) begin
+          bit found = 0;
+          foreach (reads[read].way[w]) begin
+            bkw_l2_entry_t entry = reads[read].way[w];
+            if (l2_hits(entry, block, block.slot[s].off) && entry.br_type == block.slot[s].br_type)
+              found = 1;
+          end
+          check(found, $sformatf("L2 slot %0d of block %h at offset %0d matches no L2 way read",
+                                 s, block.start_pc, block.slot[s].off));
+        end
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (meta.way_valid[w] && meta.way_hit[w] && meta.way_off[w] > block.slot[s].off &&
+            meta.way_off[w] >= block.start_pc[4:1]) begin
+          slot_wins++;
           break;
         end
       end
+      if (meta.slot_l2 != '0) begin
+        l2_blocks++;
+        if (main_slot) mixed_blocks++;
+      end
+      for (int s = 0; s < 2; s++)
+      check(!meta.slot_l2[s] || block.slot[s].valid, $sformatf(
+            "block %h marks invalid slot %0d as an L2 slot", block.start_pc, s));
     endfunction
 
-    function void look_up(bkw_sample_t seen);
-      l2_read_t read;
-      l2_key_t key;
-      while (reads.size() > 0 && reads[0].cycle < cycle - 64) void'(reads.pop_front());
-      if (!seen.early_rd.valid) return;
-      key = l2_key(pc_window(seen.early_rd.pc), seen.early_rd.priv, seen.early_rd.asid_hash);
-      read.cycle = cycle;
-      read.pc = seen.early_rd.pc;
-      read.hit = 0;
-      read.chained = 0;
-      if (records.exists(key)) begin
-        l2_record_t entry = records[key];
-        if (entry.cycle < cycle && entry.epoch == seen.epoch) begin
-          read.hit = 1;
-          read.chained = entry.chained;
-        end else if (entry.cycle == cycle && entry.old_valid && entry.old_epoch == seen.epoch) begin
-          read.hit = 1;
-          read.chained = entry.old_chained;
+    // MOVES
+    function bit in_program(vaddr_t pc, br_type_e br_type);
+      if (image == null) return 1;
+      return image.has(pc) && image.insn[pc].br_type == br_type;
+    endfunction
+
+    function void take_training(bkw_sample_t seen);
+      bkw_ftq_entry_t entry = seen.train_entry;
+      bkw_block_t block = entry.block;
+      bit dropped;
+      int l2_slots = 0;
+      bit resolved_both = 1;
+      if (!seen.train_valid || !seen.train_ready) return;
+      dropped = entry.meta.btb.swept || seen.sweep.drop[GRP_BTB] ||
+          group_closed(seen.sweep, GRP_BTB);
+      for (int s = 0; s < 2; s++) begin
+        l2_move_due_t due;
+        vaddr_t pc = slot_pc(block.start_pc, block.slot[s].off);
+        bit trained;
+        if (!block.slot[s].valid) continue;
+        trained = entry.outcome.slot[s].valid &&
+            trained_off(block.slot[s].off, block.end_off, entry.outcome.trap);
+        if (!entry.outcome.slot[s].valid || entry.outcome.mispredict[s]) resolved_both = 0;
+        if (!entry.meta.btb.slot_l2[s]) continue;
+        l2_slots++;
+        due.deadline = cycle + L2MoveWait;
+        due.set = btb_set(block.start_pc);
+        due.key = '0;
+        due.key.tag = btb_tag(block.start_pc);
+        due.key.priv = block.priv;
+        due.key.asid_hash = block.asid_hash;
+        due.key.off = block.slot[s].off;
+        due.key.br_type = block.slot[s].br_type;
+        due.taken = entry.outcome.slot[s].taken;
+        due.phantom = !in_program(pc, block.slot[s].br_type);
+        if (due.phantom) begin
+          phantom_slots++;
+          check(!entry.outcome.slot[s].valid, $sformatf(
+                "phantom L2 slot at %h has a recorded outcome", pc));
+          moves_due.push_back(due);
+        end else if (trained && !dropped) begin
+          moves_due.push_back(due);
         end
+        if (strict_direct && entry.outcome.slot[s].valid &&
+            block.slot[s].br_type inside {BR_JUMP, BR_CALL})
+          check(!entry.outcome.mispredict[s], $sformatf(
+                "direct L2 slot at %h mispredicted", pc));
       end
-      reads.push_back(read);
-      pc_reads[read.pc].push_back(read);
-      if (pc_reads[read.pc].size() > 4) void'(pc_reads[read.pc].pop_front());
+      if (l2_slots == 1 && block.slot[0].valid && block.slot[1].valid && resolved_both)
+        mixed_clean++;
     endfunction
 
-    // Buffer slots need a record installed before the block's read, of the read's epoch. The
-    // block's read is the last read of its PC two or more cycles before the write, as a stalled
-    // S2 holds S0 and S1 too.
-    function void check_ftq_write(bkw_sample_t seen);
-      bkw_ftq_wr_t wr = seen.ftq_wr;
-      vaddr_t pc = wr.entry.block.start_pc;
-      bit served = 0;
-      bit chained = 0;
-      if (!wr.valid || seen.be_redirect.valid) return;
-      blocks[wr.idx] = wr.entry.block;
-      if (!wr.entry.meta.btb.pf) return;
-      pf_blocks++;
-      if (pc_reads.exists(pc))
-        foreach (pc_reads[pc][k])
-        if (pc_reads[pc][k].cycle <= cycle - 2) begin
-          served  = pc_reads[pc][k].hit;
-          chained = pc_reads[pc][k].chained;
+    // A move lane must answer an eligible slot of a trained entry
+    function void match_moves(bkw_btb_wr_t wr);
+      int moved = 0;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        bit matched = 0;
+        if (!wr.way_en[w] || !wr.move[w]) continue;
+        moved++;
+        moves++;
+        if (last_done >= 0) moves_after_done++;
+        foreach (moves_due[k]) begin
+          l2_move_due_t due = moves_due[k];
+          if (due.set != wr.set || due.key.tag != wr.entry[w].tag ||
+              due.key.priv != wr.entry[w].priv || due.key.asid_hash != wr.entry[w].asid_hash ||
+              due.key.off != wr.entry[w].off)
+            continue;
+          check(!due.phantom, $sformatf("phantom L2 slot of set %0d offset %0d moved into way %0d",
+                                        wr.set, due.key.off, w));
+          check(wr.entry[w].br_type == due.key.br_type, $sformatf(
+                "move into set %0d way %0d with type %s for a slot of type %s", wr.set, w,
+                wr.entry[w].br_type.name(), due.key.br_type.name()));
+          if (due.key.br_type == BR_COND && !due.taken) moves_not_taken++;
+          moves_due.delete(k);
+          matched = 1;
+          break;
         end
-      check(served, $sformatf(
-            "block %h written with buffer slots that no record of the epoch could give",
-            wr.entry.block.start_pc));
-      if (!served && $test$plusargs("l2_debug")) begin
-        l2_key_t key = l2_key(pc_window(pc), wr.entry.block.priv, wr.entry.block.asid_hash);
-        if (pc_reads.exists(pc))
-          foreach (pc_reads[pc][k])
-          $display("  read cycle %0d hit %0b (now %0d)", pc_reads[pc][k].cycle, pc_reads[pc][k].hit,
-                   cycle);
-        if (records.exists(key))
-          $display("  record epoch %0d cycle %0d, epoch now %0d", records[key].epoch,
-                   records[key].cycle, seen.epoch);
+        check(matched, $sformatf("move into set %0d way %0d offset %0d answers no trained L2 slot",
+                                 wr.set, w, wr.entry[w].off));
       end
-      if (wr.entry.block.slot[0].valid || wr.entry.block.slot[1].valid) begin
-        pf_used++;
-        if (chained) pf_chained++;
-        if (last_done >= 0) pf_after_done++;
+      if (moved > 0) move_records++;
+      if (moved > 1) begin
+        bit full = 1;
+        two_move_records++;
+        foreach (btb[wr.set][w]) if (btb[wr.set][w].br_type == BR_NONE) full = 0;
+        if (full) two_move_full++;
       end
     endfunction
 
-    function void check_victims(bkw_sample_t seen);
+    // An eligible slot that no way took was either skipped or already held, so its placement
+    // changed nothing. The shadow tells the two apart.
+    function void close_moves();
+      for (int k = moves_due.size() - 1; k >= 0; k--) begin
+        l2_move_due_t due = moves_due[k];
+        bit held = 0;
+        if (due.deadline > cycle) continue;
+        moves_due.delete(k);
+        if (due.phantom) continue;
+        foreach (btb[due.set][w])
+        if (btb[due.set][w].br_type != BR_NONE && btb[due.set][w].tag == due.key.tag &&
+            btb[due.set][w].priv == due.key.priv && btb[due.set][w].asid_hash == due.key.asid_hash &&
+            btb[due.set][w].off == due.key.off)
+          held = 1;
+        if (held) move_kept++;
+        else move_skipped++;
+      end
+    endfunction
+
+    // MAIN BTB WRITES AND VICTIMS
+    function void check_btb_write(bkw_sample_t seen);
       bkw_btb_wr_t wr = seen.btb_wr;
-      // No BTB write lands during a sweep, so the first cycle stands for the whole sweep
-      if (seen.sweep.active[GRP_BTB] && !prev_btb_sweep)
-        foreach (btb[s, w])
-        if (!seen.sweep.asid_only || btb[s][w].asid_hash == seen.sweep.asid_hash) btb[s][w] = '0;
-      prev_btb_sweep = seen.sweep.active[GRP_BTB];
+      bkw_l2_victim_t vic = seen.l2_vic;
+      logic [3:0] lost = 4'(seen.vic_lost);
+      bit open = groups_open(seen);
 
       if (seen.vic_rd.valid) begin
-        int key = int'(seen.vic_rd.set) * BKW_CFG.btb_ways + int'(seen.vic_rd.way);
         victim_reads++;
-        check(groups_open(seen), "victim read while the BTB or L2 group is closed");
+        check(open, "victim read while the BTB or L2 group is closed");
         check(!(wr.valid && wr.set[0] == seen.vic_rd.set[0]),
               "victim read of a bank that a BTB write takes");
         check(!(seen.early_rd.valid && btb_set(seen.early_rd.pc) % 2 == seen.vic_rd.set[0]),
               "victim read of the bank that S0 reads");
-        if (last_fill.exists(key) && cycle - last_fill[key] <= 4) back_to_back++;
       end
-      if (seen.vic_lost) begin
-        victims_lost++;
-        check(wr.valid && wr.replace && !seen.l2_vic.valid,
-              "vic_lost without a replacing fill that lands without its victim");
-        check(groups_open(seen), "victim lost while the BTB or L2 group is closed");
-      end
-      if (seen.l2_vic.valid) begin
-        victims++;
-        check(groups_open(seen), "victim offered while the BTB or L2 group is closed");
-        check(wr.valid && wr.replace && seen.l2_vic.set == wr.set, $sformatf(
-              "victim of set %0d offered without a replacing fill of that set", seen.l2_vic.set));
-        if (wr.valid)
-          check(seen.l2_vic.entry == l2_form(btb[wr.set][wr.way], wr.way[1]), $sformatf(
-                "victim of set %0d way %0d is not the entry the way held", wr.set, wr.way));
-      end
-      if (seen.l2_vic_drop) victim_drops++;
-      if (seen.l2_wr.valid) l2_writes++;
-
-      if (!wr.valid) return;
-      btb_writes++;
-      if (wr.replace) begin
-        replace_fills++;
-        check(btb[wr.set][wr.way].br_type != BR_NONE, $sformatf(
-              "fill of set %0d way %0d marked replace over an invalid way", wr.set, wr.way));
-      end
-      btb[wr.set][wr.way] = wr.entry;
-      last_fill[int'(wr.set) * BKW_CFG.btb_ways + int'(wr.way)] = cycle;
-      if (wr.entry.br_type == BR_NONE) return;
-      for (int way = 0; way < BKW_CFG.btb_ways; way++) begin
-        bkw_btb_entry_t other = btb[wr.set][way];
-        if (way == int'(wr.way) || other.br_type == BR_NONE) continue;
-        if (other.tag == wr.entry.tag && other.priv == wr.entry.priv &&
-            other.asid_hash == wr.entry.asid_hash && other.off == wr.entry.off) begin
-          duplicates++;
-          if (check_duplicates)
-            check(0, $sformatf("set %0d holds the branch at offset %0d in ways %0d and %0d",
-                               wr.set, wr.entry.off, way, wr.way));
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        int key = int'(wr.set) * 4 + w;
+        bit after_move = wr.valid && last_move_cycle.exists(key) &&
+            cycle - last_move_cycle[key] <= L2MoveWait;
+        if (vic.valid[w] && after_move) move_victims++;
+        if (lost[w] && after_move) move_victims_lost++;
+        if (vic.valid[w]) begin
+          victims++;
+          check(open, "victim offered while the BTB or L2 group is closed");
+          check(wr.valid && wr.way_en[w] && wr.replace[w] && vic.set == wr.set, $sformatf(
+                "victim of set %0d way %0d offered without a replacing write of that way",
+                vic.set, w));
+          if (wr.valid)
+            check(vic.entry[w] == l2_form(btb[wr.set][w], w >= 2), $sformatf(
+                  "victim of set %0d way %0d is not the entry that the way held", wr.set, w));
+          if (last_write_cycle.exists(int'(wr.set) * 4 + w) &&
+              cycle - last_write_cycle[int'(wr.set)*4+w] <= L2MoveWait)
+            victims_back_to_back++;
         end
+        if (lost[w]) begin
+          victims_lost++;
+          check(open, "victim lost while the BTB or L2 group is closed");
+          check(wr.valid && wr.way_en[w] && wr.replace[w] && !vic.valid[w], $sformatf(
+                "vic_lost for way %0d without a replacing write that offers no victim", w));
+        end
+        if (wr.valid && wr.way_en[w] && wr.replace[w] && open)
+          check(vic.valid[w] || lost[w], $sformatf(
+                "replaced way %0d of set %0d neither offered nor counted as lost", w, wr.set));
+      end
+      if (!wr.valid) return;
+
+      btb_writes++;
+      match_moves(wr);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        if (!wr.way_en[w]) continue;
+        if (wr.replace[w]) begin
+          replace_ways++;
+          check(btb[wr.set][w].br_type != BR_NONE, $sformatf(
+                "write of set %0d way %0d marked replace over an invalid way", wr.set, w));
+        end
+        btb[wr.set][w] = wr.entry[w];
+        last_write_cycle[int'(wr.set)*4+w] = cycle;
+        if (wr.move[w]) last_move_cycle[int'(wr.set)*4+w] = cycle;
+      end
+      for (int w = 0; w < BKW_CFG.btb_ways; w++)
+      for (int other = w + 1; other < BKW_CFG.btb_ways; other++)
+      if (btb[wr.set][w].br_type != BR_NONE && btb[wr.set][other].br_type != BR_NONE &&
+          btb_same_branch(btb[wr.set][w], btb[wr.set][other]) &&
+          (wr.way_en[w] || wr.way_en[other])) begin
+        duplicates++;
+        if (check_duplicates)
+          check(0, $sformatf(
+                "set %0d holds the branch at offset %0d in ways %0d and %0d", wr.set,
+                btb[wr.set][w].off, w, other));
       end
     endfunction
 
-    // Nothing moves in a parked L2. The buffer is cleared at the end of the first parked
-    // cycle, so the check of buffer slots covers the blocks predicted while parked.
-    function void check_parked(bkw_sample_t seen);
-      parked_for = seen.sweep.off[GRP_L2] ? parked_for + 1 : 0;
-      if (parked_for == 0) return;
-      check(!seen.l2_rd.valid && !seen.l2_wr.valid, "L2 macro read or written while parked");
-      check(!seen.vic_rd.valid && !seen.l2_vic.valid,
-            "victim read or offered while the L2 is parked");
-      for (int lane = 0; lane < 4; lane++)
-      check(!seen.pf_rec[lane].valid, "record installed while parked");
+    // VICTIM QUEUE AND L2 WRITES
+    function void check_queue(bkw_sample_t seen);
+      bkw_l2_victim_t vic = seen.l2_vic;
+      logic [3:0] drop = 4'(seen.l2_vic_drop);
+      int held = queue.size();
+      int writing = seen.l2_wr.valid ? 1 : 0;
+
+      if (seen.l2_wr.valid) apply_write(seen);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+        l2_queued_t item;
+        if (drop[w]) begin
+          victims_dropped++;
+          check(vic.valid[w], $sformatf("l2_vic_drop for way %0d without a victim", w));
+          check(held >= L2QueueEntries, $sformatf(
+                "victim of way %0d dropped with %0d victims unwritten", w, held));
+        end
+        if (!vic.valid[w] || drop[w]) continue;
+        check(held - writing <= L2QueueEntries, $sformatf(
+              "victim of way %0d taken with %0d victims unwritten", w, held - writing));
+        item.cycle = cycle;
+        item.set = l2_home_set(vic.set, vic.entry[w].tag);
+        item.entry = vic.entry[w];
+        item.ahead = held - writing;
+        queue.push_back(item);
+        held++;
+      end
+      if (queue.size() > max_queue) max_queue = queue.size();
     endfunction
 
-    // A taken mispredict at an offset that is no slot of its entry raises a trigger
+    function void apply_write(bkw_sample_t seen);
+      bkw_l2_wr_t wr = seen.l2_wr;
+      l2_queued_t head;
+      int latency;
+      int bound;
+      l2_way_t expected;
+      bit found = 0;
+      l2_writes++;
+      check(!l2_closed(seen), "L2 victim write with the L2 group closed");
+      if (queue.size() == 0) begin
+        check(0, $sformatf("L2 write of set %0d with no victim queued", wr.set));
+        return;
+      end
+      head = queue.pop_front();
+      check(wr.set == head.set && wr.entry == head.entry, $sformatf(
+            "L2 write of set %0d offset %0d, expected the oldest victim, set %0d offset %0d",
+            wr.set, wr.entry.off, head.set, head.entry.off));
+      latency = cycle - head.cycle;
+      bound = head.ahead >= 1 ? L2VictimStep * head.ahead + 6 : 7;
+      if (latency > max_latency) max_latency = latency;
+      check(latency <= bound, $sformatf(
+            "victim written %0d cycles after its offer with %0d ahead, bound %0d", latency,
+            head.ahead, bound));
+
+      // Same branch, else the lowest invalid way, else the way of the offset
+      for (int w = 0; w < BKW_CFG.l2_ways && !found; w++)
+      if (l2[wr.set][w].br_type != BR_NONE && l2_same_branch(l2[wr.set][w], wr.entry)) begin
+        expected = l2_way_t'(w);
+        found = 1;
+        l2_rewrites++;
+      end
+      for (int w = 0; w < BKW_CFG.l2_ways && !found; w++)
+      if (l2[wr.set][w].br_type == BR_NONE) begin
+        expected = l2_way_t'(w);
+        found = 1;
+      end
+      if (!found) expected = l2_victim_way(wr.entry.off);
+      check(wr.way == expected, $sformatf("L2 write of set %0d into way %0d, expected way %0d",
+                                          wr.set, wr.way, expected));
+      l2[wr.set][wr.way] = wr.entry;
+    endfunction
+
+    // A taken mispredict at an offset and type that is no slot of its entry raises a trigger
     function void expect_trigger(bkw_sample_t seen, bkw_backend backend);
       bkw_resolve_item winner = backend.winner;
       bkw_block_t block;
       bkw_resolve_t resolve;
-      bit known;
+      bit known = 0;
       if (winner == null || !seen.be_redirect.valid) return;
       resolve = winner.resolve;
       block = blocks[resolve.ftq_idx];
-      known = (block.slot[0].valid && block.slot[0].off == resolve.off) ||
-          (block.slot[1].valid && block.slot[1].off == resolve.off);
-      if (!resolve.taken || resolve.br_type == BR_NONE || known) return;
-      trig_due = 1;
-      trig_expected = '0;
-      trig_expected.valid = 1'b1;
-      trig_expected.epoch = seen.epoch;
-      trig_expected.priv = block.priv;
-      trig_expected.asid_hash = block.asid_hash;
-      trig_expected.target = resolve.target;
-      trig_expected.call = resolve.br_type inside {BR_CALL, BR_INDCALL};
-      trig_expected.ret_addr = after_insn(slot_pc(block.start_pc, resolve.off), resolve.rvc);
+      for (int s = 0; s < 2; s++)
+      if (block.slot[s].valid && block.slot[s].off == resolve.off &&
+          block.slot[s].br_type == resolve.br_type)
+        known = 1;
+      trig_due = resolve.taken && resolve.br_type != BR_NONE && !known;
     endfunction
 
     function void report();
       $display("METRIC l2_unknown_cycles %0d", unknown_cycles);
-      $display("METRIC l2_triggers %0d taken %0d held %0d", triggers, triggers_taken,
-               triggers_held);
-      $display("METRIC l2_region_reads %0d chained %0d filtered %0d", region_reads, chained_reads,
-               filtered);
-      $display("METRIC l2_first_read_delay %0d %0d %0d %0d %0d", read_delay[0], read_delay[1],
-               read_delay[2], read_delay[3], read_delay[4]);
-      $display("METRIC l2_records %0d after_done %0d early_misses %0d", installed,
-               installed_after_done, early_misses);
-      $display("METRIC l2_pf_blocks %0d used %0d chained %0d after_done %0d", pf_blocks, pf_used,
-               pf_chained, pf_after_done);
-      $display("METRIC l2_victim_reads %0d back_to_back %0d", victim_reads, back_to_back);
-      $display("METRIC l2_victims %0d lost %0d dropped %0d written %0d", victims, victims_lost,
-               victim_drops, l2_writes);
-      $display("METRIC l2_btb_writes %0d replace %0d duplicates %0d", btb_writes, replace_fills,
+      $display("METRIC l2_triggers %0d loads %0d closed %0d", triggers, trig_loads, trig_closed);
+      $display("METRIC l2_slot_loads %0d reloads %0d expiries %0d", slot_loads, reloads, expiries);
+      $display("METRIC l2_reads %0d yields %0d after_done %0d", l2_reads, yields,
+               l2_reads_after_done);
+      $display("METRIC l2_blocks %0d mixed %0d mixed_clean %0d wins %0d losses %0d", l2_blocks,
+               mixed_blocks, mixed_clean, slot_wins, slot_losses);
+      $display("METRIC l2_moves %0d records %0d two %0d not_taken %0d skipped %0d kept %0d", moves,
+               move_records, two_move_records, moves_not_taken, move_skipped, move_kept);
+      $display("METRIC l2_moves_full %0d after_move_victims %0d lost %0d", two_move_full,
+               move_victims, move_victims_lost);
+      $display("METRIC l2_phantom_slots %0d victim_reads %0d", phantom_slots, victim_reads);
+      $display("METRIC l2_victims %0d lost %0d dropped %0d written %0d rewrites %0d", victims,
+               victims_lost, victims_dropped, l2_writes, l2_rewrites);
+      $display("METRIC l2_victim_queue max %0d latency %0d back_to_back %0d", max_queue,
+               max_latency, victims_back_to_back);
+      $display("METRIC l2_btb_writes %0d replace %0d duplicates %0d", btb_writes, replace_ways,
                duplicates);
     endfunction
   endclass
 
   // Programs of the L2 tests place identical copies of their code 32 MiB apart. The copies
-  // share every BTB and L2 set and differ in the tag, so five or more of them overflow a set.
-  // Far transfers between copies are indirect, as direct jumps reach 1 MiB only.
+  // share every BTB set and differ in the tag, so five or more of them overflow a set, and
+  // each copy has an L2 set of its own. Far transfers between copies are indirect, as direct
+  // jumps reach 1 MiB only.
   class bkw_test_l2 extends bkw_test;
     bkw_env      env;
     bkw_l2_watch watch;
@@ -469,9 +665,8 @@
       return generator.indirect_behaviour(targets);
     endfunction
 
-    // F jumps 8 windows on (bkw_test_l2_cold_chain moves the landing to window 13), calls G
-    // from window 14 and returns from window 15. G jumps to H, which returns. A second jump
-    // after F's first one is reached on the wrong path only.
+    // F jumps 8 windows on, calls G from window 14 and returns from window 15. G jumps to H,
+    // which returns. A second jump after F's first one is reached on the wrong path only.
     function vaddr_t chain_copy(bkw_program_generator generator, vaddr_t base, bit wrong_jump);
       vaddr_t callee = base + vaddr_t'(39'h400);
       vaddr_t leaf = base + vaddr_t'(39'h600);
@@ -518,6 +713,29 @@
       return top;
     endfunction
 
+    // A conditional branch taken once in eight at halfword 2 and a jump at halfword 10, so
+    // a block of the window holds two slots. The branches replace ways 2 and 0 of a full set.
+    function vaddr_t pair_copy(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = base + vaddr_t'(39'h100);
+      vaddr_t side = base + vaddr_t'(39'h300);
+      vaddr_t tail = base + vaddr_t'(39'h200);
+      generator.cursor = top;
+      generator.fill_to(1);
+      void'(generator.emit(BR_COND, 1'b1, side, generator.pattern_behaviour(32'h1, 8)));
+      generator.fill_to(9);
+      void'(generator.emit(BR_JUMP, 1'b1, tail));
+      generator.fill_to(15);
+      generator.cursor = tail;
+      generator.fill_to(3);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      generator.cursor = side;
+      generator.fill_to(6);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      return top;
+    endfunction
+
     // Main loop in a region of its own, one indirect call per copy
     function void calling_main(bkw_program_generator generator, vaddr_t base);
       vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
@@ -553,6 +771,12 @@
       calling_main(generator, base);
     endfunction
 
+    function void pair_program(bkw_program_generator generator, vaddr_t base);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++) entries.push_back(pair_copy(generator, copy_base(base, k)));
+      calling_main(generator, base);
+    endfunction
+
     virtual function void on_cycle(bkw_env env_now, bkw_sample_t seen);
       env = env_now;
       cycle++;
@@ -576,13 +800,13 @@
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       watch.report();
       check(watch.cycle > 0, "the L2 watch saw no cycle");
-      check(watch.triggers > 0, "no prefetch trigger was seen");
+      check(watch.trig_loads > 0, "no trigger opened the activity window");
     endfunction
   endclass
 
   // COLD CALL CHAIN
-  // Three of the six copies are evicted to the L2 on every pass, and their first jump raises
-  // the trigger whose records predict the rest of the chain.
+  // Triggers at the cold jumps of evicted copies, L2 reads under the window, slot loads that
+  // keep it open along the chain, moves of the chain's branches and their victims.
   class bkw_test_l2_cold_chain extends bkw_test_l2;
     function new(string name);
       super.new(name);
@@ -590,36 +814,24 @@
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
       chain_program(generator, base, 1'b0);
-
-      // F's first jump lands on window 13, one ahead of the call, so S0 reads the call's window
-      // in the cycle before the first group of the jump's trigger is installed. The first such
-      // trigger of every evicted copy thus meets a record that is not in the buffer yet. On
-      // window 14 the jump and H's return would open one region, which the filter keeps.
-      foreach (entries[k])
-      for (vaddr_t pc = entries[k]; pc < next_window(entries[k]); pc += 2)
-      if (generator.image.has(pc) && generator.image.insn[pc].br_type == BR_JUMP)
-        generator.patch(pc, entries[k] + vaddr_t'(39'h1a0));
       return 1;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      check(watch.installed > 50, $sformatf("only %0d records installed", watch.installed));
-      check(watch.pf_used > 50, $sformatf("only %0d blocks predicted from buffer slots",
-                                          watch.pf_used));
-      check(watch.chained_reads > 0 && watch.pf_chained > 0, $sformatf(
-            "%0d chained reads, %0d blocks predicted from chained records", watch.chained_reads,
-            watch.pf_chained));
-      check(watch.early_misses > 0,
-            "no window of a region was read before its record was installed");
-      check(watch.victims > 50, $sformatf("only %0d victims offered", watch.victims));
+      check(watch.l2_reads > 200, $sformatf("only %0d L2 reads", watch.l2_reads));
+      check(watch.l2_blocks > 50, $sformatf("only %0d blocks with L2 slots", watch.l2_blocks));
+      check(watch.slot_loads > 20, $sformatf("only %0d slot loads", watch.slot_loads));
+      check(watch.moves > 50, $sformatf("only %0d moves", watch.moves));
+      check(watch.victims > 50 && watch.l2_writes > 50, $sformatf(
+            "%0d victims offered, %0d written", watch.victims, watch.l2_writes));
     endfunction
   endclass
 
   // BACK-TO-BACK VICTIMS
   // A ring of copies whose windows each end in an indirect jump to the next. The targets fit
-  // long ways only, so after two fills every fill replaces way 2 of the same set, and each
-  // victim is the entry of the fill before it. Commits are held back so that the entries
+  // long ways only, so once the set is full every fill and move replaces way 3, and each
+  // victim is the entry of the record before it. Commits are held back so that the entries
   // train in bursts.
   class bkw_test_l2_victim_chain extends bkw_test_l2;
     function new(string name);
@@ -643,18 +855,19 @@
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      check(watch.replace_fills > 100, $sformatf("only %0d replacing fills", watch.replace_fills));
-      check(watch.back_to_back > 10, $sformatf(
-            "only %0d victim reads of a way filled up to 4 cycles before", watch.back_to_back));
+      check(watch.replace_ways > 100, $sformatf("only %0d replaced ways", watch.replace_ways));
+      check(watch.victims_back_to_back > 10, $sformatf(
+            "only %0d victims of a way written up to %0d cycles before",
+            watch.victims_back_to_back, L2MoveWait));
       check(watch.victims > 50, $sformatf("only %0d victims offered", watch.victims));
     endfunction
   endclass
 
   // FULL VICTIM QUEUE
   // A ring of eight copies handed over by indirect jumps, each a run of 24 windows that jump
-  // to the next one. Every fill replaces a way of a shared set while the trigger groups open
-  // chained regions that hold the L2 banks. Commits right behind resolves of latency 1 bring
-  // the replacing fills in bursts, and wrong-path mispredicts add triggers.
+  // to the next one. Every fill replaces a way of a shared set, and the window keeps the L2
+  // banks busy with reads. Commits right behind resolves of latency 1 bring the replacing
+  // writes in bursts, and wrong-path mispredicts add triggers.
   class bkw_test_l2_victim_drop extends bkw_test_l2;
     int run_windows = 24;
 
@@ -703,15 +916,15 @@
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
       check(watch.victims > 100, $sformatf("only %0d victims offered", watch.victims));
-      check(watch.victim_drops > 0, "no victim was dropped at the full queue");
+      check(watch.victims_dropped > 0, "no victim was dropped at the full queue");
       check(watch.l2_writes > 0, "no victim was written into the L2");
     endfunction
   endclass
 
   // VICTIMS UNDER HELD COMMITS
   // Six runs of 40 windows that jump to the next one, called from a main loop, with commits
-  // held back 30 to 60 cycles, so the replacing fills of the cold runs train in bursts. It
-  // keeps the checks of the full-queue test.
+  // held back 30 to 60 cycles, so the replacing writes of the cold runs train in bursts and
+  // the queue holds 8 victims. It keeps the checks of the full-queue test.
   class bkw_test_l2_victim_held extends bkw_test_l2_victim_drop;
     function new(string name);
       super.new(name);
@@ -745,23 +958,28 @@
       backend.commit_delay_max = 60;
       backend.wrong_mispredict_pct = 50;
     endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.max_queue >= L2QueueEntries, $sformatf(
+            "the victim queue held at most %0d victims", watch.max_queue));
+    endfunction
   endclass
 
-  // LOOPS IN COLD CODE
-  // Each copy is a one-window loop. Its iterations are predicted from the buffer while the
-  // entries of earlier iterations fill the loop branch, so training must find the filled way
-  // instead of filling a second one.
-  class bkw_test_l2_buf_train extends bkw_test_l2;
-    int pf_trained = 0;  // buffer entries trained with the branch filled shortly before
-    int collisions = 0;  // fills of a buffer branch met by a read of their set
-    int checked_after = 0;
-    int fills[l2_key_t];  // last fill per branch window
-    vaddr_t follow_pc = '0;  // block read right after a buffer fill
+  // MOVES MEETING READS OF THEIR SET
+  // One-window loops of six copies, predicted from the L2 while earlier iterations move the
+  // loop branch back. Forced writes stall S0 for one cycle, and a block read after the move
+  // must hit the way it wrote. No branch may end up in two ways.
+  class bkw_test_l2_fill_collide extends bkw_test_l2;
+    vaddr_t follow_pc = '0;
     int follow_way = 0;
     int follow_cycle = -1;
-    int forced = 0;  // of the collisions, after a forced write stalled S0
     bit follow_stalled = 0;
-    bit pf_windows[window_t];
+    int collisions = 0;
+    int forced = 0;
+    int checked_after = 0;
+    bit l2_windows[window_t];
+    int read_cycle[vaddr_t];
 
     function new(string name);
       super.new(name);
@@ -770,8 +988,8 @@
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
       generator.image.base = base;
-      for (int k = 0; k < copies; k++) entries.push_back(loop_copy(generator, copy_base(base, k),
-                                                                   24, 40));
+      for (int k = 0; k < copies; k++)
+      entries.push_back(loop_copy(generator, copy_base(base, k), 24, 40));
       calling_main(generator, base);
       watch.check_duplicates = 1;
       return 1;
@@ -780,93 +998,65 @@
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       bkw_btb_wr_t wr = seen.btb_wr;
       bkw_ftq_wr_t ftq = seen.ftq_wr;
+      if (seen.early_rd.valid) read_cycle[seen.early_rd.pc] = watch.cycle;
+      if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.slot_l2 != '0)
+        l2_windows[pc_window(ftq.entry.block.start_pc)] = 1;
 
-      if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.pf)
-        pf_windows[pc_window(ftq.entry.block.start_pc)] = 1;
-
-      // Fills of branches that blocks took from the buffer. Another write to the way ends
-      // the watch of the last one.
-      if (wr.valid && follow_cycle >= 0 && wr.set == btb_set(follow_pc) &&
-          int'(wr.way) == follow_way)
+      // Moves of branches that blocks took from the L2
+      if (wr.valid && follow_cycle >= 0 && wr.set == btb_set(follow_pc) && wr.way_en[follow_way])
         follow_cycle = -1;
-      if (wr.valid && wr.entry.br_type != BR_NONE) begin
-        foreach (pf_windows[window])
-        if (btb_set(window_pc(window)) == wr.set && btb_tag(window_pc(window)) == wr.entry.tag)
-        begin
-          fills[l2_key(window, wr.entry.priv, wr.entry.asid_hash)] = watch.cycle;
-          follow_pc = window_pc(window);
-          follow_way = int'(wr.way);
-          follow_cycle = watch.cycle;
-          follow_stalled = seen.stall_early;
-        end
-      end
+      if (wr.valid)
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (wr.way_en[w] && wr.move[w])
+          foreach (l2_windows[window])
+          if (btb_set(window_pc(window)) == wr.set && btb_tag(window_pc(window)) == wr.entry[w].tag)
+          begin
+            follow_pc = window_pc(window);
+            follow_way = w;
+            follow_cycle = watch.cycle;
+            follow_stalled = seen.stall_early;
+          end
 
-      // A read of the filled set in the cycle after the fill sees the new way
       if (follow_cycle == watch.cycle - 1 && seen.early_rd.valid &&
           btb_set(seen.early_rd.pc) == btb_set(follow_pc)) begin
         collisions++;
         if (follow_stalled) forced++;
       end
-      if (follow_cycle >= watch.cycle - 6 && ftq.valid && !seen.be_redirect.valid &&
-          pc_window(ftq.entry.block.start_pc) == pc_window(follow_pc)) begin
-        foreach (watch.reads[k])
-        if (watch.reads[k].pc == ftq.entry.block.start_pc && watch.reads[k].cycle > follow_cycle &&
-            watch.reads[k].cycle <= watch.cycle - 2) begin
-          checked_after++;
-          check(ftq.entry.meta.btb.way_hit[follow_way] && !ftq.entry.meta.btb.pf, $sformatf(
-                "block %h read after the fill of way %0d does not hit it",
-                ftq.entry.block.start_pc, follow_way));
-          break;
-        end
-      end
-
-      // Buffer entries trained after a fill of their branch
-      if (seen.train_valid && seen.train_ready && seen.train_entry.meta.btb.pf) begin
-        l2_key_t key = l2_key(pc_window(seen.train_entry.block.start_pc),
-                              seen.train_entry.block.priv, seen.train_entry.block.asid_hash);
-        if (fills.exists(key) && fills[key] >= watch.cycle - 48) pf_trained++;
+      if (follow_cycle >= 0 && follow_cycle >= watch.cycle - 6 && ftq.valid &&
+          !seen.be_redirect.valid && pc_window(ftq.entry.block.start_pc) == pc_window(follow_pc) &&
+          read_cycle.exists(ftq.entry.block.start_pc) &&
+          read_cycle[ftq.entry.block.start_pc] > follow_cycle &&
+          read_cycle[ftq.entry.block.start_pc] <= watch.cycle - 2) begin
+        checked_after++;
+        check(ftq.entry.meta.btb.way_hit[follow_way] && ftq.entry.meta.btb.slot_l2 == '0,
+              $sformatf("block %h read after the move into way %0d does not hit it",
+                        ftq.entry.block.start_pc, follow_way));
       end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      $display("METRIC l2_buf_train pf_trained %0d collisions %0d forced %0d checked_after %0d",
-               pf_trained, collisions, forced, checked_after);
-      check(watch.pf_used > 20, $sformatf("only %0d blocks predicted from buffer slots",
-                                          watch.pf_used));
-      check(pf_trained > 0, "no buffer entry trained shortly after a fill of its branch");
-      check(watch.btb_writes > 100 && watch.duplicates == 0, $sformatf(
-            "%0d BTB writes seen, %0d left a branch in two ways", watch.btb_writes,
-            watch.duplicates));
-    endfunction
-  endclass
-
-  // A fill of a buffer branch meets the loop's own reads of its set. Forced writes stall S0
-  // for one cycle, and the read that follows must hit the new way.
-  class bkw_test_l2_fill_collide extends bkw_test_l2_buf_train;
-    function new(string name);
-      super.new(name);
-    endfunction
-
-    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
-      super.final_checks(backend, scoreboard);
-      check(forced > 0, "no forced buffer fill stalled a read of its set");
-      check(checked_after > 0, "no block read after a buffer fill reached the FTQ");
+      $display("METRIC l2_fill_collide collisions %0d forced %0d checked_after %0d", collisions,
+               forced, checked_after);
+      check(watch.moves > 20, $sformatf("only %0d moves", watch.moves));
+      check(watch.duplicates == 0, $sformatf("%0d writes left a branch in two ways",
+                                             watch.duplicates));
+      check(collisions > 0, "no move met a read of its set in the next cycle");
+      check(checked_after > 0, "no block read after a move reached the FTQ");
     endfunction
   endclass
 
   // MAINTENANCE AROUND A TRIGGER
-  // The test watches the back end's due mispredicts that will raise a trigger and times each
-  // operation so that it is accepted from two cycles before the trigger to three after.
+  // The hold from the transfer to maint_done_o around triggers. Each operation is accepted
+  // from two cycles before a trigger to three after, and the L2 is read and moves again after.
   class bkw_test_l2_maint extends bkw_test_l2;
     localparam int Low = -2;
     localparam int High = 3;
     maint_op_e op;
     int reached[High-Low+1];  // by offset - Low
-    int with_read = 0;  // accepted within a cycle of a region read
+    int with_read = 0;  // accepted within a cycle of an L2 read
     int last_read = -10;
     int planned_issue = -1;
-    int planned_offset = 0;
     int accepted_at = -1;
     int trigger_cycles[$];
     int next_try = 2000;
@@ -886,8 +1076,11 @@
 
     function bit raises_trigger(bkw_resolve_item item);
       bkw_block_t block = watch.blocks[item.resolve.ftq_idx];
-      bit known = (block.slot[0].valid && block.slot[0].off == item.resolve.off) ||
-          (block.slot[1].valid && block.slot[1].off == item.resolve.off);
+      bit known = 0;
+      for (int s = 0; s < 2; s++)
+      if (block.slot[s].valid && block.slot[s].off == item.resolve.off &&
+          block.slot[s].br_type == item.resolve.br_type)
+        known = 1;
       return item.resolve.mispredict && item.resolve.taken && item.resolve.br_type != BR_NONE &&
           !known && !item.cancelled && !item.sent;
     endfunction
@@ -914,7 +1107,6 @@
         int offset = next_offset();
         int issue_at = item.due + 1 + offset;
         if (!raises_trigger(item) || item.wrong || issue_at < cycle) continue;
-        planned_offset = offset;
         if (issue_at == cycle) begin
           env.maint.issue(op, env.backend.user_ctx.asid);
           next_try = cycle + 2000;
@@ -926,7 +1118,7 @@
     endfunction
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
-      if (seen.l2_trig.valid) trigger_cycles.push_back(watch.cycle);
+      if (seen.l2_trig) trigger_cycles.push_back(watch.cycle);
       while (trigger_cycles.size() > 0 && trigger_cycles[0] < watch.cycle - 8)
         void'(trigger_cycles.pop_front());
       if (seen.maint_valid && seen.maint_ready) accepted_at = watch.cycle;
@@ -955,15 +1147,17 @@
       $display("METRIC l2_maint_offsets%s with_read %0d", text, with_read);
       foreach (reached[k])
       check(reached[k] > 0, $sformatf("no operation accepted %0d cycles from a trigger", k + Low));
-      check(with_read > 0, "no operation accepted within a cycle of a region read");
+      check(with_read > 0, "no operation accepted within a cycle of an L2 read");
       check(env.maint.done[op] > 0 && done_seen == env.maint.total_done(), $sformatf(
             "%0d operations finished", env.maint.done[op]));
-      check(watch.installed_after_done > 0, "no record installed after an operation finished");
-      check(watch.pf_after_done > 0, "no block used a record after an operation finished");
+      check(watch.l2_reads_after_done > 0, "no L2 read after an operation finished");
+      check(watch.moves_after_done > 0, "no move after an operation finished");
     endfunction
   endclass
 
   // REDUCED MODE WITH THE L2 BUSY
+  // Parks with L2 reads or victims in flight. Nothing reads or writes the parked L2, and
+  // after each wake the window opens and blocks take L2 slots again.
   class bkw_test_l2_pwr extends bkw_test_l2;
     localparam int Entries = 3;
     int asked = 0;
@@ -971,7 +1165,7 @@
     int with_read = 0;
     int with_victims = 0;
     int wake_l2_sweeps = 0;
-    int records_after_wake = 0;
+    int l2_blocks_after_wake = 0;
     bit woken = 0;
     bit wake_l2_seen = 0;
     int last_victim = -100;
@@ -990,7 +1184,7 @@
       bit victim = cycle - last_victim <= 2;
       if (asked >= Entries || cycle < next_at || env.pwr.busy() || env.maint.busy()) return;
 
-      // Region reads come more often than victims, so every other entry waits for a victim
+      // Reads come more often than victims, so every other entry waits for a victim
       if (asked % 2 == 0 ? !victim : !seen.l2_rd.valid) return;
       env.pwr.hold_low = 600;
       env.pwr.hold_high = 900;
@@ -1002,16 +1196,20 @@
     endfunction
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
-      if (seen.l2_vic.valid) last_victim = cycle;
+      if (seen.l2_vic.valid != '0) last_victim = cycle;
       if (seen.pwr_ack && seen.pwr_req)
         check(seen.sweep.off[GRP_L2], "pwr_ack_o is high with the L2 not parked");
+      if (seen.sweep.off[GRP_L2])
+        check(!seen.l2_rd.valid && !seen.l2_wr.valid && seen.l2_vic.valid == '0,
+              "L2 read, written or offered a victim while parked");
       if (seen.pwr_ack && !seen.pwr_req && seen.sweep.active[GRP_L2]) wake_l2_seen = 1;
       if (!seen.pwr_ack && wake_l2_seen) begin
         wake_l2_sweeps++;
         wake_l2_seen = 0;
         woken = 1;
       end
-      if (woken) records_after_wake += watch.installed_now;
+      if (woken && seen.ftq_wr.valid && seen.ftq_wr.entry.meta.btb.slot_l2 != '0)
+        l2_blocks_after_wake++;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
@@ -1022,24 +1220,26 @@
             "%0d entries into reduced mode and %0d wakes", env.pwr.entries, env.pwr.wakes));
       check(wake_l2_sweeps >= Entries, $sformatf("the L2 was swept in only %0d wakes",
                                                  wake_l2_sweeps));
-      check(with_read > 0, "reduced mode was never requested in a region read");
+      check(with_read > 0, "reduced mode was never requested in an L2 read");
       check(with_victims > 0, "reduced mode was never requested with a victim in flight");
       check(env.pwr.reduced_writes > 200, $sformatf("only %0d blocks predicted in reduced mode",
                                                     env.pwr.reduced_writes));
-      check(records_after_wake > 0, "no record installed after a wake");
+      check(l2_blocks_after_wake > 0, "no block took an L2 slot after a wake");
     endfunction
   endclass
 
-  // RESET IN MID-PREFETCH
-  // The unit alone is reset in the cycle of a target group's read, with the second group
-  // pending, and the back end sends its stale resolves in the first cycle after reset.
+  // RESET ALONE IN MID-TRAFFIC
+  // The unit alone is reset in the cycle of an L2 read with moves due, and the back end sends
+  // its stale resolves and commits from the first cycle after reset. The window stays closed
+  // until a trigger, and the L2 fills again.
   class bkw_test_l2_reset extends bkw_test_l2;
     bit reset_done = 0;
     int reset_cycle = -1;
     bit trig_after = 0;
     int stale_before = 0;
     int stale_first = 0;
-    int records_after = 0;
+    int moves_after = 0;
+    int writes_after = 0;
 
     function new(string name);
       super.new(name);
@@ -1059,7 +1259,7 @@
         stale_first = env.backend.stale_sent - stale_before;
       // The back end must hold a block in the reset, or it has no stale index to send
       if (reset_done || cycle < 4000 || $isunknown(seen.l2_rd) || !seen.l2_rd.valid ||
-          seen.l2_rd.chained || env.backend.blocks.size() == 0)
+          watch.moves_due.size() == 0 || env.backend.blocks.size() == 0)
         return;
       reset_request = 1;
       reset_done = 1;
@@ -1071,30 +1271,30 @@
       if (!reset_done || cycle <= reset_cycle) return;
       if (seen.since_release <= 5)
         check(!seen.be_redirect.valid, "redirect before any entry is live after reset");
-      if (seen.l2_trig.valid) trig_after = 1;
-      if (!trig_after) check(!seen.l2_rd.valid, "region read after reset before any trigger");
-      records_after += watch.installed_now;
+      if (seen.l2_trig) trig_after = 1;
+      if (!trig_after) check(!seen.l2_rd.valid, "L2 read after reset before any trigger");
+      if (seen.btb_wr.valid && seen.btb_wr.move != '0) moves_after++;
+      if (seen.l2_wr.valid) writes_after++;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      $display("METRIC l2_reset cycle %0d stale_first %0d records_after %0d", reset_cycle,
-               stale_first, records_after);
-      check(reset_done, "no reset in the cycle of a target group's read");
+      $display("METRIC l2_reset cycle %0d stale_first %0d moves_after %0d writes_after %0d",
+               reset_cycle, stale_first, moves_after, writes_after);
+      check(reset_done, "no reset in the cycle of an L2 read with moves due");
       check(stale_first > 0, "no stale traffic in the first cycle after reset");
       check(trig_after, "no trigger after the reset");
-      check(records_after > 0, "no record installed after the reset");
+      check(moves_after > 0 && writes_after > 0, "no move or L2 write after the reset");
     endfunction
   endclass
 
   // REDIRECTS IN CONSECUTIVE CYCLES
   // A wrong-path jump after the cold jump of F mispredicts first, and the architectural one
-  // follows one to three cycles later. A newer trigger cancels the older one's pending groups.
+  // follows one to three cycles later. Both raise triggers, and the second reloads the count.
   class bkw_test_l2_redirects extends bkw_test_l2;
-    l2_trigger_t open[$];  // taken triggers, newest last
     int consecutive = 0;
-    int cancelled = 0;
-    int last_redirect = -10;  // last redirect that raises a trigger
+    int last_redirect = -10;
+    int trig_reloads = 0;  // triggers that find the window open
 
     function new(string name);
       super.new(name);
@@ -1111,54 +1311,22 @@
       backend.pair_mode = 2;
     endfunction
 
-    function bit in_groups(l2_trigger_t trigger, window_t first);
-      return first == trigger.target || first == window_t'(trigger.target + 4) ||
-          (trigger.call && first == trigger.ret);
-    endfunction
-
+    // The watch has already stepped, so its trigger flag is the one due in the next cycle
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       if (seen.be_redirect.valid && watch.trig_due) begin
         if (last_redirect == watch.cycle - 1) consecutive++;
         last_redirect = watch.cycle;
       end
-
-      // Reads of an older trigger's groups after a newer trigger was taken
-      if (seen.l2_rd.valid && !seen.l2_rd.chained) begin
-        foreach (open[k]) begin
-          bit newest = k == open.size() - 1;
-          if (!in_groups(open[k], seen.l2_rd.first)) continue;
-          if (newest) open[k].read++;
-          else if (!in_groups(open[open.size()-1], seen.l2_rd.first))
-            check(0, $sformatf("group at %h read after a newer trigger", seen.l2_rd.first));
-        end
-      end
-
-      if (watch.trig_taken) begin
-        l2_trigger_t trigger;
-        if (open.size() > 0) begin
-          l2_trigger_t older = open[open.size()-1];
-          if (!older.filtered && older.read < older.groups && watch.cycle - older.cycle <= 2)
-            cancelled++;
-        end
-        trigger.cycle = watch.cycle;
-        trigger.target = pc_window(seen.l2_trig.target);
-        trigger.ret = pc_window(seen.l2_trig.ret_addr);
-        trigger.call = seen.l2_trig.call;
-        trigger.groups = seen.l2_trig.call ? 3 : 2;
-        trigger.read = 0;
-        trigger.filtered = 0;
-        open.push_back(trigger);
-        if (open.size() > 4) void'(open.pop_front());
-      end
-      if (seen.l2_filtered != 0 && open.size() > 0) open[open.size()-1].filtered = 1;
+      if (seen.l2_trig && watch.loaded_now && !seen.l2_hold && last_redirect >= watch.cycle - 4)
+        trig_reloads++;
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      $display("METRIC l2_redirects consecutive %0d cancelled %0d pairs %0d", consecutive,
-               cancelled, backend.pairs_younger_first);
+      $display("METRIC l2_redirects consecutive %0d reloads %0d pairs %0d", consecutive,
+               trig_reloads, backend.pairs_younger_first);
       check(consecutive > 0, "no two redirects in consecutive cycles both raised a trigger");
-      check(cancelled > 0, "no trigger lost pending groups to a newer one");
+      check(trig_reloads > 1, "no trigger reloaded the window");
     endfunction
   endclass
 
@@ -1176,9 +1344,8 @@
     endfunction
 
     // A program's entries reach the L2 only when later programs evict them, and they are used
-    // only if the ring comes back before the next operation or park empties the L2. More
-    // programs overflow the L2 sets as well, and deep loops make a lap longer than the time
-    // between operations, so the programs are kept short and flat and resolves come quickly.
+    // only if the ring comes back before the next operation or park empties the L2, so the
+    // programs are kept short and flat and resolves come quickly.
     virtual function void shape_program(bkw_program_generator generator);
       super.shape_program(generator);
       foreach (generator.weight[k]) generator.weight[k] = generator.rng.range(1, 6);
@@ -1234,7 +1401,7 @@
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
       check(watch.victims > 0, "no victim offered to the L2");
-      check(watch.installed > 0, "no record installed");
-      check(watch.pf_used > 0, "no block predicted from buffer slots");
+      check(watch.l2_blocks > 0, "no block took an L2 slot");
+      check(watch.moves > 0, "no L2 slot was moved");
     endfunction
   endclass

@@ -6931,6 +6931,7 @@ package bkw_tb_pkg;
 
   `include "bkw_tb_l2_tests.svh"
   `include "bkw_tb_l2_closure_tests.svh"
+  `include "bkw_tb_l2_move_tests.svh"
   `include "bkw_tb_sweep_tests.svh"
   `include "bkw_tb_trap_tests.svh"
 
@@ -6991,21 +6992,8 @@ package bkw_tb_pkg;
       "ubtb_veto_bound": test = bkw_test_ubtb_veto_bound::new(name, 0);
       "ubtb_veto_bound_s1": test = bkw_test_ubtb_veto_bound::new(name, 1);
       "bim_sweep_first_cycle": test = bkw_test_bim_sweep_first::new(name);
-      "l2_cold_chain": test = bkw_test_l2_cold_chain::new(name);
-      "l2_victim_chain": test = bkw_test_l2_victim_chain::new(name);
-      "l2_victim_drop": test = bkw_test_l2_victim_drop::new(name);
-      "l2_victim_held": test = bkw_test_l2_victim_held::new(name);
-      "l2_buf_train": test = bkw_test_l2_buf_train::new(name);
-      "l2_fill_collide": test = bkw_test_l2_fill_collide::new(name);
-      "l2_maint_flush_asid": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ASID);
-      "l2_maint_fence_i": test = bkw_test_l2_maint::new(name, MAINT_FENCE_I);
-      "l2_maint_flush_all": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ALL);
-      "l2_pwr": test = bkw_test_l2_pwr::new(name);
-      "l2_reset": test = bkw_test_l2_reset::new(name);
-      "l2_redirects": test = bkw_test_l2_redirects::new(name);
-      "l2_random": test = bkw_test_l2_random::new(name);
       default: begin
-        test = create_l2_closure_test(name);
+        test = create_l2_test(name);
         if (test == null) test = create_sweep_test(name);
         if (test == null) test = create_trap_test(name);
       end

@@ -1,0 +1,381 @@
+  // L2 MOVE, WINDOW AND YIELD TESTS
+
+  // MAIN AND L2 SLOTS IN ONE BLOCK
+  // Copies of a window with a rare conditional branch at halfword 2 and a jump at halfword
+  // 10. The branches replace different ways of the full set, so a block often finds one in
+  // the main BTB and the other in the L2. Such a block must predict both, so its entry trains
+  // with no mispredict when the conditional branch falls through.
+  class bkw_test_l2_mixed_window extends bkw_test_l2;
+    function new(string name);
+      super.new(name);
+      cycles = 14000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      pair_program(generator, base);
+      return 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.mixed_blocks > 0, "no block had a main slot and an L2 slot");
+      check(watch.mixed_clean > 0, "no block with a main slot and an L2 slot trained without a mispredict");
+    endfunction
+  endclass
+
+  // TWO L2 SLOTS MOVED INTO A FULL SET
+  // The same windows with both branches evicted. A block that takes both slots from the L2
+  // moves both in one record, and they must take two ways without leaving a branch in two.
+  class bkw_test_l2_move_two extends bkw_test_l2;
+    function new(string name);
+      super.new(name);
+      cycles = 14000;
+      copies = 8;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      pair_program(generator, base);
+      watch.check_duplicates = 1;
+      return 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.two_move_full > 0, "no record moved two L2 slots into a full set");
+      check(watch.moves_not_taken > 0, "no not-taken L2 slot was moved");
+    endfunction
+  endclass
+
+  // MOVES INTO ONE WAY BACK TO BACK
+  // A ring of eight copies with long indirect targets, so every move into the full set
+  // replaces way 3, and with commits held back the moves come in bursts. The victim of each
+  // move is the entry that the move before it wrote, offered as it was or lost and counted.
+  class bkw_test_l2_move_back_to_back extends bkw_test_l2_victim_chain;
+    function new(string name);
+      super.new(name);
+      cycles = 14000;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.move_victims + watch.move_victims_lost > 0,
+            "no move replaced a way that a move had written shortly before");
+    endfunction
+  endclass
+
+  // PHANTOM L2 SLOTS
+  // Window B shares the BTB set and tag of window A in another copy region, and has no
+  // branch where A has its jump. Evictors of the same set push A's jump into the L2, and B,
+  // called while the window is open, finds it there. The unit runs under two ASIDs of one
+  // hash, switched at traps. The phantom slot has no resolve, so it must never be moved.
+  class bkw_test_l2_phantom extends bkw_test_l2;
+    function new(string name);
+      super.new(name);
+      cycles = 16000;
+      traps = 1;
+      trap_gap_low = 300;
+      trap_gap_high = 900;
+      switch_ctx = 1;
+    endfunction
+
+    function vaddr_t jump_window(bkw_program_generator generator, vaddr_t top);
+      vaddr_t tail = top + vaddr_t'(39'h100);
+      generator.cursor = top;
+      generator.fill_to(5);
+      void'(generator.emit(BR_JUMP, 1'b1, tail));
+      generator.fill_to(15);
+      generator.cursor = tail;
+      generator.fill_to(3);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      return top;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t first = copy_base(base, 0) + vaddr_t'(39'h100);
+      // Bits 16 and 26 flip one bit of both halves of the set and the tag, bit 6 undoes it
+      vaddr_t alias_pc = first ^ vaddr_t'(39'h400_0000) ^ vaddr_t'(39'h1_0000) ^ vaddr_t'(39'h40);
+      generator.image.base = base;
+      watch.image = generator.image;
+      watch.strict_direct = 0;
+      check(btb_set(alias_pc) == btb_set(first) && btb_tag(alias_pc) == btb_tag(first),
+            "the alias window does not share the set and tag");
+      entries.push_back(jump_window(generator, first));
+      for (int k = 1; k < copies; k++)
+      entries.push_back(jump_window(generator, copy_base(base, k) + vaddr_t'(39'h100)));
+      generator.cursor = alias_pc;
+      generator.fill_to(11);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      entries.push_back(alias_pc);
+      calling_main(generator, base);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.asids.push_back(16'h0024);
+      backend.asids.push_back(16'h0420);
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.phantom_slots > 0, "no block took a phantom slot from the L2");
+      check(backend.ctx_switches > 0, "no ASID switch took place");
+    endfunction
+  endclass
+
+  // WINDOW EXPIRY AND RELOAD
+  // The cold call chains of the copies keep the window open by slot loads, and after each
+  // call the main loop spins 70 times in one window of its own, so the window expires after
+  // 64 blocks without an L2 slot. The watch checks every block's read against the count.
+  class bkw_test_l2_window_expiry extends bkw_test_l2;
+    function new(string name);
+      super.new(name);
+      cycles = 16000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++)
+      entries.push_back(chain_copy(generator, copy_base(base, k), 1'b0));
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      foreach (entries[k]) begin
+        vaddr_t spin;
+        generator.fill_to(0);
+        void'(generator.emit(BR_INDCALL, 1'b0, '0, one_target(generator, entries[k])));
+        generator.fill_to(15);
+        spin = generator.cursor;
+        generator.fill_to(3);
+        void'(generator.emit(BR_COND, 1'b1, spin, generator.nest_loop(70, 70)));
+        generator.fill_to(15);
+      end
+      generator.fill_to(0);
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      generator.fill_to(15);
+      return 1;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.expiries > 0, "the activity window never expired");
+      check(watch.reloads > 0, "no L2 slot reloaded an open window");
+      check(watch.slot_loads > watch.reloads, "no slot load found the count at its start");
+    endfunction
+  endclass
+
+  // READ GIVEN UP TO A VICTIM STEP
+  // After each cold copy the main loop spins in a window of the copies' BTB set, one block a
+  // cycle, while the copy's victims wait for the same L2 bank. A step refused twice takes the
+  // bank, and the spinning block goes without its read.
+  class bkw_test_l2_yield extends bkw_test_l2;
+    function new(string name);
+      super.new(name);
+      cycles = 14000;
+      copies = 8;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t spin = copy_base(base, copies + 1) + vaddr_t'(39'h100);
+      vaddr_t top = copy_base(base, copies) + vaddr_t'(39'h4000);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++)
+      entries.push_back(chain_copy(generator, copy_base(base, k), 1'b0));
+      generator.cursor = spin;
+      generator.fill_to(1);
+      void'(generator.emit(BR_COND, 1'b1, spin, generator.nest_loop(40, 40)));
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      generator.cursor = top;
+      generator.image.boot_addr = top;
+      foreach (entries[k]) begin
+        generator.fill_to(0);
+        void'(generator.emit(BR_INDCALL, 1'b0, '0, one_target(generator, entries[k])));
+        generator.fill_to(15);
+        generator.fill_to(0);
+        void'(generator.emit(BR_INDCALL, 1'b0, '0, one_target(generator, spin)));
+        generator.fill_to(15);
+      end
+      generator.fill_to(0);
+      void'(generator.emit(BR_JUMP, 1'b1, top));
+      generator.fill_to(15);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      fetch.ready_pct = 100;
+      backend.commit_delay_min = 0;
+      backend.commit_delay_max = 2;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.yields > 0, "no L2 read was given up to a victim step");
+      check(watch.l2_writes > 0, "no victim was written into the L2");
+    endfunction
+  endclass
+
+  // VICTIM WRITE AND READ OF ONE L2 SET
+  // Three copies in a ring whose long indirect jumps compete for ways 2 and 3, so each copy's
+  // branch is evicted and read again within a few cycles. A read in the cycle after a victim
+  // write of its set sees the written entry, so a hitting entry must be a slot of the block
+  // unless the block ends before it or two lower slots fill it.
+  class bkw_test_l2_update_collide extends bkw_test_l2;
+    l2_set_t written_set;
+    bkw_l2_entry_t written;
+    int written_at = -10;
+    int collide_reads[vaddr_t];  // start PC of a colliding read and its cycle
+    bkw_l2_entry_t collide_entry[vaddr_t];
+    int collisions = 0;
+    int checked = 0;
+
+    function new(string name);
+      super.new(name);
+      copies = 3;
+      cycles = 12000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      generator.image.base = base;
+      ring(generator, base);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      super.configure(backend, fetch);
+      backend.commit_delay_min = 0;
+      backend.commit_delay_max = 12;
+    endfunction
+
+    virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
+      bkw_ftq_wr_t ftq = seen.ftq_wr;
+      if (seen.l2_rd.valid && written_at == watch.cycle - 1 && seen.l2_rd.set == written_set) begin
+        collisions++;
+        collide_reads[seen.early_rd.pc] = watch.cycle;
+        collide_entry[seen.early_rd.pc] = written;
+      end
+      if (seen.l2_wr.valid) begin
+        written_set = seen.l2_wr.set;
+        written = seen.l2_wr.entry;
+        written_at = watch.cycle;
+      end
+      if (ftq.valid && !seen.be_redirect.valid && collide_reads.exists(ftq.entry.block.start_pc) &&
+          watch.find_read(ftq.entry.block.start_pc) >= 0 &&
+          watch.reads[watch.find_read(ftq.entry.block.start_pc)].cycle ==
+          collide_reads[ftq.entry.block.start_pc] && !seen.sweeping) begin
+        bkw_block_t block = ftq.entry.block;
+        bkw_l2_entry_t entry = collide_entry[block.start_pc];
+        bit placed = block.end_off < entry.off || (block.slot[0].valid && block.slot[1].valid &&
+                                                   block.slot[1].off < entry.off);
+        for (int s = 0; s < 2; s++)
+        if (block.slot[s].valid && block.slot[s].off == entry.off) placed = 1;
+        if (watch.l2_hits(entry, block, entry.off) && entry.off >= block.start_pc[4:1]) begin
+          checked++;
+          check(placed, $sformatf("block %h read its L2 set after the write of offset %0d and has no slot there",
+                                  block.start_pc, entry.off));
+        end
+        collide_reads.delete(block.start_pc);
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      $display("METRIC l2_update_collide collisions %0d checked %0d", collisions, checked);
+      check(collisions > 0, "no L2 read met a victim write of its set in the cycle before");
+      check(checked > 0, "no block that read a freshly written entry reached the FTQ");
+    endfunction
+  endclass
+
+  // OPERATIONS AND POWER-DOWN WITH READS AND MOVES IN FLIGHT
+  // A flush by ASID, a fence.i or a power request goes out in a cycle with an L2 read and
+  // moves due. The hold or the park must stop every read, and after done or wake the window
+  // opens again and moves resume.
+  class bkw_test_l2_inflight extends bkw_test_l2;
+    localparam int Rounds = 3;
+    maint_op_e op;
+    bit power;
+    int issued = 0;
+    int next_at = 2500;
+    int with_moves = 0;
+    int done_seen = 0;
+
+    function new(string name, maint_op_e test_op, bit use_power);
+      super.new(name);
+      op = test_op;
+      power = use_power;
+      cycles = 14000;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      chain_program(generator, base, 1'b0);
+      return 1;
+    endfunction
+
+    virtual function void request(bkw_sample_t seen);
+      if (issued >= Rounds || cycle < next_at || env.pwr.busy() || env.maint.busy()) return;
+      if (!seen.l2_rd.valid || watch.moves_due.size() == 0) return;
+      if (power) begin
+        env.pwr.hold_low = 400;
+        env.pwr.hold_high = 700;
+        env.pwr.raise_now();
+      end else begin
+        if (!seen.maint_ready) return;
+        env.maint.issue(op, env.backend.user_ctx.asid);
+      end
+      issued++;
+      with_moves++;
+      next_at = cycle + 3500;
+    endfunction
+
+    virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
+      if (seen.maint_done) done_seen++;
+      if (seen.l2_hold || seen.sweep.off[GRP_L2])
+        check(!seen.l2_rd.valid, "L2 read under the hold or while parked");
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      $display("METRIC l2_inflight issued %0d done %0d", issued, done_seen);
+      check(issued >= Rounds, $sformatf("only %0d requests with reads and moves in flight",
+                                        issued));
+      if (power)
+        check(env.pwr.wakes >= Rounds, $sformatf("only %0d wakes", env.pwr.wakes));
+      else
+        check(done_seen >= Rounds, $sformatf("only %0d operations finished", done_seen));
+      check(watch.l2_reads_after_done > 0 || power, "no L2 read after an operation finished");
+      check(watch.moves_after_done > 0 || power, "no move after an operation finished");
+    endfunction
+  endclass
+
+  function automatic bkw_test create_l2_test(string name);
+    bkw_test test;
+    case (name)
+      "l2_cold_chain": test = bkw_test_l2_cold_chain::new(name);
+      "l2_victim_chain": test = bkw_test_l2_victim_chain::new(name);
+      "l2_victim_drop": test = bkw_test_l2_victim_drop::new(name);
+      "l2_victim_held": test = bkw_test_l2_victim_held::new(name);
+      "l2_fill_collide": test = bkw_test_l2_fill_collide::new(name);
+      "l2_maint_flush_asid": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ASID);
+      "l2_maint_fence_i": test = bkw_test_l2_maint::new(name, MAINT_FENCE_I);
+      "l2_maint_flush_all": test = bkw_test_l2_maint::new(name, MAINT_FLUSH_ALL);
+      "l2_pwr": test = bkw_test_l2_pwr::new(name);
+      "l2_reset": test = bkw_test_l2_reset::new(name);
+      "l2_redirects": test = bkw_test_l2_redirects::new(name);
+      "l2_random": test = bkw_test_l2_random::new(name);
+      "l2_mixed_window": test = bkw_test_l2_mixed_window::new(name);
+      "l2_move_two": test = bkw_test_l2_move_two::new(name);
+      "l2_move_back_to_back": test = bkw_test_l2_move_back_to_back::new(name);
+      "l2_phantom": test = bkw_test_l2_phantom::new(name);
+      "l2_window_expiry": test = bkw_test_l2_window_expiry::new(name);
+      "l2_yield": test = bkw_test_l2_yield::new(name);
+      "l2_update_collide": test = bkw_test_l2_update_collide::new(name);
+      "l2_inflight_flush_asid": test = bkw_test_l2_inflight::new(name, MAINT_FLUSH_ASID, 1'b0);
+      "l2_inflight_fence_i": test = bkw_test_l2_inflight::new(name, MAINT_FENCE_I, 1'b0);
+      "l2_inflight_pwr": test = bkw_test_l2_inflight::new(name, MAINT_FENCE_I, 1'b1);
+      default: test = create_l2_closure_test(name);
+    endcase
+    return test;
+  endfunction
