@@ -5,7 +5,9 @@ module bkw_tb_cover
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::IndTgtW, bkw_pkg::RasSpecIdxW, bkw_pkg::br_type_e,
       bkw_pkg::bkw_block_t, bkw_pkg::bkw_final_branch_t, bkw_pkg::bkw_ind_meta_t,
       bkw_pkg::bkw_ras_ckpt_t,
-      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_l2_trig_t, bkw_pkg::bkw_ind_wr_t,
+      bkw_pkg::bkw_ftq_entry_t, bkw_pkg::bkw_ind_wr_t, bkw_pkg::bkw_btb_entry_t,
+      bkw_pkg::bkw_btb_wr_t, bkw_pkg::bkw_btb_meta_t, bkw_pkg::bkw_l2_entry_t,
+      bkw_pkg::bkw_l2_victim_t, bkw_pkg::bkw_l2_wr_t, bkw_pkg::BtbSetW,
       bkw_pkg::bkw_rd_req_t, bkw_pkg::bkw_ftq_wr_t, bkw_pkg::bkw_hist_upd_t, bkw_pkg::bkw_upd_src_t,
       bkw_pkg::bkw_sweep_t, bkw_pkg::vaddr_t, bkw_pkg::BR_NONE, bkw_pkg::BR_COND, bkw_pkg::BR_JUMP,
       bkw_pkg::BR_CALL, bkw_pkg::BR_RET, bkw_pkg::BR_IND, bkw_pkg::BR_INDCALL,
@@ -64,24 +66,17 @@ module bkw_tb_cover
     RESET_MID_PWR,
     RESET_MID_WAKE,
     TABLE_READ_COLLISION,
-    L2_TRIG_COND,
-    L2_TRIG_JUMP,
-    L2_TRIG_CALL,
-    L2_TRIG_RET,
-    L2_TRIG_IND,
-    L2_TRIG_INDCALL,
-    L2_TRIG_STALE_EPOCH,
-    L2_TRIG_CLEARED,
-    L2_CHAIN_READ,
-    L2_FILTERED_TRIGGER,
-    L2_GROUP_CANCELLED,
+    L2_LOAD_TRIGGER,
+    L2_LOAD_SLOT,
+    L2_EXPIRY,
+    L2_YIELD,
+    L2_SLOT_WIN,
+    L2_SLOT_LOSE,
+    L2_MOVE_NOT_TAKEN,
+    L2_MOVE_NO_WAY,
+    L2_VIC_TAKEN,
     L2_VIC_LOST,
     L2_VIC_DROP,
-    L2_VIC_QUEUE_FULL,
-    L2_PF_USED,
-    L2_PF_HOLD_CLEAR,
-    L2_PF_REC_HELD,
-    L2_PF_PARK_CLEAR,
     NUM_POINTS
   } point_e;
 
@@ -376,54 +371,190 @@ module bkw_tb_cover
 
   always @(posedge clk_i) if (rst_ni) count[TABLE_READ_COLLISION] += $countones(patched);
 
-  // L2 BTB AND PREFETCH BUFFER
-  // The trigger carries no branch type, so the type of the winning resolve is kept from the
-  // redirect cycle for the trigger of the next cycle.
-  br_type_e trig_type;
+  // L2 BTB
+  // The window count follows the observation nets. Every fire of S0 shows on early_rd or
+  // bim_rd while the BTB or bimodal group is open, and the count is only read as a point
+  // while one of them is.
+  typedef struct {
+    vaddr_t        pc;
+    longint        cycle;
+    bkw_l2_entry_t way[BKW_CFG.l2_ways];
+  } l2_read_t;
+
+  typedef struct {
+    longint             deadline;
+    logic [BtbSetW-1:0] set;
+    bkw_l2_entry_t      key;
+    bit                 not_taken;
+  } l2_move_due_t;
+
+  localparam int MoveWait = 16;  // training to the landing of its record, with margin
+
+  int unsigned    l2_count;
+  longint         l2_cycle;
+  bit             l2_closed_prev;
+  bit             btb_swept_prev;
+  bkw_l2_entry_t  l2_ways[BKW_CFG.l2_sets][BKW_CFG.l2_ways];
+  bkw_btb_entry_t btb_ways[BKW_CFG.btb_sets][BKW_CFG.btb_ways];
+  l2_read_t       l2_reads[$];
+  l2_move_due_t   moves_due[$];
+
+  function automatic bit l2_hits(bkw_l2_entry_t entry, bkw_block_t block, logic [3:0] off);
+    return entry.br_type != BR_NONE && entry.tag == btb_tag(block.start_pc) &&
+        entry.priv == block.priv && entry.asid_hash == block.asid_hash && entry.off == off;
+  endfunction
+
+  function automatic bit same_key(bkw_btb_entry_t entry, bkw_l2_entry_t key);
+    return entry.br_type != BR_NONE && entry.tag == key.tag && entry.priv == key.priv &&
+        entry.asid_hash == key.asid_hash && entry.off == key.off;
+  endfunction
+
+  // Main and L2 candidates of one block. An L2 slot wins over a hitting main way at a higher
+  // offset, and a main way beats a hitting L2 way at its own offset.
+  function automatic void count_slots(bkw_ftq_entry_t entry);
+    bkw_block_t block = entry.block;
+    bkw_btb_meta_t meta = entry.meta.btb;
+    int read = -1;
+    foreach (l2_reads[k])
+      if (l2_reads[k].pc == block.start_pc && l2_reads[k].cycle <= l2_cycle - 2) read = k;
+    for (int s = 0; s < 2; s++) begin
+      if (!block.slot[s].valid) continue;
+      if (meta.slot_l2[s]) begin
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+          if (meta.way_valid[w] && meta.way_hit[w] && meta.way_off[w] > block.slot[s].off &&
+              meta.way_off[w] >= block.start_pc[4:1]) begin
+            count[L2_SLOT_WIN]++;
+            break;
+          end
+      end else if (read >= 0) begin
+        for (int w = 0; w < BKW_CFG.l2_ways; w++)
+          if (l2_hits(l2_reads[read].way[w], block, block.slot[s].off)) begin
+            count[L2_SLOT_LOSE]++;
+            break;
+          end
+      end
+    end
+  endfunction
+
+  function automatic void take_training(bkw_ftq_entry_t entry, bkw_sweep_t sweep);
+    bkw_block_t block = entry.block;
+    if (entry.meta.btb.swept || sweep.drop[GRP_BTB] || group_closed(sweep, GRP_BTB)) return;
+    for (int s = 0; s < 2; s++) begin
+      l2_move_due_t due;
+      if (!block.slot[s].valid || !entry.meta.btb.slot_l2[s] || !entry.outcome.slot[s].valid ||
+          !trained_off(block.slot[s].off, block.end_off, entry.outcome.trap))
+        continue;
+      due.deadline = l2_cycle + MoveWait;
+      due.set = btb_set(block.start_pc);
+      due.key = '0;
+      due.key.tag = btb_tag(block.start_pc);
+      due.key.priv = block.priv;
+      due.key.asid_hash = block.asid_hash;
+      due.key.off = block.slot[s].off;
+      due.not_taken = block.slot[s].br_type == BR_COND && !entry.outcome.slot[s].taken;
+      moves_due.push_back(due);
+    end
+  endfunction
+
+  function automatic void take_moves(bkw_btb_wr_t wr);
+    for (int w = 0; w < BKW_CFG.btb_ways; w++) begin
+      if (!wr.way_en[w] || !wr.move[w]) continue;
+      foreach (moves_due[k])
+        if (moves_due[k].set == wr.set && same_key(wr.entry[w], moves_due[k].key)) begin
+          if (moves_due[k].not_taken) count[L2_MOVE_NOT_TAKEN]++;
+          moves_due.delete(k);
+          break;
+        end
+    end
+  endfunction
+
+  // An eligible slot that no way took and that no way holds was skipped
+  function automatic void close_moves();
+    for (int k = moves_due.size() - 1; k >= 0; k--) begin
+      bit held = 0;
+      if (moves_due[k].deadline > l2_cycle) continue;
+      for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (same_key(btb_ways[moves_due[k].set][w], moves_due[k].key)) held = 1;
+      if (!held) count[L2_MOVE_NO_WAY]++;
+      moves_due.delete(k);
+    end
+  endfunction
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      trig_type = BR_NONE;
+      l2_count = 0;
+      l2_cycle = 0;
+      l2_closed_prev = 0;
+      btb_swept_prev = 0;
+      l2_reads.delete();
+      moves_due.delete();
+      foreach (l2_ways[s, w]) l2_ways[s][w] = '0;
+      foreach (btb_ways[s, w]) btb_ways[s][w] = '0;
     end else begin
-      automatic bkw_l2_trig_t trig = tb_bpu.dut.l2_trig;
       automatic bkw_sweep_t sweep = tb_bpu.dut.sweep;
       automatic bkw_ftq_wr_t ftq_wr = tb_bpu.dut.ftq_wr;
-      automatic bit trig_take = tb_bpu.dut.u_l2btb.trig_take;
-      automatic int unsigned pending = tb_bpu.dut.u_l2btb.u_region.count_q;
+      automatic bkw_btb_wr_t btb_wr = tb_bpu.dut.btb_wr;
+      automatic bkw_l2_victim_t l2_vic = tb_bpu.dut.l2_vic;
+      automatic bkw_l2_wr_t l2_wr = tb_bpu.dut.l2_wr;
+      automatic logic [3:0] lost = 4'(tb_bpu.dut.vic_lost);
+      automatic logic [3:0] drop = 4'(tb_bpu.dut.l2_vic_drop);
+      automatic bit l2_closed = group_closed(sweep, GRP_L2);
+      automatic bit closed = tb_bpu.dut.l2_hold || l2_closed;
+      automatic bit fired = tb_bpu.dut.early_rd.valid || tb_bpu.dut.bim_rd.valid;
+      automatic bit fire_seen = !group_closed(sweep, GRP_BTB) || !group_closed(sweep, GRP_BIM);
+      l2_cycle++;
 
-      // Triggers, by the resolved type when taken
-      if (trig_take) begin
-        unique case (trig_type)
-          BR_COND: count[L2_TRIG_COND]++;
-          BR_JUMP: count[L2_TRIG_JUMP]++;
-          BR_CALL: count[L2_TRIG_CALL]++;
-          BR_RET: count[L2_TRIG_RET]++;
-          BR_IND: count[L2_TRIG_IND]++;
-          BR_INDCALL: count[L2_TRIG_INDCALL]++;
-          default: ;
-        endcase
+      // Sweep writes are not shown, so the first sweep cycle clears the shadows
+      if (sweep.active[GRP_BTB] && !btb_swept_prev)
+        foreach (btb_ways[s, w])
+          if (!sweep.asid_only || btb_ways[s][w].asid_hash == sweep.asid_hash) btb_ways[s][w] = '0;
+      if (l2_closed && !l2_closed_prev)
+        foreach (l2_ways[s, w])
+          if (sweep.off[GRP_L2] || !sweep.asid_only || l2_ways[s][w].asid_hash == sweep.asid_hash)
+            l2_ways[s][w] = '0;
+      btb_swept_prev = sweep.active[GRP_BTB];
+      l2_closed_prev = l2_closed;
+
+      // Loads and expiry of the window
+      if (tb_bpu.dut.l2_rd.yield) count[L2_YIELD]++;
+      if (closed) begin
+        l2_count = 0;
+      end else if (tb_bpu.dut.l2_trig || tb_bpu.dut.l2_load) begin
+        if (tb_bpu.dut.l2_trig) count[L2_LOAD_TRIGGER]++;
+        if (tb_bpu.dut.l2_load) count[L2_LOAD_SLOT]++;
+        l2_count = BKW_CFG.l2_window;
+      end else if (fired && l2_count != 0) begin
+        l2_count--;
+        if (l2_count == 0 && fire_seen) count[L2_EXPIRY]++;
       end
-      if (trig.valid && trig.epoch != tb_bpu.dut.epoch) count[L2_TRIG_STALE_EPOCH]++;
-      else if (trig.valid && !trig_take) count[L2_TRIG_CLEARED]++;
-      if (tb_bpu.dut.u_ftq.redirect_valid) trig_type = tb_bpu.dut.u_ftq.win_resolve.br_type;
 
-      // Regions and groups
-      if (tb_bpu.dut.l2_rd.valid && tb_bpu.dut.l2_rd.chained) count[L2_CHAIN_READ]++;
-      if (tb_bpu.dut.u_l2btb.trig_match) count[L2_FILTERED_TRIGGER] += tb_bpu.dut.l2_filtered;
-      if (trig_take && pending > int'(tb_bpu.dut.u_l2btb.group_read)) count[L2_GROUP_CANCELLED]++;
+      // Reads see the victim writes of earlier cycles
+      while (l2_reads.size() > 0 && l2_reads[0].cycle < l2_cycle - 64) void'(l2_reads.pop_front());
+      if (tb_bpu.dut.l2_rd.valid) begin
+        automatic l2_read_t read;
+        read.pc = tb_bpu.dut.early_rd.pc;
+        read.cycle = l2_cycle;
+        foreach (read.way[w]) read.way[w] = l2_ways[tb_bpu.dut.l2_rd.set][w];
+        l2_reads.push_back(read);
+      end
+      if (ftq_wr.valid && !tb_bpu.dut.be_redirect.valid && ftq_wr.entry.meta.btb.l2_read)
+        count_slots(ftq_wr.entry);
+
+      // Moves
+      if (tb_bpu.dut.train_valid && tb_bpu.dut.train_ready)
+        take_training(tb_bpu.dut.train_entry, sweep);
+      if (btb_wr.valid) begin
+        take_moves(btb_wr);
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+          if (btb_wr.way_en[w]) btb_ways[btb_wr.set][w] = btb_wr.entry[w];
+      end
+      close_moves();
 
       // Victims
-      if (tb_bpu.dut.vic_lost) count[L2_VIC_LOST]++;
-      if (tb_bpu.dut.l2_vic_drop) count[L2_VIC_DROP]++;
-      if (tb_bpu.dut.u_l2btb.vic_count_q == BKW_CFG.l2_victim_entries) count[L2_VIC_QUEUE_FULL]++;
-
-      // Prefetch records
-      if (ftq_wr.valid && ftq_wr.entry.meta.btb.pf) count[L2_PF_USED]++;
-      if (tb_bpu.dut.u_l2btb.cmp_valid_q && tb_bpu.dut.u_l2btb.way_hit != '0 &&
-          tb_bpu.dut.l2_hold)
-        count[L2_PF_REC_HELD]++;
-      if (tb_bpu.dut.l2_hold && tb_bpu.dut.u_btb.u_pf_buf.valid_q != '0) count[L2_PF_HOLD_CLEAR]++;
-      if (sweep.off[GRP_L2] && tb_bpu.dut.u_btb.u_pf_buf.valid_q != '0) count[L2_PF_PARK_CLEAR]++;
+      count[L2_VIC_TAKEN] += $countones(l2_vic.valid & ~drop);
+      count[L2_VIC_LOST] += $countones(lost);
+      count[L2_VIC_DROP] += $countones(drop);
+      if (l2_wr.valid) l2_ways[l2_wr.set][l2_wr.way] = l2_wr.entry;
     end
   end
 

@@ -433,7 +433,7 @@
       if (moved > 1) begin
         bit full = 1;
         two_move_records++;
-        foreach (btb[wr.set][w]) if (btb[wr.set][w].br_type == BR_NONE) full = 0;
+        for (int w = 0; w < BKW_CFG.btb_ways; w++) if (btb[wr.set][w].br_type == BR_NONE) full = 0;
         if (full) two_move_full++;
       end
     endfunction
@@ -447,7 +447,7 @@
         if (due.deadline > cycle) continue;
         moves_due.delete(k);
         if (due.phantom) continue;
-        foreach (btb[due.set][w])
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
         if (btb[due.set][w].br_type != BR_NONE && btb[due.set][w].tag == due.key.tag &&
             btb[due.set][w].priv == due.key.priv && btb[due.set][w].asid_hash == due.key.asid_hash &&
             btb[due.set][w].off == due.key.off)
