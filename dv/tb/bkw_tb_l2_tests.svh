@@ -12,6 +12,7 @@
     l2_set_t       set;
     bkw_l2_entry_t entry;
     int            ahead;  // victims unwritten when it was taken, those of its cycle before it
+    bit            empty_start;  // the queue held no victim at the start of its cycle
   } l2_queued_t;
 
   typedef struct {
@@ -534,6 +535,7 @@
       bkw_l2_victim_t vic = seen.l2_vic;
       logic [3:0] drop = 4'(seen.l2_vic_drop);
       int held = queue.size();
+      int held_start = held;
       int writing = seen.l2_wr.valid ? 1 : 0;
 
       if (seen.l2_wr.valid) apply_write(seen);
@@ -552,6 +554,7 @@
         item.set = l2_home_set(vic.set, vic.entry[w].tag);
         item.entry = vic.entry[w];
         item.ahead = held - writing;
+        item.empty_start = held_start == 0;
         queue.push_back(item);
         held++;
       end
@@ -576,7 +579,7 @@
             "L2 write of set %0d offset %0d, expected the oldest victim, set %0d offset %0d",
             wr.set, wr.entry.off, head.set, head.entry.off));
       latency = cycle - head.cycle;
-      bound = head.ahead >= 1 ? L2VictimStep * head.ahead + 6 : 7;
+      bound = head.ahead == 0 ? 7 : L2VictimStep * head.ahead + (head.empty_start ? 7 : 6);
       if (latency > max_latency) max_latency = latency;
       check(latency <= bound, $sformatf(
             "victim written %0d cycles after its offer with %0d ahead, bound %0d", latency,
