@@ -287,16 +287,16 @@ An entry forms at most one BTB record, a row write of the block's set with a lan
 The final taken branch trains the BTB when it is found and the entry is not trapped:
 
 1. When ``b`` is a main slot held in way w and way w still holds it (after replacement by queued records), the way is updated in place with ``b``'s type, compressed flag and target, if the target fits the way.
-2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it. An L2 slot is held in no way, so it starts here.
+2. Otherwise, a way that hits the block at ``b``'s offset, at any offset of the window, is updated in place if the target fits it, the highest such way when several hit. An L2 slot is held in no way, so it starts here.
 3. Otherwise ``b`` is filled into a new way. The allowed ways are all four when the target fits a short way and ways 2 and 3 otherwise. The lowest invalid allowed way is used. With none invalid, the branch's offset ``off`` in the window gives ``r = off[1:0] ^ off[3:2]``, and way r (short fit) or way ``{1, r[0]}`` (long only) is replaced. A branch therefore always replaces the same way of a full set, whatever was filled before it.
 
 Then every L2 slot s of the entry that is moved and is not the final taken branch is placed, slot 0 before slot 1. Its entry holds the slot's type and compressed flag and its predicted target (the slot's rebuilt target, since a not-taken branch records no target of its own). Among the ways that the record has not used yet, it takes
 
-* a way that hits the block at the slot's offset, if the target fits it, else
+* a way that hits the block at the slot's offset, if the target fits it (the highest such way), else
 * the lowest invalid allowed way, else
 * its own replacement way, way r or ``{1, r[0]}`` as in rule 3 with the slot's offset,
 
-and is skipped when none of these is left. Two placements of one record therefore never use the same way.
+and is skipped when none of these is left. A placement that is dropped because it changes nothing still takes its way, so a later move never replaces a branch that the record found in place. Two placements of one record therefore never use the same way.
 
 Every way of the record takes the tag of the block's start PC and the privilege and ASID hash stored with the entry, never the current ones. A short way stores ``target[12:1]``, a long way ``target[20:1]``. A placement by rule 3 or by a slot's own replacement way sets ``replace`` for the way when it was valid, and its old entry becomes a victim (L2 BTB, Victims). ``move`` is set for every way that takes an L2 slot, the final taken branch included. A placement in place (rule 1, rule 2 or a hitting way) is kept only if it changes the way, and a placement into a way whose content training does not know is always kept. Where a fill leaves a stale short way at the same offset, the higher way shadows it.
 
@@ -411,7 +411,7 @@ The L2 takes the offered victims in way order into an 8-entry queue. A victim th
 
 The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A due step takes its bank in a cycle in which S0's block does not read that L2 bank. A cycle in which a due step is refused because S0's block reads the bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the step takes the bank, and a block that S0 fires in that cycle and that would read that bank goes without its L2 read (``l2_rd.yield``).
 
-Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
+Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. Victims of lower ways taken in the same cycle count in n as well. A victim with such victims ahead of it in a queue that was empty at the start of cycle c is written at the latest in cycle c + 7n + 7. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
 
 A victim costs a hint when it is lost or dropped, never a wrong prediction that training does not correct.
 
