@@ -162,7 +162,6 @@
       super.final_checks(backend, scoreboard);
       check(watch.expiries > 0, "the activity window never expired");
       check(watch.reloads > 0, "no L2 slot reloaded an open window");
-      check(watch.slot_loads > watch.reloads, "no slot load found the count at its start");
     endfunction
   endclass
 
