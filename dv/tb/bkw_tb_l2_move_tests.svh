@@ -109,6 +109,8 @@
       generator.fill_to(15);
       entries.push_back(alias_pc);
       calling_main(generator, base);
+      generator.cursor = copy_base(base, copies + 2);
+      generator.handler();
       return 1;
     endfunction
 

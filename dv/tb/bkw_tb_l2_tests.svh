@@ -411,11 +411,13 @@
         moved++;
         moves++;
         if (last_done >= 0) moves_after_done++;
+        // A real slot of the same set, tag and offset answers before a phantom one
+        for (int pass = 0; pass < 2 && !matched; pass++)
         foreach (moves_due[k]) begin
           l2_move_due_t due = moves_due[k];
           if (due.set != wr.set || due.key.tag != wr.entry[w].tag ||
               due.key.priv != wr.entry[w].priv || due.key.asid_hash != wr.entry[w].asid_hash ||
-              due.key.off != wr.entry[w].off)
+              due.key.off != wr.entry[w].off || due.phantom != (pass == 1))
             continue;
           check(!due.phantom, $sformatf("phantom L2 slot of set %0d offset %0d moved into way %0d",
                                         wr.set, due.key.off, w));
@@ -1062,7 +1064,7 @@
     int planned_issue = -1;
     int accepted_at = -1;
     int trigger_cycles[$];
-    int next_try = 2000;
+    int next_try = 600;
     int done_seen = 0;
 
     function new(string name, maint_op_e test_op);
@@ -1098,13 +1100,15 @@
       if (cycle == planned_issue) begin
         env.maint.issue(op, env.backend.user_ctx.asid);
         planned_issue = -1;
-        next_try = cycle + 2000;
+        next_try = cycle + 1200;
         return;
       end
       if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready) return;
 
       // A mispredict due in back-end cycle d is sent in test cycle d + 1 and its trigger
       // reaches the L2 one cycle later. A request issued in cycle c is accepted in c + 1.
+      // Triggers come only while code is cold, so the first tries follow the reset sweep and
+      // each operation's flush.
       foreach (env.backend.pending[k]) begin
         bkw_resolve_item item = env.backend.pending[k];
         int offset = next_offset();
@@ -1112,7 +1116,7 @@
         if (!raises_trigger(item) || item.wrong || issue_at < cycle) continue;
         if (issue_at == cycle) begin
           env.maint.issue(op, env.backend.user_ctx.asid);
-          next_try = cycle + 2000;
+          next_try = cycle + 1200;
         end else begin
           planned_issue = issue_at;
         end
@@ -1127,7 +1131,7 @@
       if (seen.maint_valid && seen.maint_ready) accepted_at = watch.cycle;
       if (seen.maint_done) begin
         done_seen++;
-        next_try = watch.cycle + 1200;
+        next_try = watch.cycle + 1500;
       end
 
       // Offsets are judged once every trigger up to three cycles on has been seen
