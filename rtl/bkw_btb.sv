@@ -247,14 +247,12 @@ module bkw_btb
   // CANDIDATES
   // L2 ways take the low indices and main ways the high ones, so the higher index wins every
   // tie at one offset, main over L2 included.
-  logic [NumCands-1:0] cand_valid;
-  logic [NumCands-1:0] cand_hit;
+  logic [NumCands-1:0] candidate;
   logic [NumCands-1:0][OffW-1:0] cand_off;
   logic [NumCands-1:0][BtbLongW-1:0] cand_field;
   logic [NumCands-1:0] cand_long;
   br_type_e [NumCands-1:0] cand_type;
   logic [NumCands-1:0] cand_rvc;
-  logic [NumCands-1:0] candidate;
   logic [NumWays-1:0] way_hit;
   logic [NumWays-1:0] way_valid;
   logic [BtbTagW-1:0] req_tag;
@@ -263,11 +261,46 @@ module bkw_btb
   assign req_tag   = btb_tag(pc_q);
   assign start_off = pc_q[WinLsb-1:HalfW];
 
+  // The bank register has a large fan-out, so the compares run on both banks and it picks
+  // their results at the end.
+  logic [NumBanks-1:0][NumWays-1:0] bank_valid;
+  logic [NumBanks-1:0][NumWays-1:0] bank_match;  // tag and context
+  logic [NumBanks-1:0][NumWays-1:0] bank_reach;  // at or after the start offset
+  logic [NumBanks-1:0][NumCands-1:0][OffW-1:0] bank_off;
+  logic [NumBanks-1:0][NumCands-1:0][NumCands-1:0] bank_lower;  // [d][c]: d below c
+  logic [NumBanks-1:0][NumCands-1:0][NumCands-1:0] bank_same;
+  logic [NumCands-1:0][NumCands-1:0] lower;
+  logic [NumCands-1:0][NumCands-1:0] same;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int l = 0; l < NumL2Ways; l++) begin
+        bank_off[b][l] = l2_i.entry[l].off;
+      end
+      for (int w = 0; w < NumWays; w++) begin
+        bank_valid[b][w] = bank_entry[b][w].br_type != BR_NONE;
+        bank_match[b][w] = bank_valid[b][w] && (bank_entry[b][w].tag == req_tag) &&
+            (bank_entry[b][w].priv == priv_q) && (bank_entry[b][w].asid_hash == asid_hash_q);
+        bank_reach[b][w] = bank_entry[b][w].off >= start_off;
+        bank_off[b][NumL2Ways+w] = bank_entry[b][w].off;
+      end
+      for (int d = 0; d < NumCands; d++) begin
+        for (int c = 0; c < NumCands; c++) begin
+          bank_lower[b][d][c] = bank_off[b][d] < bank_off[b][c];
+          bank_same[b][d][c] = bank_off[b][d] == bank_off[b][c];
+        end
+      end
+    end
+  end
+
+  assign lower = set_q[0] ? bank_lower[1] : bank_lower[0];
+  assign same  = set_q[0] ? bank_same[1] : bank_same[0];
+
   always_comb begin
     for (int l = 0; l < NumL2Ways; l++) begin
-      cand_valid[l] = l2_live && (l2_i.entry[l].br_type != BR_NONE);
-      cand_hit[l] = cand_valid[l] && (l2_i.entry[l].tag == req_tag) &&
-          (l2_i.entry[l].priv == priv_q) && (l2_i.entry[l].asid_hash == asid_hash_q);
+      candidate[l] = l2_live && (l2_i.entry[l].br_type != BR_NONE) &&
+          (l2_i.entry[l].tag == req_tag) && (l2_i.entry[l].priv == priv_q) &&
+          (l2_i.entry[l].asid_hash == asid_hash_q) && (l2_i.entry[l].off >= start_off);
       cand_off[l] = l2_i.entry[l].off;
       cand_field[l] = l2_i.entry[l].target;
       cand_long[l] = l2_i.entry[l].long_form;
@@ -275,22 +308,17 @@ module bkw_btb
       cand_rvc[l] = l2_i.entry[l].rvc;
     end
     for (int w = 0; w < NumWays; w++) begin
-      cand_valid[NumL2Ways+w] = resp_live && (way_entry[w].br_type != BR_NONE);
-      cand_hit[NumL2Ways+w] = cand_valid[NumL2Ways+w] && (way_entry[w].tag == req_tag) &&
-          (way_entry[w].priv == priv_q) && (way_entry[w].asid_hash == asid_hash_q);
+      way_valid[w] = resp_live && bank_valid[set_q[0]][w];
+      way_hit[w] = resp_live && bank_match[set_q[0]][w];
+      candidate[NumL2Ways+w] = resp_live &&
+          (set_q[0] ? bank_match[1][w] && bank_reach[1][w] : bank_match[0][w] && bank_reach[0][w]);
       cand_off[NumL2Ways+w] = way_entry[w].off;
       cand_field[NumL2Ways+w] = way_entry[w].target;
       cand_long[NumL2Ways+w] = (w >= WaysPerRam);
       cand_type[NumL2Ways+w] = way_entry[w].br_type;
       cand_rvc[NumL2Ways+w] = way_entry[w].rvc;
     end
-    for (int c = 0; c < NumCands; c++) begin
-      candidate[c] = cand_hit[c] && (cand_off[c] >= start_off);
-    end
   end
-
-  assign way_valid = cand_valid[NumCands-1:NumL2Ways];
-  assign way_hit   = cand_hit[NumCands-1:NumL2Ways];
 
   // DUPLICATES
   logic [NumCands-1:0] kept;
@@ -299,7 +327,7 @@ module bkw_btb
     for (int c = 0; c < NumCands; c++) begin
       kept[c] = candidate[c];
       for (int d = c + 1; d < NumCands; d++) begin
-        if (candidate[d] && (cand_off[d] == cand_off[c])) begin
+        if (candidate[d] && same[d][c]) begin
           kept[c] = 1'b0;
         end
       end
@@ -307,21 +335,30 @@ module bkw_btb
   end
 
   // SLOT ORDER
-  // Kept offsets are distinct, so a candidate's slot follows from which kept ones lie below it.
-  logic [NumCands-1:0][NumCands-1:0] below;
+  // A kept candidate takes slot 0 with no candidate below it, and slot 1 with candidates below
+  // it at one offset only. Both tests look at candidates rather than kept ones, and the pair
+  // orders come from the RAM data, so the hits pass through a single sum of products.
+  logic [NumCands-1:0] has_below;
+  logic [NumCands-1:0] two_below;  // two candidates below at different offsets
   logic [NumCands-1:0] slot0_sel;
   logic [NumCands-1:0] slot1_sel;
   logic cut;
 
   always_comb begin
     for (int c = 0; c < NumCands; c++) begin
+      has_below[c] = 1'b0;
+      two_below[c] = 1'b0;
       for (int d = 0; d < NumCands; d++) begin
-        below[c][d] = (d != c) && kept[d] && (cand_off[d] < cand_off[c]);
+        has_below[c] = has_below[c] | (candidate[d] && lower[d][c]);
+        for (int e = d + 1; e < NumCands; e++) begin
+          two_below[c] = two_below[c] |
+              (candidate[d] && candidate[e] && lower[d][c] && lower[e][c] && !same[e][d]);
+        end
       end
-      slot0_sel[c] = kept[c] && (below[c] == '0);
-      slot1_sel[c] = kept[c] && $onehot(below[c]);
+      slot0_sel[c] = kept[c] && !has_below[c];
+      slot1_sel[c] = kept[c] && has_below[c] && !two_below[c];
     end
-    cut = (kept & ~slot0_sel & ~slot1_sel) != '0;
+    cut = (candidate & two_below) != '0;
   end
 
   // TARGET REBUILD
@@ -427,6 +464,27 @@ module bkw_btb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rd_i.valid && wr_i.valid) |-> (rd_bank != wr_bank))
   else $error("BTB read and write hit the same bank");
+
+  // Slot rule over the kept candidates, as the rule is written
+  logic [NumCands-1:0][NumCands-1:0] rule_below;
+  logic [NumCands-1:0] rule_slot0;
+  logic [NumCands-1:0] rule_slot1;
+
+  always_comb begin
+    for (int c = 0; c < NumCands; c++) begin
+      for (int d = 0; d < NumCands; d++) begin
+        rule_below[c][d] = (d != c) && kept[d] && (cand_off[d] < cand_off[c]);
+      end
+      rule_slot0[c] = kept[c] && (rule_below[c] == '0);
+      rule_slot1[c] = kept[c] && $onehot(rule_below[c]);
+    end
+  end
+
+  a_slot_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (slot0_sel == rule_slot0) && (slot1_sel == rule_slot1) &&
+    (cut == ((kept & ~rule_slot0 & ~rule_slot1) != '0)))
+  else $error("BTB slot select differs from the slot rule");
 
   a_slot0_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot0_sel))
