@@ -293,8 +293,20 @@ module bkw_btb
     end
   end
 
-  assign lower = set_q[0] ? bank_lower[1] : bank_lower[0];
-  assign same  = set_q[0] ? bank_same[1] : bank_same[0];
+  // Pairs of two L2 ways need no bank select
+  always_comb begin
+    for (int d = 0; d < NumCands; d++) begin
+      for (int c = 0; c < NumCands; c++) begin
+        if (d < NumL2Ways && c < NumL2Ways) begin
+          lower[d][c] = bank_lower[0][d][c];
+          same[d][c]  = bank_same[0][d][c];
+        end else begin
+          lower[d][c] = set_q[0] ? bank_lower[1][d][c] : bank_lower[0][d][c];
+          same[d][c]  = set_q[0] ? bank_same[1][d][c] : bank_same[0][d][c];
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < NumL2Ways; l++) begin
