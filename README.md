@@ -14,14 +14,13 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
           +--------+-------------------------+        |
                    | read                             |
           +--------v---------+   +-------------+      |
-          | S1  BTB slots,   |<--| BTB 4K,     |<-----+
-          |     buffer slots |   | prefetch    |<--+  records
-          |                  |   | buffer 32   |   |
-          |                  |   +------+------+   |
-          |                  |          | victims  |
-          |                  |   +------v------+---+
-          |                  |   | L2 BTB 4K,  |<------ trigger from the FTQ
-          |                  |   | 4 banks     |
+          | S1  slots from   |<--| BTB 4K      |<-----+
+          |     main and L2  |   +------+------+
+          |     ways         |          | victims         
+          |                  |   +------v------+
+          |                  |<--| L2 BTB 4K,  |<------ trigger from the FTQ
+          |                  |   | 4 banks,    |
+          |                  |   | window 64   |
           |                  |   +-------------+
           |                  |   +-------------+
           |     bimodal dirs,|<--| bimodal 8K  |<--------------+
@@ -83,9 +82,11 @@ Software does not address the unit. It is controlled through the maintenance por
 
 | feature | state |
 |---|---|
-| 4,096-entry L2 BTB in four banks, written with the main BTB's victims through an 8-entry queue, each victim within a bound of cycles | built |
-| prefetch trigger on a taken branch the block did not know, region reads of four windows per cycle with one level of chaining and an 8-entry recent-region filter | built |
-| 32-record prefetch buffer in the main BTB, looked up in S0 and taken in S1 when no way hits, cleared by maintenance, parking and reset, guarded by the maintenance epoch | built |
+| 4,096-entry L2 BTB in four banks, its set a remap of the main BTB's set and tag, written with the main BTB's victims through an 8-entry queue, each victim within a bound of cycles | built |
+| activity window of 64 blocks, loaded by a taken branch the block did not know and by every block with an L2 slot, during which S0 reads the L2 beside the main BTB | built |
+| S1 slots chosen from the four main and four L2 ways, a main way winning at the same offset, and the slot's source kept in the FTQ | built |
+| moves of resolved L2 slots into the main BTB at training, not-taken conditionals included, in one row write with the final taken branch | built |
+| victims taken from older queued records or from row reads after the record was formed, never holding a fill back | built |
 
 ## Storage
 
