@@ -16,7 +16,7 @@ Bakewell-BPU is a decoupled branch prediction unit for an RV64GC out-of-order co
           +--------v---------+   +-------------+      |
           | S1  slots from   |<--| BTB 4K      |<-----+
           |     main and L2  |   +------+------+
-          |     ways         |          | victims         
+          |     ways         |          | victims
           |                  |   +------v------+
           |                  |<--| L2 BTB 4K,  |<------ trigger from the FTQ
           |                  |   | 4 banks,    |
