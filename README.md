@@ -105,7 +105,7 @@ The bits are counted from the parameters in `rtl/bkw_pkg.sv` and the entry forma
 | total of the tables | | 392,672 (47.9 KB) |
 | total with the return stack and the S1 direction table | | 409,376 (50.0 KB) |
 
-The tagged indirect entries carry a valid bit, so that a swept entry with tag 0 does not hit, which adds 256 bits (target note). The corrector, the outcome history, the indirect tables and the return stack are below the macro threshold and are built from flops. The S1 direction table is above it and is built from flops too, because S0 reads it twice in the cycle of the lookup. The FTQ, with 48 entries of 1,120 bits (`bkw_ftq_entry_t`, 53,760 flops), is not counted with the tables. Of each entry, the corrector's metadata takes 33 bits, the indirect metadata 6 bits, and the checkpoint 16 bits of j-1 vector and 18 bits of return-stack pointers.
+The tagged indirect entries carry a valid bit, so that a swept entry with tag 0 does not hit, which adds 256 bits (target note). The corrector, the outcome history, the indirect tables and the return stack are below the macro threshold and are built from flops. The S1 direction table is above it and is built from flops too, because S0 reads it twice in the cycle of the lookup. The FTQ, with 48 entries of 1,122 bits (`bkw_ftq_entry_t`, 53,856 flops), is not counted with the tables. Of each entry, the corrector's metadata takes 33 bits, the indirect metadata 6 bits, and the checkpoint 16 bits of j-1 vector and 18 bits of return-stack pointers.
 
 ### L2 BTB
 
