@@ -219,7 +219,7 @@ The veto of a micro-BTB hit by the S1 direction table, and the table's growth to
 L2 BTB review
 -------------
 
-The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faults in ordinary operation, at limits and mode changes, and against the budgets. L6 was found while the plan was turned into the specification, before any RTL was written, and L7 when the victim queue was to be proved. The redesign below removed the prefetch buffer, the region reads and the maintenance epoch, so the fixes of L1, L3, L5, L6 and L7 are no longer in the design. Their rows are kept as they stood at release 1.1, and the tests they name were reworked for the redesign or removed (``top_l2_buf_train``, ``top_l2_close_buffer``).
+The L2 BTB plan was reviewed by one reviewer who had no part in it, hunting faults in ordinary operation, at limits and mode changes, and against the budgets. L6 was found while the plan was turned into the specification, before any RTL was written, and L7 when the victim queue was to be proved. The redesign below removed the prefetch buffer, the region reads and the maintenance epoch, so the fixes of L1, L3, L5 and L7 are no longer in the design, and of L6's fix only the entry format remains, because the L2 set is now a remap of the main BTB's set and tag. The rows are kept as they stood at release 1.1, and the tests they name were reworked for the redesign or removed (``top_l2_buf_train``, ``top_l2_close_buffer``).
 
 .. list-table::
    :header-rows: 1
