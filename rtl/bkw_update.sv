@@ -348,8 +348,8 @@ module bkw_update
 
   // VICTIMS
   // A queued record keeps the victims of its replaced ways known so far, from older records at
-  // the rule stage or captured from a later read of its set. Only the served record captures.
-  // It is the oldest whose write is still queued and misses a victim. Fills never wait for one.
+  // the rule stage or captured from a later read of its set. Every pending record of the set
+  // read captures, and fills never wait for a victim.
   typedef logic [Ways-1:0] way_mask_t;
 
   way_mask_t      [Slots-1:0]           vic_known_q;
@@ -360,8 +360,7 @@ module bkw_update
   logic                 serve_found;
   slot_t                serve_slot;
   logic [BtbSetW-1:0]   serve_queue_set;
-  way_mask_t            serve_replace;
-  logic                 serve_rule;  // the rule stage's record is served for the side read
+  logic                 serve_rule;  // the rule stage's record takes the side read
   logic [BtbSetW-1:0]   serve_set;
   logic                 vic_read;
 
@@ -375,14 +374,13 @@ module bkw_update
 
   assign {serve_found, serve_slot} = oldest_pending(vic_need);
   assign serve_queue_set = btb_q[serve_slot].set;
-  assign serve_replace = btb_q[serve_slot].replace;
   assign serve_rule = btb_keep && ((btb_rule_wr.replace & ~btb_rule_vic.known) != '0);
-  assign serve_set = serve_found ? serve_queue_set : btb_rule_wr.set;
+  assign serve_set = serve_rule ? btb_rule_wr.set : serve_queue_set;
 
   // Side read
-  // A write that takes the bank also covers the served record's own landing, which is always a
-  // write to the served set.
-  assign vic_read = victim_open && (serve_found || serve_rule) &&
+  // The rule stage goes first, as its read also serves every queued record of its set. A write
+  // that takes the bank also covers the served record's own landing.
+  assign vic_read = victim_open && (serve_rule || serve_found) &&
                     !(s0_blk_i.valid && s0_btb_bank == serve_set[0]) &&
                     !(btb_issue && btb_oldest.set[0] == serve_set[0]);
 
@@ -393,42 +391,42 @@ module bkw_update
   end
 
   // Capture
-  // Both rows arrive straight from the macros. They meet only the set of a queue slot and the
-  // data register, and the bypass into the offer below.
-  logic                      side_hit;
-  logic                      s1_hit;
-  logic                      capture;
-  way_mask_t                 capture_ways;
-  bkw_btb_entry_t [Ways-1:0] capture_entry;
+  // Both rows arrive straight from the macros and meet the set of every queue slot. A queued
+  // record was formed in the cycle of the read or earlier, so every pending one may capture.
+  logic      [Slots-1:0] side_hit;
+  logic      [Slots-1:0] s1_hit;
+  way_mask_t [Slots-1:0] capture_ways;
 
-  assign side_hit = side_row_i.valid && side_row_i.set == serve_queue_set;
-  assign s1_hit = s1_row_i.valid && s1_row_i.set == serve_queue_set;
-  assign capture = serve_found && (side_hit || s1_hit);
-  assign capture_ways = capture ? serve_replace & ~vic_known_q[serve_slot] : '0;
-  assign capture_entry = side_hit ? side_row_i.entry : s1_row_i.entry;
+  always_comb begin
+    for (int k = 0; k < Slots; k++) begin
+      side_hit[k] = side_row_i.valid && side_row_i.set == btb_q[k].set;
+      s1_hit[k] = s1_row_i.valid && s1_row_i.set == btb_q[k].set;
+      capture_ways[k] = '0;
+      if (btb_pending_q[k] && (side_hit[k] || s1_hit[k])) begin
+        capture_ways[k] = btb_q[k].replace & ~vic_known_q[k];
+      end
+    end
+  end
 
   // Offer to the L2
-  // The landing record is the oldest BTB write, so it is the served record whenever it still
-  // misses a victim, and a capture in the landing cycle counts.
-  way_mask_t landing_known;
-  logic      offer_open;
+  // A capture in the landing cycle counts, so the landing slot's row is bypassed.
+  way_mask_t                 landing_known;
+  bkw_btb_entry_t [Ways-1:0] landing_row;
+  logic                      offer_open;
 
   assign offer_open = btb_issue && victim_open;
+  assign landing_known = vic_known_q[btb_slot] | capture_ways[btb_slot];
+  assign landing_row = side_hit[btb_slot] ? side_row_i.entry : s1_row_i.entry;
 
   always_comb begin
     logic [BtbWayW-1:0] way;
     bkw_btb_entry_t landing_entry;
-    landing_known = vic_known_q[btb_slot];
-    if (serve_slot == btb_slot) begin
-      landing_known = landing_known | capture_ways;
-    end
-
     l2_vic_o = '0;
     l2_vic_o.set = btb_oldest.set;
     vic_lost_o = '0;
     for (int w = 0; w < Ways; w++) begin
       way = BtbWayW'(w);
-      landing_entry = vic_known_q[btb_slot][w] ? vic_entry_q[btb_slot][w] : capture_entry[w];
+      landing_entry = vic_known_q[btb_slot][w] ? vic_entry_q[btb_slot][w] : landing_row[w];
       l2_vic_o.entry[w].tag = landing_entry.tag;
       l2_vic_o.entry[w].priv = landing_entry.priv;
       l2_vic_o.entry[w].asid_hash = landing_entry.asid_hash;
@@ -561,7 +559,9 @@ module bkw_update
       end
     end
 
-    vic_known_next[serve_slot] = vic_known_q[serve_slot] | capture_ways;
+    for (int i = 0; i < Slots; i++) begin
+      vic_known_next[i] = vic_known_q[i] | capture_ways[i];
+    end
     if (btb_issue) begin
       btb_pending_next[btb_slot] = 1'b0;
     end
@@ -665,9 +665,11 @@ module bkw_update
 
   always_comb begin
     vic_entry_next = vic_entry_q;
-    for (int w = 0; w < Ways; w++) begin
-      if (capture_ways[w]) begin
-        vic_entry_next[serve_slot][w] = capture_entry[w];
+    for (int i = 0; i < Slots; i++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (capture_ways[i][w]) begin
+          vic_entry_next[i][w] = side_hit[i] ? side_row_i.entry[w] : s1_row_i.entry[w];
+        end
       end
     end
   end
@@ -834,19 +836,32 @@ module bkw_update
   a_victim_read_served :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    vic_rd_o.valid |-> victim_open &&
-                   (serve_found ? vic_rd_o.set == serve_queue_set : serve_rule &&
-                    vic_rd_o.set == btb_rule_wr.set));
+                   (serve_rule ? vic_rd_o.set == btb_rule_wr.set :
+                    serve_found && vic_rd_o.set == serve_queue_set));
 
-  // A capture in cycle r + 1 takes a read of cycle r. The record is queued in r + 1 and so
-  // had its rule stage in r or earlier, and its write has not landed before r + 1.
-  a_capture_after_rule :
+  a_victim_read_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   capture |-> btb_pending_q[serve_slot] && age_q[serve_slot] >= EntryAge);
+                   vic_rd_o.valid |->
+                   !(s0_blk_i.valid && s0_btb_bank == vic_rd_o.set[0]) &&
+                   !(btb_wr_o.valid && btb_wr_o.set[0] == vic_rd_o.set[0]));
 
   for (genvar i = 0; i < Slots; i++) begin : gen_victim_slot
     a_known_replaced :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      btb_pending_q[i] |-> (vic_known_q[i] & ~btb_q[i].replace) == '0);
+
+    // A capture in cycle r + 1 takes a read of cycle r of the record's own set. A record aged
+    // EntryAge or more had its rule stage in r or earlier, and its write has not landed yet.
+    a_capture_formed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     capture_ways[i] != '0 |->
+                     btb_pending_q[i] && age_q[i] >= EntryAge &&
+                     ((side_row_i.valid && side_row_i.set == btb_q[i].set) ||
+                      (s1_row_i.valid && s1_row_i.set == btb_q[i].set)));
+
+    a_capture_unknown :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (capture_ways[i] & ~(btb_q[i].replace & ~vic_known_q[i])) == '0);
   end
 
   // Per-table order

@@ -130,6 +130,7 @@ module tb_update;
   int side_captures;
   int s1_captures;
   int landing_captures;  // captures in the landing cycle
+  int shared_reads;  // rows that give victims to two or more records
 
   // Main BTB as the engine's writes leave it, by set, for the rows read back and the victim
   // reference. A missing set reads as invalid ways.
@@ -329,8 +330,9 @@ module tb_update;
     bit read = 0;
     bit side_hit = 0;
     bit s1_hit = 0;
-    way_mask_t capture_ways = '0;
-    btb_row_entries_t capture_entries = '0;
+    way_mask_t capture_ways[];  // by queue index
+    btb_row_entries_t capture_entries[];
+    int captured_records = 0;
     way_mask_t offer = '0;
     way_mask_t lost = '0;
 
@@ -370,54 +372,63 @@ module tb_update;
       if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
     end
 
-    // Served record, the oldest queued one that misses a victim, else the rule stage's
+    // Side read for the rule stage's record when it misses a victim, else for the oldest queued
+    // record that does
     foreach (queue[i]) begin
-      if (visible(i) && queue[i].btb_pending &&
+      if (queue[i].formed == cycle - 1 && queue[i].btb_pending &&
           (queue[i].btb.replace & ~queue[i].vic_known) != '0) begin
-        serve_index = i;
-        break;
+        rule_index = i;
       end
     end
-    if (serve_index < 0) begin
+    if (rule_index < 0) begin
       foreach (queue[i]) begin
-        if (queue[i].formed == cycle - 1 && queue[i].btb_pending &&
+        if (visible(i) && queue[i].btb_pending &&
             (queue[i].btb.replace & ~queue[i].vic_known) != '0) begin
-          rule_index = i;
+          serve_index = i;
+          break;
         end
       end
     end
-    if (serve_index >= 0) serve_set = queue[serve_index].btb.set;
-    else if (rule_index >= 0) serve_set = queue[rule_index].btb.set;
+    if (rule_index >= 0) serve_set = queue[rule_index].btb.set;
+    else if (serve_index >= 0) serve_set = queue[serve_index].btb.set;
     read = victim_open && (serve_index >= 0 || rule_index >= 0) &&
            !(s0_blk.valid && btb_set(s0_blk.pc) [0] == serve_set[0]) &&
            !(btb_issue && queue[btb_index].btb.set[0] == serve_set[0]);
-    if (read && serve_index < 0) rule_reads++;
+    if (read && rule_index >= 0) rule_reads++;
 
-    // Capture from the rows read in the last cycle
-    if (serve_index >= 0) begin
-      side_hit = side_row.valid && side_row.set == serve_set;
-      s1_hit = s1_row.valid && s1_row.set == serve_set;
-      if (side_hit || s1_hit) begin
-        capture_ways = queue[serve_index].btb.replace & ~queue[serve_index].vic_known;
-        capture_entries = side_hit ? side_row.entry : s1_row.entry;
-        if (side_hit) side_captures++;
-        else s1_captures++;
+    // Capture from the rows read in the last cycle, by every queued record of the set read
+    capture_ways = new[queue.size()];
+    capture_entries = new[queue.size()];
+    foreach (queue[i]) begin
+      capture_ways[i] = '0;
+      capture_entries[i] = '0;
+      if (visible(i) && queue[i].btb_pending) begin
+        side_hit = side_row.valid && side_row.set == queue[i].btb.set;
+        s1_hit = s1_row.valid && s1_row.set == queue[i].btb.set;
+        if (side_hit || s1_hit) begin
+          capture_ways[i] = queue[i].btb.replace & ~queue[i].vic_known;
+          capture_entries[i] = side_hit ? side_row.entry : s1_row.entry;
+          if (capture_ways[i] != '0) begin
+            if (side_hit) side_captures++;
+            else s1_captures++;
+            captured_records++;
+          end
+        end
       end
     end
+    if (captured_records > 1) shared_reads++;
 
     // Victims of the landing write
     if (btb_issue && victim_open) begin
       bkw_btb_wr_t wr = queue[btb_index].btb;
       way_mask_t known = queue[btb_index].vic_known;
       btb_row_entries_t held = table_row(wr.set);
-      if (serve_index == btb_index) begin
-        known |= capture_ways;
-        if (capture_ways != '0) landing_captures++;
-      end
+      known |= capture_ways[btb_index];
+      if (capture_ways[btb_index] != '0) landing_captures++;
       for (int w = 0; w < Ways; w++) begin
         if (wr.replace[w]) begin
           bkw_btb_entry_t entry = queue[btb_index].vic_known[w] ?
-              queue[btb_index].vic_entry[w] : capture_entries[w];
+              queue[btb_index].vic_entry[w] : capture_entries[btb_index][w];
           if (!known[w]) begin
             lost[w] = 1'b1;
           end else if (entry.br_type != BR_NONE) begin
@@ -516,11 +527,11 @@ module tb_update;
     s1_next.valid = s0_blk.valid && s0_reads && !btb_swept;
     s1_next.set = btb_set(s0_blk.pc);
     s1_next.entry = table_row(s1_next.set);
-    if (serve_index >= 0) begin
+    foreach (capture_ways[i]) begin
       for (int w = 0; w < Ways; w++) begin
-        if (capture_ways[w]) queue[serve_index].vic_entry[w] = capture_entries[w];
+        if (capture_ways[i][w]) queue[i].vic_entry[w] = capture_entries[i][w];
       end
-      queue[serve_index].vic_known |= capture_ways;
+      queue[i].vic_known |= capture_ways[i];
     end
     if (btb_swept) begin
       btb_table.delete();
@@ -1446,11 +1457,21 @@ module tb_update;
     check(vic_log.size() == 2 && vic_log[1].entry[2].tag == HomeTag,
           "the second victim is the first record's entry");
 
-    // Two records on two ways: the first is served until it lands, so the second, which
-    // lands in the next cycle, finds no read
+    // Two records on two ways with free banks: the first write takes the bank in the second
+    // record's rule stage and the second lands in the next cycle, so no read can reach it
     victim_run(home2, victim_entry(3, 1), 9'b0_0000_0011, '0, '0, '0);
     expect_steps(9'b0_0000_0010, 9'b0_0000_1100, 9'b0_0000_0100, 9'b0_0000_1000, '0,
-                 "two records on two ways");
+                 "lost when the write lands first");
+
+    // Two records on two ways held by S0, which reads their set once both are formed. That row
+    // gives both victims.
+    victim_run(home2, victim_entry(3, 1), 9'b0_0000_0011, 9'b0_1111_1110, 9'b0_0000_1000, '0);
+    expect_steps('0, 9'b0_1100_0000, 9'b0_1100_0000, '0, 9'b0_1100_0000,
+                 "one row for two records");
+    check(vic_log.size() == 2 && vic_log[0].valid == 4'b0100 && vic_log[1].valid == 4'b1000 &&
+          vic_log[0].entry[2] == expect_victim(2, held[2]) &&
+          vic_log[1].entry[3] == expect_victim(3, held[3]),
+          "both victims come from the row S0 read");
 
     // A queued record behind a held write of the other bank reads on the side port. The L2
     // group is closed in its rule stage, so that read is made only once it is queued.
@@ -1545,6 +1566,7 @@ module tb_update;
     check(side_captures > 100, $sformatf("%0d victims captured on the side port", side_captures));
     check(s1_captures > 100, $sformatf("%0d victims captured from S1's row", s1_captures));
     check(landing_captures > 100, $sformatf("%0d captures in the landing cycle", landing_captures));
+    check(shared_reads > 10, $sformatf("%0d rows giving victims to several records", shared_reads));
     check(rule_reads > 100, $sformatf("%0d victim reads in the rule stage", rule_reads));
     for (int age = RecordDelay; age <= Bound; age++) begin
       check(latency_hist[age] > 0, $sformatf("no write landed at age %0d", age));
@@ -1558,6 +1580,7 @@ module tb_update;
              vic_reads, vic_offers, vic_invalid, vic_lost_count, vic_closed);
     $display("victims from older records %0d, side port %0d, S1 rows %0d, in the landing cycle %0d",
              vic_from_queue, side_captures, s1_captures, landing_captures);
+    $display("rows giving victims to several records %0d", shared_reads);
     $display("forwarded from the cycle before %0d, from the oldest record %0d, one too old %0d",
              prev_hits, tail_hits, beyond_hits);
 
