@@ -582,12 +582,45 @@ module bkw_update_formal
       end else begin
         assert ((landing_replace & ~victim_ways & ~u_update.landing_known) == '0);
       end
-      if (u_update.capture) begin
-        assert (u_update.btb_pending_q[u_update.serve_slot]);
-        assert (32'(u_update.age_q[u_update.serve_slot]) >= EntryAge);
-      end
       cover (vic_lost != '0);
-      cover (u_update.capture && btb_wr.valid && l2_vic.valid != '0);
+      cover (u_update.capture_ways[u_update.btb_slot] != '0 && btb_wr.valid &&
+             l2_vic.valid != '0);
+      cover (vic_rd.valid && u_update.serve_rule && u_update.serve_found);
+    end
+  end
+
+  // CAPTURES
+  // A row read in cycle r arrives in r + 1. Only a pending record accepted before r, and so
+  // formed in its rule stage by r, may take it.
+  seq_t             read_formed_q;  // BTB records accepted before the cycle of the read
+  logic [Slots-1:0] capturing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_formed_q <= '0;
+    end else begin
+      read_formed_q <= formed_q[0];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      capturing[i] = u_update.capture_ways[i] != '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (capturing[i]) begin
+          assert (u_update.btb_pending_q[i]);
+          assert (seq_t'(formed_q[0] - u_update.btb_q[i].seq) >
+                  seq_t'(formed_q[0] - read_formed_q));
+          assert ((side_row_i.valid && side_row_i.set == u_update.btb_q[i].set) ||
+                  (s1_row_i.valid && s1_row_i.set == u_update.btb_q[i].set));
+        end
+      end
+      cover ($countones(capturing) >= 2);
     end
   end
 
