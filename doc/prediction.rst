@@ -394,11 +394,11 @@ Victims
 A BTB record way with ``replace`` set evicts a valid branch. The update engine offers the evicted entry to the L2 in the cycle in which the record's write lands on ``btb_wr`` (``l2_vic``), with the record's set, and with the long flag set for ways 2 and 3. For a record formed in cycle e (the cycle of its rule stage), the entry of a replaced way w of set X is known:
 
 1. from the newest older record in the training queue, at cycle e, that writes way w of set X. The victim is that record's entry for way w. Or else
-2. from a read of set X made in a cycle r with e ≤ r and r before the landing cycle of the record's write, by S0 for a block (``early_rd``, not voided by a sweep) or by the update engine on the BTB's side port (``vic_rd``). The victim is way w of the row read. The data of a read in cycle r is taken in cycle r + 1, also when that is the landing cycle. Reads are taken only for the record that the engine serves in cycle r + 1 (below).
+2. from a read of set X made in a cycle r with e ≤ r and r before the landing cycle of the record's write, by S0 for a block (``early_rd``, not voided by a sweep) or by the update engine on the BTB's side port (``vic_rd``). The victim is way w of the row read. The data of a read in cycle r is taken in cycle r + 1, also when that is the landing cycle. A read gives its row to every queued record of set X that meets these conditions, whichever record it was made for.
 
 A replaced way whose entry is not known when the write lands is lost and counted (``vic_lost``). The write is never held back for its victim. No victim is offered or counted while the BTB or L2 group is closed.
 
-The engine serves one record at a time: the oldest record in the training queue whose BTB write has not landed and that has a replaced way not yet known. When no queued record qualifies, the record in the rule stage is served. The engine reads the served record's set on the side port in a cycle in which its write does not land, S0 holds no block that reads that BTB bank (``s0_blk``), no BTB write takes the bank and both groups are open. The side port leaves the data that S1's block read from the same bank in place.
+The side port serves one record in a cycle. This is the record in the rule stage when it has a replaced way not known from the queue, else the oldest record in the training queue whose BTB write has not landed and that has a replaced way not yet known. The rule stage goes first because with free banks its write lands in the next cycle, so the rule stage is its only chance for a read. The engine reads the served record's set on the side port in a cycle in which its write does not land, S0 holds no block that reads that BTB bank (``s0_blk``), no BTB write takes the bank and both groups are open. The side port leaves the data that S1's block read from the same bank in place.
 
 Victim writes
 ~~~~~~~~~~~~~
