@@ -7,6 +7,7 @@
 /* verilator lint_off DECLFILENAME */
 package bkw_ref_pkg;
   import bkw_pkg::BKW_CFG, bkw_pkg::VaW, bkw_pkg::WinLsb, bkw_pkg::BtbSetW, bkw_pkg::BtbWayW,
+      bkw_pkg::BtbTagW, bkw_pkg::L2SetW,
       bkw_pkg::BtbShortW, bkw_pkg::BtbLongW, bkw_pkg::BimLanes, bkw_pkg::BimLaneW, bkw_pkg::BimRows,
       bkw_pkg::BimIdxW, bkw_pkg::TageRows, bkw_pkg::TageIdxW, bkw_pkg::TageTagMaxW,
       bkw_pkg::TageCtrW, bkw_pkg::TageProvW, bkw_pkg::ScIdxW, bkw_pkg::ScCtrW, bkw_pkg::ScRowW,
@@ -1037,6 +1038,123 @@ package bkw_ref_pkg;
     endfunction
   endclass
 
+  // UNKNOWN-BRANCH CAUSES
+  // Where the baseline's branch was when no main-BTB way gave it to its mispredicted block
+  typedef enum int {
+    UNKNOWN_FIRST,        // first execution in the trace
+    UNKNOWN_NEVER_TAKEN,  // executed before, never taken before
+    UNKNOWN_UNTRAINED,    // taken before, never written into the main BTB
+    UNKNOWN_ALIAS,        // a slot of another type at its offset
+    UNKNOWN_L2_DIRECTION,
+    UNKNOWN_L2_TARGET,
+    UNKNOWN_IN_MAIN,      // a main way held it, the block had no slot for it
+    UNKNOWN_WINDOW,       // the L2 held it, the block did not read the L2
+    UNKNOWN_SLOT_RULE,    // the L2 held it and was read, the slot rule left it out
+    UNKNOWN_EVICTED,      // evicted from the main BTB, not held by the L2
+    UNKNOWN_L2_EVICTED,   // its L2 way was taken by a later victim
+    UNKNOWN_OVERWRITTEN,  // its main way was rewritten without a victim
+    UNKNOWN_OTHER,
+    UNKNOWN_CAUSES
+  } unknown_cause_e;
+
+  typedef enum int {PLACE_MAIN, PLACE_VICTIM, PLACE_L2_EVICTED, PLACE_OVERWRITTEN} branch_place_e;
+
+  function automatic string unknown_cause_name(unknown_cause_e cause);
+    string name = cause.name();
+    return name.substr(8, name.len() - 1).tolower();
+  endfunction
+
+  // The baseline follows every branch address through the main BTB and the L2 by way
+  class bkw_unknown_census;
+    longint unsigned count[UNKNOWN_CAUSES];
+    longint unsigned unread;  // counted at blocks without an L2 read
+    bit block_read;  // the block being counted read the L2
+    bit seen[vaddr_t];
+    bit taken_before[vaddr_t];
+    branch_place_e place[vaddr_t];
+    vaddr_t main_pc[BKW_CFG.btb_sets][BKW_CFG.btb_ways];
+    vaddr_t l2_pc[BKW_CFG.l2_sets][L2Ways];
+
+    function new();
+      foreach (count[c]) count[c] = 0;
+      unread = 0;
+      foreach (main_pc[s, w]) main_pc[s][w] = '0;
+      foreach (l2_pc[s, w]) l2_pc[s][w] = '0;
+    endfunction
+
+    function unknown_cause_e classify(bkw_trace_rec_t rec, bkw_block_t block, int slot_idx,
+                                      bit wrong_direction, main_ways_t main_ways,
+                                      l2_ways_t l2_ways);
+      off_t off = rec.pc[WinLsb-1:1];
+      logic [BtbTagW-1:0] tag = btb_tag(rec.pc);
+      bit in_main = 1'b0;
+      bit in_l2 = 1'b0;
+
+      // Slots that did not know the branch
+      if (slot_idx >= 0 && block.slot[slot_idx].br_type != rec.br_type) return UNKNOWN_ALIAS;
+      if (slot_idx >= 0) return wrong_direction ? UNKNOWN_L2_DIRECTION : UNKNOWN_L2_TARGET;
+
+      // History of the address
+      if (!seen.exists(rec.pc)) return UNKNOWN_FIRST;
+      if (!taken_before.exists(rec.pc)) return UNKNOWN_NEVER_TAKEN;
+
+      // Tables as the block read them
+      foreach (main_ways[w])
+      if (btb_entry_valid(main_ways[w]) && main_ways[w].tag == tag && main_ways[w].off == off)
+        in_main = 1'b1;
+      foreach (l2_ways[w])
+      if (l2_ways[w].br_type != BR_NONE && l2_ways[w].tag == tag && l2_ways[w].off == off)
+        in_l2 = 1'b1;
+      if (in_main) return UNKNOWN_IN_MAIN;
+      if (in_l2) return block_read ? UNKNOWN_SLOT_RULE : UNKNOWN_WINDOW;
+
+      if (!place.exists(rec.pc)) return UNKNOWN_UNTRAINED;
+      case (place[rec.pc])
+        PLACE_VICTIM: return UNKNOWN_EVICTED;
+        PLACE_L2_EVICTED: return UNKNOWN_L2_EVICTED;
+        PLACE_OVERWRITTEN: return UNKNOWN_OVERWRITTEN;
+        default: return UNKNOWN_OTHER;
+      endcase
+    endfunction
+
+    function void add(unknown_cause_e cause);
+      count[cause]++;
+      if (!block_read) unread++;
+    endfunction
+
+    function void visit(bkw_trace_rec_t rec);
+      seen[rec.pc] = 1'b1;
+      if (rec.taken) taken_before[rec.pc] = 1'b1;
+    endfunction
+
+    // Called before the L2 takes the victim of main way w, with the L2 as it is then
+    function void victim(logic [BtbSetW-1:0] set, int way, bkw_l2_entry_t entry, bkw_ref_l2 l2);
+      vaddr_t pc = main_pc[set][way];
+      logic [L2SetW-1:0] l2_row = l2_set(set, entry.tag);
+      int l2_way = l2_write_way(l2.l2[l2_row], entry);
+      vaddr_t resident = l2_pc[l2_row][l2_way];
+      if (pc == '0) return;
+      if (resident != '0 && resident != pc && place.exists(resident) &&
+          place[resident] == PLACE_VICTIM)
+        place[resident] = PLACE_L2_EVICTED;
+      l2_pc[l2_row][l2_way] = pc;
+    endfunction
+
+    // Called before the main BTB takes the row write
+    function void main_write(vaddr_t start_pc, bkw_btb_wr_t wr);
+      for (int w = 0; w < BKW_CFG.btb_ways; w++)
+      if (wr.way_en[w]) begin
+        vaddr_t previous = main_pc[wr.set][w];
+        vaddr_t written = btb_entry_valid(wr.entry[w]) ? slot_pc(start_pc, wr.entry[w].off) : '0;
+        if (previous != '0 && previous != written)
+          place[previous] = wr.replace[w] ? PLACE_VICTIM : PLACE_OVERWRITTEN;
+        main_pc[wr.set][w] = written;
+      end
+      for (int w = 0; w < BKW_CFG.btb_ways; w++)
+      if (main_pc[wr.set][w] != '0) place[main_pc[wr.set][w]] = PLACE_MAIN;
+    endfunction
+  endclass
+
   // BTB way as training sees it after queue forwarding
   typedef struct {
     bit valid;
@@ -1255,6 +1373,7 @@ package bkw_ref_pkg;
     longint unsigned l2_reads_compared;
     longint unsigned unknown_applied;  // redirects at unknown branches, wrong path included
     longint unsigned unknown_misp;  // committed, or in the baseline mispredicted
+    bkw_unknown_census census;  // baseline's unknown mispredicts by cause
 
     function new();
       tables = new();
@@ -4061,6 +4180,7 @@ package bkw_ref_pkg;
       reset();
       l2_on = l2_baseline;
       unknown_misp = 0;
+      census = new();
       tage_state.lfsr = AllocSeeds[alloc_variant];
       tage_on = 1'b1;
       sc_on = 1'b1;
@@ -4157,9 +4277,16 @@ package bkw_ref_pkg;
           // A slot of another type is an aliased entry and does not know the branch
           if (wrong) begin
             bit known = slot_idx >= 0 && block.slot[slot_idx].br_type == rec.br_type;
-            if (!known || entry.meta.btb.slot_l2[slot_idx]) unknown_misp++;
+            if (!known || entry.meta.btb.slot_l2[slot_idx]) begin
+              unknown_misp++;
+              census.block_read = snap.l2_read;
+              census.add(census.classify(rec, block, slot_idx, predicted_taken != rec.taken,
+                                         tables.btb[btb_set(rec.pc)],
+                                         l2_on ? l2.read(rec.pc) : l2_ways_t'('0)));
+            end
             if (l2_on && !known && rec.taken && rec.br_type != BR_NONE) trigger_due = 1'b1;
           end
+          census.visit(rec);
 
           if (wrong) begin
             bkw_resolve_t res = '0;
@@ -4215,9 +4342,14 @@ package bkw_ref_pkg;
           if (l2_on && btb_wr.valid)
             for (int w = 0; w < BKW_CFG.btb_ways; w++)
             if (btb_wr.replace[w] && btb_entry_valid(tables.btb[btb_wr.set][w]))
-              l2.write_victim(btb_wr.set, l2_from_btb(tables.btb[btb_wr.set][w], w));
+            begin
+              bkw_l2_entry_t victim = l2_from_btb(tables.btb[btb_wr.set][w], w);
+              census.victim(btb_wr.set, w, victim, l2);
+              l2.write_victim(btb_wr.set, victim);
+            end
           if (btb_wr.valid) begin
             int unsigned bad;
+            census.main_write(entry.block.start_pc, btb_wr);
             tables.write_btb(btb_wr, bad);
           end
           if (bim_wr.valid) tables.write_bim(bim_wr);

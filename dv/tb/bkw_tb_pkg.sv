@@ -7165,6 +7165,8 @@ package bkw_tb_pkg;
           if (model != null) $display("METRIC unknown_mispredicts_rtl %0d", model.unknown_misp);
           $display("METRIC unknown_mispredicts_model %0d", baseline.unknown_misp);
           $display("METRIC unknown_mispredicts_nol2 %0d", nol2.unknown_misp);
+          report_unknown("model", baseline.census);
+          report_unknown("nol2", nol2.census);
           if (model != null) begin
             unknown_removed = nol2.unknown_misp > 0 ?
                 1.0 - real'(model.unknown_misp) / real'(nol2.unknown_misp) : 0.0;
@@ -7254,6 +7256,14 @@ package bkw_tb_pkg;
       int n = name.len() - 6;  // without ".trace"
       return (n >= 12 && name.substr(n - 12, n - 1) == "large_spread") ||
           (n >= 15 && name.substr(n - 15, n - 1) == "large_footprint");
+    endfunction
+
+    // Unknown-branch mispredicts of a baseline by cause
+    function void report_unknown(string which, bkw_ref_pkg::bkw_unknown_census census);
+      for (int c = 0; c < int'(bkw_ref_pkg::UNKNOWN_CAUSES); c++)
+        $display("METRIC unknown_cause_%s_%s %0d", which,
+                 bkw_ref_pkg::unknown_cause_name(bkw_ref_pkg::unknown_cause_e'(c)), census.count[c]);
+      $display("METRIC unknown_unread_%s %0d", which, census.unread);
     endfunction
 
     function void report_l2(string name, longint unsigned count);
