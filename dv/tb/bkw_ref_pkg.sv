@@ -1051,13 +1051,20 @@ package bkw_ref_pkg;
     UNKNOWN_WINDOW,       // the L2 held it, the block did not read the L2
     UNKNOWN_SLOT_RULE,    // the L2 held it and was read, the slot rule left it out
     UNKNOWN_EVICTED,      // evicted from the main BTB, not held by the L2
-    UNKNOWN_L2_EVICTED,   // its L2 way was taken by a later victim
+    UNKNOWN_L2_EVICTED,   // its L2 way was taken by a victim of another window
+    UNKNOWN_L2_SAME_WINDOW,  // its L2 way was taken by a victim of its own window
     UNKNOWN_OVERWRITTEN,  // its main way was rewritten without a victim
     UNKNOWN_OTHER,
     UNKNOWN_CAUSES
   } unknown_cause_e;
 
-  typedef enum int {PLACE_MAIN, PLACE_VICTIM, PLACE_L2_EVICTED, PLACE_OVERWRITTEN} branch_place_e;
+  typedef enum int {
+    PLACE_MAIN,
+    PLACE_VICTIM,
+    PLACE_L2_EVICTED,
+    PLACE_L2_SAME_WINDOW,
+    PLACE_OVERWRITTEN
+  } branch_place_e;
 
   function automatic string unknown_cause_name(unknown_cause_e cause);
     string name = cause.name();
@@ -1112,6 +1119,7 @@ package bkw_ref_pkg;
       case (place[rec.pc])
         PLACE_VICTIM: return UNKNOWN_EVICTED;
         PLACE_L2_EVICTED: return UNKNOWN_L2_EVICTED;
+        PLACE_L2_SAME_WINDOW: return UNKNOWN_L2_SAME_WINDOW;
         PLACE_OVERWRITTEN: return UNKNOWN_OVERWRITTEN;
         default: return UNKNOWN_OTHER;
       endcase
@@ -1136,7 +1144,8 @@ package bkw_ref_pkg;
       if (pc == '0) return;
       if (resident != '0 && resident != pc && place.exists(resident) &&
           place[resident] == PLACE_VICTIM)
-        place[resident] = PLACE_L2_EVICTED;
+        place[resident] = window_base(resident) == window_base(pc) ? PLACE_L2_SAME_WINDOW :
+                                                                     PLACE_L2_EVICTED;
       l2_pc[l2_row][l2_way] = pc;
     endfunction
 

@@ -7166,6 +7166,7 @@ package bkw_tb_pkg;
           $display("METRIC unknown_mispredicts_model %0d", baseline.unknown_misp);
           $display("METRIC unknown_mispredicts_nol2 %0d", nol2.unknown_misp);
           report_unknown("model", baseline.census);
+          $display("METRIC unknown_unread_model %0d", baseline.census.unread);
           report_unknown("nol2", nol2.census);
           if (model != null) begin
             unknown_removed = nol2.unknown_misp > 0 ?
@@ -7263,7 +7264,6 @@ package bkw_tb_pkg;
       for (int c = 0; c < int'(bkw_ref_pkg::UNKNOWN_CAUSES); c++)
         $display("METRIC unknown_cause_%s_%s %0d", which,
                  bkw_ref_pkg::unknown_cause_name(bkw_ref_pkg::unknown_cause_e'(c)), census.count[c]);
-      $display("METRIC unknown_unread_%s %0d", which, census.unread);
     endfunction
 
     function void report_l2(string name, longint unsigned count);
