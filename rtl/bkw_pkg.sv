@@ -785,10 +785,10 @@ package bkw_pkg;
     return {window, {WinLsb{1'b0}}};
   endfunction
 
-  // L2 set of a main-BTB set and tag. The tag is shifted past the bank bits, so windows that
-  // share a main set spread over L2 sets of the same bank, and the map can be undone.
+  // L2 set of a main-BTB set and tag. The tag goes in twice, shifted and unshifted, so windows
+  // that share a main set spread over every bit of the L2 set, and the map can be undone.
   function automatic logic [L2SetW-1:0] l2_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
-    return set ^ {tag, 2'b00};
+    return set ^ {tag, 2'b00} ^ {2'b00, tag};
   endfunction
 
   // L2 way that a victim replaces in a full set

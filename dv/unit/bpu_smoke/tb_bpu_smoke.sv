@@ -1,8 +1,7 @@
 module tb_bpu_smoke;
   import bkw_pkg::vaddr_t, bkw_pkg::off_t, bkw_pkg::ftq_idx_t, bkw_pkg::bkw_fetch_t,
       bkw_pkg::bkw_resolve_t, bkw_pkg::bkw_commit_t, bkw_pkg::bkw_ctx_t, bkw_pkg::BR_NONE,
-      bkw_pkg::BR_COND, bkw_pkg::GRP_L2, bkw_pkg::L2WindowW, bkw_pkg::BKW_CFG, bkw_pkg::btb_set,
-      bkw_pkg::btb_tag, bkw_pkg::l2_set;
+      bkw_pkg::BR_COND, bkw_pkg::GRP_L2, bkw_pkg::L2WindowW, bkw_pkg::BKW_CFG;
   import bkw_ref_rules_pkg::*;
 
   localparam int unsigned Watchdog = 4000;
