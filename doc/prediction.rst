@@ -340,7 +340,7 @@ The L2 BTB keeps the branches that the main BTB evicts and hands them back while
 L2 organization
 ~~~~~~~~~~~~~~~
 
-The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. Its set is a one-to-one remap of the main BTB's set and tag, so it can be formed both from a window address and from a victim's set and tag. Windows that share a main-BTB set but not its tag fall into different L2 sets. The tag enters twice, so that its low bits reach the upper set bits as well. With the tag shifted past the bank bits alone, the six parts of trace_large_spread, which differ only in tag bits, left about half of the L2's rows empty (the cause counts of ``make test``, L2 BTB in the results note).
+The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. Its set is a one-to-one remap of the main BTB's set and tag, so it can be formed both from a window address and from a victim's set and tag. Windows that share a main-BTB set but not its tag fall into different L2 sets. The tag enters twice, the second copy rotated, so that its low bits reach the upper set bits and the bank as well. With the tag shifted past the bank bits alone, the six parts of trace_large_spread, which differ only in tag bits, left about half of the L2's rows empty (the cause counts of ``make test``, L2 BTB in the results note).
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +349,7 @@ The L2 has 4,096 entries, 4 ways by 1,024 sets, in four single-port banks. Its s
    * - quantity
      - definition
    * - set
-     - ``l2_set = btb_set(pc) ^ {btb_tag(pc), 2'b00} ^ {2'b00, btb_tag(pc)}``, or from a main-BTB set ``s`` and tag ``t``, ``s ^ {t, 2'b00} ^ {2'b00, t}``
+     - ``l2_set = s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}`` for the main-BTB set ``s = btb_set(pc)`` and tag ``t = btb_tag(pc)``, or for a victim's set and tag
    * - bank, row
      - ``l2_set[1:0]``, ``l2_set[9:2]``
    * - tag

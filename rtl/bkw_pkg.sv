@@ -785,10 +785,10 @@ package bkw_pkg;
     return {window, {WinLsb{1'b0}}};
   endfunction
 
-  // L2 set of a main-BTB set and tag. The tag goes in twice, shifted and unshifted, so windows
-  // that share a main set spread over every bit of the L2 set, and the map can be undone.
+  // L2 set of a main-BTB set and tag. The tag goes in twice, the second copy rotated, so its low
+  // bits reach the upper set bits and the bank, and the set can still be recovered.
   function automatic logic [L2SetW-1:0] l2_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
-    return set ^ {tag, 2'b00} ^ {2'b00, tag};
+    return set ^ {tag, 2'b00} ^ {tag[1:0], 2'b00, tag[7:2]};
   endfunction
 
   // L2 way that a victim replaces in a full set

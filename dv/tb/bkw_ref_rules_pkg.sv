@@ -150,9 +150,9 @@ package bkw_ref_rules_pkg;
   typedef bkw_btb_entry_t [BKW_CFG.btb_ways-1:0] main_ways_t;
   typedef bkw_l2_entry_t [BKW_CFG.l2_ways-1:0] l2_ways_t;
 
-  // The tag enters shifted and unshifted, and the set can be recovered from the L2 set and tag
+  // The tag enters twice, once shifted and once rotated, and the set can be recovered
   function automatic logic [L2SetW-1:0] l2_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
-    return set ^ {tag, 2'b00} ^ {2'b00, tag};
+    return set ^ {tag, 2'b00} ^ {tag[1:0], 2'b00, tag[7:2]};
   endfunction
 
   function automatic logic [L2SetW-1:0] l2_set_of(vaddr_t pc);

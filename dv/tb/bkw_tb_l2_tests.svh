@@ -30,7 +30,7 @@
   } l2_move_due_t;
 
   function automatic l2_set_t l2_home_set(logic [BtbSetW-1:0] set, logic [BtbTagW-1:0] tag);
-    return l2_set_t'(set) ^ {tag, 2'b00} ^ {2'b00, tag};
+    return l2_set_t'(set) ^ {tag, 2'b00} ^ {tag[1:0], 2'b00, tag[7:2]};
   endfunction
 
   function automatic window_t pc_window(vaddr_t pc);

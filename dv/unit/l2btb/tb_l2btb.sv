@@ -77,7 +77,7 @@ module tb_l2btb;
   endfunction
 
   function automatic int l2_set_of(int set, logic [7:0] tag);
-    return (set ^ (int'(tag) << 2) ^ int'(tag)) % NumSets;
+    return (set ^ (int'(tag) << 2) ^ (int'(tag[1:0]) << 8) ^ int'(tag[7:2])) % NumSets;
   endfunction
 
   function automatic bit same_branch(bkw_l2_entry_t a, bkw_l2_entry_t b);

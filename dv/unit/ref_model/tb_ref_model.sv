@@ -1908,10 +1908,10 @@ module tb_ref_model;
     l2_victim_t queued;
     vaddr_t pc = 39'h12_3456_7890;
 
-    expect_eq("L2 set remap", l2_set(10'h3c5, 8'h12), 10'h39f);
+    expect_eq("L2 set remap", l2_set(10'h3c5, 8'h12), 10'h189);
     expect_eq("L2 set of a window", l2_set_of(pc), l2_set(btb_set(pc), btb_tag(pc)));
-    expect_eq("L2 bank takes the low tag bits", l2_set_of(pc) & 10'h3,
-              (btb_set(pc) ^ btb_tag(pc)) & 10'h3);
+    expect_eq("L2 bank takes tag bits 3:2", l2_set_of(pc) & 10'h3,
+              (btb_set(pc) ^ (btb_tag(pc) >> 2)) & 10'h3);
 
     expect_eq("victim into an empty set", l2_write_way(set, victim), 0);
     set[0] = l2_entry(39'h8_0000, 4'd4, BR_COND, 1'b0, '0);
