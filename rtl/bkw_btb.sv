@@ -44,7 +44,7 @@ module bkw_btb
   logic sweep_all;  // every way of the row is cleared
   logic sweep_asid;  // rows are read, then the matching ways cleared
   logic sweep_second_q;
-  logic l2_sweep;
+  logic l2_closed;  // L2 group swept or parked
   logic read_en;
   logic write_en;
   set_t rd_set;
@@ -59,7 +59,7 @@ module bkw_btb
   assign sweep_on = sweep_i.active[GRP_BTB];
   assign sweep_all = sweep_on && !sweep_i.asid_only;
   assign sweep_asid = sweep_on && sweep_i.asid_only;
-  assign l2_sweep = sweep_i.active[GRP_L2];
+  assign l2_closed = group_closed(sweep_i, GRP_L2);
   assign read_en = rd_i.valid && !sweep_on;
   assign write_en = wr_i.valid && !sweep_on;
   assign rd_set = btb_set(rd_i.pc);
@@ -187,7 +187,8 @@ module bkw_btb
   logic       rd_seen_q;
   logic       first_q;  // first cycle after the read
   logic       resp_valid_q;
-  logic       l2_open_q;  // no L2 sweep since the read
+  logic       l2_open_q;  // no L2 sweep or park since the read
+  logic       l2_read_q;  // the block in S1 made its L2 read
   set_t       set_q;
   vaddr_t     pc_q;
   priv_t      priv_q;
@@ -200,6 +201,7 @@ module bkw_btb
       sweep_second_q <= 1'b0;
       resp_valid_q   <= 1'b0;
       l2_open_q      <= 1'b0;
+      l2_read_q      <= 1'b0;
       set_q          <= '0;
       pc_q           <= '0;
       priv_q         <= '0;
@@ -212,8 +214,11 @@ module bkw_btb
       if (rd_i.valid || sweep_on) begin
         resp_valid_q <= read_en;
       end
-      if (rd_i.valid || l2_sweep) begin
-        l2_open_q <= !l2_sweep;
+      if (rd_i.valid || l2_closed) begin
+        l2_open_q <= !l2_closed;
+      end
+      if (first_q) begin
+        l2_read_q <= l2_i.valid;
       end
       if (read_en) begin
         set_q       <= rd_set;
@@ -231,9 +236,14 @@ module bkw_btb
   // held in S1 read before the sweep, and it must see no valid way either.
   logic resp_live;
   logic l2_live;
+  logic l2_read;
 
   assign resp_live = resp_valid_q && !sweep_on;
-  assign l2_live   = resp_live && l2_i.valid && l2_open_q && !l2_sweep;
+  assign l2_live   = resp_live && l2_i.valid && l2_open_q && !l2_closed;
+
+  // The L2 drops its response at the end of a closed cycle, so the read flag is kept here for a
+  // block that S1 holds longer.
+  assign l2_read = resp_live && (first_q ? l2_i.valid : l2_read_q);
 
   // S1 ROW
   bkw_btb_entry_t [NumWays-1:0] way_entry;
@@ -417,7 +427,7 @@ module bkw_btb
     resp_o.meta.way_valid = way_valid;
     resp_o.meta.way_hit = way_hit;
     resp_o.meta.way_off = cand_off[NumCands-1:NumL2Ways];
-    resp_o.meta.l2_read = resp_live && l2_i.valid;
+    resp_o.meta.l2_read = l2_read;
     resp_o.meta.slot_l2 = slot_l2;
   end
 

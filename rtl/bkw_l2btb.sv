@@ -124,7 +124,8 @@ module bkw_l2btb
 
   // RESPONSE
   // The valid bit follows every early read, so it always describes the block that S0 fired
-  // last. The bank keeps its data until its next main-port read.
+  // last. The bank keeps its data until its next main-port read, also under the hold, and a
+  // closed cycle voids it because a parked macro loses its output.
   logic                                      resp_valid_q;
   bank_t                                     resp_bank_q;
   bkw_l2_entry_t [NumBanks-1:0][NumWays-1:0] bank_rdata;
@@ -135,7 +136,7 @@ module bkw_l2btb
       resp_valid_q <= 1'b0;
       resp_bank_q  <= '0;
     end else begin
-      if (rd_i.valid || hold_i || closed) begin
+      if (rd_i.valid || closed) begin
         resp_valid_q <= read_made;
       end
       if (read_made) begin

@@ -209,7 +209,8 @@ module tb_btb;
   // MIRRORS OF THE HELD STATE
   bit held_valid = 0;  // the response register
   bit held_first = 0;  // first cycle after the read
-  bit l2_open = 0;  // no L2 sweep since the read
+  bit l2_open = 0;  // no L2 sweep or park since the read
+  bit held_l2_read = 0;  // the held block made its L2 read
   vaddr_t held_pc = '0;
   priv_t held_priv = '0;
   asid_hash_t held_ah = '0;
@@ -224,6 +225,7 @@ module tb_btb;
     held_valid = 0;
     held_first = 0;
     l2_open = 0;
+    held_l2_read = 0;
     busy_prev_read = 0;
     side_valid = 0;
     l2 = '0;
@@ -232,7 +234,9 @@ module tb_btb;
   function automatic bkw_btb_resp_t expect_resp();
     bkw_btb_resp_t r = '0;
     if (!held_valid || sweep.active[GRP_BTB]) return r;
-    return lookup(held_pc, held_priv, held_ah, held_row, l2, l2_open && !sweep.active[GRP_L2]);
+    r = lookup(held_pc, held_priv, held_ah, held_row, l2, l2_open && !group_closed(sweep, GRP_L2));
+    r.meta.l2_read = held_first ? l2.valid : held_l2_read;
+    return r;
   endfunction
 
   function automatic void compare_resp(bkw_btb_resp_t exp, string what);
@@ -392,7 +396,7 @@ module tb_btb;
 
   task automatic step();
     bit sweeping;
-    bit l2_sweeping;
+    bit l2_closed;
     bit read_en;
     row_t rd_snap;
     row_t vic_snap;
@@ -403,7 +407,7 @@ module tb_btb;
     sweep = next_sweep;
     vic_rd = next_vic;
     sweeping = sweep.active[GRP_BTB];
-    l2_sweeping = sweep.active[GRP_L2];
+    l2_closed = group_closed(sweep, GRP_L2);
     read_en = rd.valid && !sweeping;
     #1;
     check_outputs("before the edge");
@@ -414,7 +418,8 @@ module tb_btb;
     if (vic_rd.valid) vic_snap = model.row(int'(vic_rd.set));
     @(posedge clk);
     if (rd.valid || sweeping) held_valid = read_en;
-    if (rd.valid || l2_sweeping) l2_open = !l2_sweeping;
+    if (rd.valid || l2_closed) l2_open = !l2_closed;
+    if (held_first) held_l2_read = l2.valid;
     held_first = read_en;
     if (read_en) begin
       held_pc = rd.pc;
@@ -1118,6 +1123,20 @@ module tb_btb;
           "L2 slots stay void after the L2 sweep");
     get_l(0);
     check(resp.meta.slot_l2 == 2'b01, "the next read takes L2 slots again");
+
+    // a park voids the L2 slots from its first cycle on, and the read flag stays
+    idle();
+    next_sweep.off[GRP_L2] = 1'b1;
+    step();
+    check(resp.valid && resp.meta.slot_l2 == '0 && resp.slot[0].off == 4'd5 && resp.meta.l2_read,
+          "L2 park leaves the held block its main slot and its read flag");
+    l2.valid = 1'b0;
+    next_sweep.off[GRP_L2] = 1'b1;
+    step();
+    check(resp.valid && resp.meta.slot_l2 == '0 && resp.meta.l2_read,
+          "the read flag stays after the L2 drops its response");
+    get_l(0);
+    check(resp.meta.slot_l2 == 2'b01, "a read after the park takes L2 slots again");
     next_sweep.active[GRP_BTB] = 1'b1;
     next_sweep.row = 9'd3;
     step();

@@ -251,7 +251,7 @@ module tb_l2btb;
     if (taken > 0 && dropped > 0) n_drop_partial++;
 
     // registers at the edge
-    if (rd_req.valid || hold || closed) begin
+    if (rd_req.valid || closed) begin
       resp_valid = made;
       if (made) begin
         for (int w = 0; w < NumWays; w++) resp_entry[w] = mem[read_set][w];
@@ -558,7 +558,7 @@ module tb_l2btb;
     hold = 1'b1;
     tick();
     hold = 1'b0;
-    check(!resp_valid, "a hold clears the response");
+    check(resp_valid, "a hold keeps the response of the block in S1");
   endtask
 
   // DIRECTED: SWEEPS AND PARKING
