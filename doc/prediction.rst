@@ -381,7 +381,7 @@ The L2 ways that a block read are compared in S1 beside the main BTB's ways, in 
 1. A main way at the same offset as an L2 way wins over it. Between two main ways, or two L2 ways, at the same offset the higher way wins.
 2. Slot 0 is the remaining candidate with the lowest offset and slot 1 the next. The block is cut when a candidate with a third, higher offset exists.
 
-A slot taken from an L2 way has ``slot_l2`` set in the block's metadata and way 0, and no main way holds it. ``l2_read`` is set for a block whose L2 read was made. The saved way metadata (valid, hit, offset) is that of the main-BTB set. The L2 slots of a block in S1 vanish from the first cycle of a sweep of the BTB group or of the L2 group, as its main ways do. Direction tables and the tagged tables follow L2 slots as they follow main slots, so a block with a conditional L2 slot reads the tagged tables.
+A slot taken from an L2 way has ``slot_l2`` set in the block's metadata and way 0, and no main way holds it. ``l2_read`` is set for a block whose L2 read was made, also when a park or a sweep of the L2 group voids its L2 slots later. The saved way metadata (valid, hit, offset) is that of the main-BTB set. The L2 slots of a block in S1 vanish from the first cycle of a sweep of the BTB group or of the L2 group, as its main ways do, and from the first cycle in which the L2 group is parked, because a parked macro loses its output. ``l2_hold`` alone leaves them in place. Direction tables and the tagged tables follow L2 slots as they follow main slots, so a block with a conditional L2 slot reads the tagged tables.
 
 Moves
 ~~~~~
@@ -411,7 +411,7 @@ The L2 takes the offered victims in way order into an 8-entry queue. A victim th
 
 The written way is shown on ``l2_wr``. One read-modify-write is in flight at a time. The read is due while the queue holds a victim and no read-modify-write is in flight, and the write is due from the cycle after the compare until it is made. A due step takes its bank in a cycle in which S0's block does not read that L2 bank. A cycle in which a due step is refused because S0's block reads the bank is a refused cycle, and the L2 counts refused cycles in a row up to two. The count is cleared when the step is made, in every cycle in which no step is due and in every cycle in which the L2 group is closed. In a cycle that starts with two refused cycles counted, the step takes the bank, and a block that S0 fires in that cycle and that would read that bank goes without its L2 read (``l2_rd.yield``).
 
-Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. Victims of lower ways taken in the same cycle count in n as well. A victim with such victims ahead of it in a queue that was empty at the start of cycle c is written at the latest in cycle c + 7n + 7. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
+Each step is therefore made at the latest in the third cycle in which it is due. A victim taken in cycle c, with n victims in the queue at the start of cycle c, is written at the latest in cycle c + 7n + 6 when n is at least 1, and in cycle c + 7 when the queue was empty, unless the L2 group closes first. A victim whose write lands in cycle c itself still counts in n, and so do victims of lower ways taken in the same cycle. A victim with such victims ahead of it in a queue that was empty at the start of cycle c is written at the latest in cycle c + 7n + 7. A read of an L2 set in cycle r sees the victim writes of earlier cycles.
 
 A victim costs a hint when it is lost or dropped, never a wrong prediction that training does not correct.
 
