@@ -50,7 +50,7 @@ UNIT_TESTS = {
     "bkw_hist": "unit-hist",
     "bkw_hist_fold": "unit-hist",
     "bkw_btb": "unit-btb",
-    "bkw_btb_train": "unit-btb",
+    "bkw_btb_train": "unit-btb_train",
     "bkw_ubtb": "unit-ubtb",
     "bkw_s1_dir": "unit-s1_dir",
     "bkw_bimodal": "unit-bimodal",
