@@ -20,13 +20,13 @@ NEEDED = (["insns_committed", "cond_mispredicts", "cond_mispredicts_model", "tak
           + [f"s2_override_{reason}" for reason in REASONS]
           + [f"bubbles_s2_override_{reason}" for reason in REASONS]
           + VETOES)
-L2_RATES = {"l2_triggers": "triggers", "l2_filtered": "filtered", "l2_reads": "reads",
-            "l2_writes": "writes", "l2_victims": "victims", "l2_victims_lost": "lost",
-            "l2_victims_dropped": "dropped", "pf_records": "records", "pf_used": "used"}
+L2_RATES = {"l2_triggers": "triggers", "l2_loads": "loads", "l2_reads": "reads",
+            "l2_yields": "yields", "l2_slot_blocks": "slots", "l2_moves": "moves",
+            "l2_writes": "written", "l2_victims_lost": "lost", "l2_victims_dropped": "dropped"}
 UNKNOWN = ["unknown_mispredicts_rtl", "unknown_mispredicts_model", "unknown_mispredicts_nol2"]
 # Read as n/a while no run prints them, and needed from every run once one does
 OPTIONAL = list(L2_RATES) + UNKNOWN + ["bubble_skipped"]
-GOAL_TRACE = "large_spread"
+GOAL_TRACES = ("large_spread", "large_footprint")
 GOAL_SHARE = 1 / 3
 
 
@@ -201,8 +201,8 @@ def main():
             f"{row[key]:{width}.0f}" for key, width in zip(VETOES, [8, 10, 10, 10, 9, 6])))
     print()
 
-    # L2 AND PREFETCH BUFFER
-    print("L2 and prefetch buffer events per 1,000 committed instructions")
+    # L2 BTB
+    print("L2 events per 1,000 committed instructions")
     print(f"{'trace':30} " + " ".join(f"{label:>8}" for label in L2_RATES.values()))
     for name, row in table:
         print(f"{name:30} " + " ".join(
@@ -217,7 +217,7 @@ def main():
         cells.append(fmt(share_removed(row), ".3f"))
         print(f"{name:30} " + " ".join(f"{cell:>8}" for cell in cells))
     for name in shown:
-        if logs[name][0].get("trace", [""])[0] == GOAL_TRACE:
+        if logs[name][0].get("trace", [""])[0] in GOAL_TRACES:
             share = share_removed(rows[name])
             verdict = "n/a" if share is None else "met" if share >= GOAL_SHARE else "missed"
             print(f"  {name}, at least one third removed: {verdict} ({fmt(share, '.3f')})")
