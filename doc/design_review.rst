@@ -284,22 +284,22 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
      - Window W keeps a not-taken conditional in a main way while its taken jump was evicted to the L2. A late select that takes the L2 only when no main way hits keeps the main slots, the jump mispredicts, and its fill evicts another window's branch, which then repeats the pattern. Most evictions leave a window partly resident, so the goal was out of reach
      - high
      - The L2's hitting ways are four further candidates of S1's slot rule, a main way wins at the same offset, and the FTQ entry records each slot's source (``meta.btb.slot_l2``)
-     - L8_TESTS
+     - ``top_l2_mixed_window``, ``unit-btb`` (ties of main and L2 ways at one offset), the scoreboard's check of the L2 slots of every FTQ write, the assertion ``a_main_wins`` in every simulation
    * - L9
      - W's L2 conditional at offset 3 and taken jump at offset 12 both map to way 3 of a full set. One row write lands one of them, and if it is the conditional the jump mispredicts again
      - medium
      - The final taken branch is placed first. Each further slot takes a way the record has not used, an invalid way first, else its own replacement way, or is skipped. A record is one row write with a lane per way
-     - L9_TESTS
+     - ``top_l2_move_two``, ``unit-btb_train`` (two moves into a full set, a move skipped for lack of a way), ``update_rule``, the scoreboard's check of every BTB row write
    * - L10
      - Records for windows A and B both move into way 3 of set X in consecutive cycles. B's victim copy was read before A's write landed, so A's victim is offered twice and A's branch is lost
      - medium
      - The victim comes from the newest older queued record that writes that way, else from a read of the set made after the record was formed (the engine's side read or S0's read for a block), else it is lost and counted. A fill is never held back for its victim
-     - L10_TESTS
+     - ``top_l2_move_back_to_back``, ``top_l2_victim_chain``, ``unit-update`` (victims from queued records, side reads and S1 rows, and lost when the write lands first), ``update_prove``, the scoreboard's check that every offered victim equals the way it replaced
    * - L11
      - Two processes whose ASIDs share a hash run different programs at one address. B's window hits A's L2 conditional at an offset where B has an add. Nothing resolves there, yet training would move the phantom branch into the main BTB
      - medium
      - Only L2 slots with a recorded outcome of their type, and before the trap offset of a trapped entry, are moved
-     - L11_TESTS
+     - ``top_l2_phantom``, ``unit-btb_train`` (an L2 slot without an outcome, a trapped entry), the scoreboard's check of every BTB row write
    * - L12
      - 392,352 + 176,128 bits is 69.4 KB against the first build's about 45 KB
      - medium

@@ -236,10 +236,10 @@ Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as 
 
 ``syn/pre_floorplan.tcl`` holds the nets at the unit ports while the floorplan removes dead logic, and keeps the hold on those without a load, so the drivers of 6,000 unit port nets that nothing reads stay in the layout (the floorplan log of ``make pnr-layout``). Recovery and removal checks are cut until placement has buffered the reset net (``syn/pre_floorplan.tcl``, ``syn/pre_cts.tcl``). The port delays refer to a virtual clock that follows our own clock tree from clock tree synthesis on, so the budgets hold between registers on like trees. ``syn/final_corners.tcl`` writes the slack of each corner, the open nets, the area and the cell usage, and ``make pnr-check``, the last step of ``make pnr``, fails unless every net is routed, the router reports no DRC violation, no setup or hold slack is negative, every macro of the netlist is placed and no stage log reports a new port of a kept unit.
 
-L2 BTB and prefetch buffer
---------------------------
+L2 BTB
+------
 
-The L2 BTB and the prefetch buffer came after release 1.0. The figures below come from one ``make test`` run of the release 1.1 RTL, except where ``make test-full`` is named. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, so that no two windows share a BTB set and tag, and trace_large_footprint runs the same code in one piece, where windows alias.
+The L2 BTB was reworked after release 1.1. It is now read beside the main BTB while its activity window is open, S1 picks the block's slots from the main and L2 ways together, and training moves resolved L2 slots back into the main BTB. The figures below come from one ``make test`` run of the reworked RTL, except where ``make test-full`` is named. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, and trace_large_footprint runs the same code in one piece. ``make test`` cuts both at 105,000 instructions.
 
 .. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test``)
    :header-rows: 1
@@ -249,85 +249,76 @@ The L2 BTB and the prefetch buffer came after release 1.0. The figures below com
      - model with the L2
      - model without the L2
      - share removed
-   * - nested_loops
-     - 0.80
-     - 0.75
-     - 0.75
-     - -0.067
-   * - outer_history
-     - 1.22
-     - 1.17
-     - 1.17
-     - -0.047
-   * - recursion
-     - 1.30
-     - 1.14
-     - 1.14
-     - -0.138
-   * - dispatch
-     - 5.03
-     - 7.28
-     - 7.28
-     - 0.309
-   * - random_branches
-     - 12.42
-     - 14.40
-     - 14.40
-     - 0.138
    * - large_footprint
-     - 252.44
-     - 118.37
-     - 118.37
-     - -1.133
+     - FP_UNIT
+     - FP_MODEL
+     - FP_NOL2
+     - FP_SHARE
    * - large_spread
-     - 156.13
-     - 150.74
-     - 157.90
-     - 0.011
+     - SP_UNIT
+     - SP_MODEL
+     - SP_NOL2
+     - SP_SHARE
 
-The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third on the large-footprint trace is missed. On the full run of trace_large_spread the unit gives 153.67 against 157.19 without the L2, a share of 0.022 (``make test-full``). On trace_large_footprint windows alias in the main BTB, and most of the unit's excess comes from aliased ways that predict a branch at a plain instruction (Known issues).
+The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (FULL_FIGURES). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes MODEL_SHARES.
 
-.. list-table:: L2 and prefetch buffer events per 1,000 instructions (``make test``)
+The model sorts every remaining mispredict of an unknown branch by cause (``METRIC unknown_cause_*``, ``make test``):
+
+.. list-table:: Causes of the mispredicts of unknown branches in the model with the L2 (``make test``)
+   :header-rows: 1
+
+   * - cause
+     - large_spread
+     - large_footprint
+   * - first execution of the branch in the trace
+     - 6,629
+     - 6,629
+   * - executed before but never taken, so never in the BTB
+     - 657
+     - 657
+   * - trained while the post-reset sweep ran
+     - 36
+     - 40
+   * - an L2 slot with the wrong direction
+     - 790
+     - 585
+   * - an L2 slot with the wrong target
+     - 240
+     - 176
+   * - its L2 way was taken by a victim of another window
+     - 2,343
+     - 1,095
+   * - its L2 way was taken by a victim of its own window
+     - 1,893
+     - 1,191
+
+First executions and branches never taken before are 44% (large_spread) and 52% (large_footprint) of the mispredicts of the model without the L2, and no BTB can remove them, so no L2 can remove more than 0.558 and 0.480 at this cut. The window closed for only one block of either trace, the slot rule lost no branch, and a mispredict at an L2 slot counts as one of an unknown branch by the prediction note's definition. What remains is L2 capacity. Every victim of one window goes to one L2 set of four ways, and the six parts of trace_large_spread compete for the same sets.
+
+Two attempts were made on the goal, each measured by ``make test``.
+
+1. Victim reads serve every queued record of the set, and the record in the rule stage goes first on the side port (prediction note, Victims). Lost victims on trace_large_spread fell from 5,071 to 4,864 and the share removed moved from 0.072 to 0.074.
+2. The L2 set map was changed from ``s ^ {t, 2'b00}``, which left about half of the L2's rows unused on trace_large_spread because its parts differ only in tag bits that landed on the same set bits, to ``s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}``. Twenty-four maps of this kind were compared first in the model alone, outside the repository, and none did better on both traces (a multiplicative hash, as an upper bound for any map, gave 0.234 and 0.252 at the cut). The share removed by the unit rose to SP_SHARE and FP_SHARE, and by the model with the L2 to MODEL_SHARES.
+
+The same model study found that only more capacity reaches one third: an L2 of 8,192 entries with each window's victims split over two sets by ``off[3]``, read as two rows per block, gave 0.363 and 0.352 at the cut. That doubles the L2's storage, beyond the plan's figure (review row L12), and puts twelve candidates in S1, so it was not built.
+
+The unit stays below its model because victims are lost (VICTIMS_LOST) and because training moves a branch only after its entry commits. A fill is never held back for its victim, and a record whose write lands in the cycle after its rule stage has had one cycle for a read. Keeping each FTQ entry's way contents current with landed writes, as its way metadata already is, would give every victim at training, at the cost of about 160 bits per entry. It was not built.
+
+.. list-table:: L2 events per 1,000 instructions (``make test``, ``make suite-metrics``)
    :header-rows: 1
 
    * - trace
      - triggers
-     - filtered
-     - group reads
+     - window loads by an L2 slot
+     - L2 reads
+     - reads given up to a victim
+     - blocks with L2 slots
+     - moves
      - victims written
      - victims lost
-     - dropped
-     - records
-     - records used
-   * - dispatch
-     - 5.12
-     - 4.60
-     - 0.23
-     - 2.90
-     - 3.60
-     - 0.00
-     - 0.00
-     - 0.00
-   * - random_branches
-     - 12.57
-     - 11.82
-     - 0.15
-     - 12.85
-     - 0.78
-     - 0.00
-     - 0.02
-     - 0.00
-   * - large_spread
-     - 157.02
-     - 148.45
-     - 208.51
-     - 135.98
-     - 2.84
-     - 0.00
-     - 261.93
-     - 21.07
+     - victims dropped
+EVENT_ROWS
 
-The other three traces fit the main BTB and show under 1.4 triggers and no victim per 1,000 instructions. The synthesis, layout, netlist-proof and gate-level figures of the release RTL are in the README.
+The three release traces that fit the main BTB read the L2 only after a trigger and take no L2 slot. random_branches triggers often, because a conditional branch that is mostly not taken is never filled and each taken instance is an unknown taken branch, so its L2 is read for most blocks without giving it anything to predict.
 
 Faults of the released block
 ----------------------------
@@ -434,9 +425,8 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread, against the goal of a third (``make test``; 1.2% before the victim wait rule), and 2.2% on the full run, its best figure (``make test-full``). The model with the L2 removes 4.5%. The trace's six parts lie at the same offset of their 32 MiB regions, so they fall into the same sets of the main BTB and of the L2, which index alike, and each set sees about eight branches on four ways in each. Most triggers find their target region in the recent-region filter (148.5 of 156.9 per 1,000 instructions), and only 21 of the 261 records installed per 1,000 instructions serve a prediction. As a second attempt, trace_large_spread of ``make test`` was run on two copies with the configuration changed. A recent-region filter of two entries left 16,394 such mispredicts and 64 records left 16,398, against 16,387 of the design and 16,579 without the L2, while the records used stayed at 2,194 and 2,206 against 2,210. Neither size limits the gain, so neither was kept, and the best figure is the design's.
-- top_l2_victim_held, which holds commits back 30 to 60 cycles while victims queue, never fills the victim queue, because its fills lose their victims at the forced write first, and S0 misses its restart after a redirect once, as in top_triple_redirect. It is listed as known. top_l2_victim_drop and top_l2_close_victims fill the queue with commits right behind their resolves.
-
+- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes SP_SHARE on trace_large_spread and FP_SHARE on trace_large_footprint in ``make test``, and FULL_SHARES in ``make test-full``, its best figures. The model with the L2, the unit's best case, removes MODEL_SHARES. The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
+L2_TEST_ITEMS
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,547 bursts (``make test``) and is listed as known.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
@@ -445,7 +435,6 @@ Missed targets and failing tests
 Accuracy, bubbles and write rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The dispatch trace's MPKI ratio, 1.068 in release 1.1's ``make test-full`` with the L2's victim reads holding fills back, is 0.989 after the fixes of the released block (``make test-full``). Which of the fixes moved it was not measured, and the victim reads still hold fills back, so the figure can move again with the L2 rework.
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose) in ``make test``. The baseline does not model those events. The target applies to the trace suite.
 - The offset rule of BTB replacement makes two returns of dispatch's four-function window share a victim way, and they evict each other on every pass. Between ``make test-full`` runs without and with the rule, return MPKI on the full dispatch run rose from 1.68 to 4.33, while its conditional MPKI fell from 2.09 to 1.05 (direction note, Allocation choice).
 - The causes of the branch report are judged in the monitor's model when the unit trains the entry. ``allocation`` and ``write_rule`` name the first difference found, not a proven cause, and its re-prediction reads the use-alternate counter as it stands, without the rule for the first cycle of a TAGE sweep.
@@ -487,19 +476,14 @@ Verification limits
 - Every top-level test draws its knobs (fetch-ready share, resolve latency, commit delay, wrong-path resolves) with ``randomize()``, whose solver picks other values in the Verilator build than in the simulator for the same seed. The coverage runs therefore drive other stimulus than ``make test`` does, for example fetch ready 58% against 90% and resolve latency up to 17 against 6 cycles in ``top_ras_wrong_path``. That test counted only the wrong-path calls written after its hold started, so under the slower fetch of the Verilator build it saw 8 overflowing wrong paths where the design repaired 78, and failed its bound of 10. It now also counts the calls already live when the hold starts (151 in the simulator, 78 in the Verilator build).
 - Mutants M30 and M117 are waived (``dv/mutants/README.rst``), both reset values that no read sees, which is the limit of two. M72 is proved equivalent only for the entries the FTQ can record.
 - The package's functions carry six mutant rows (M110 to M115), two of them in the rule for the entry's final taken branch. Faults in ``btb_tag``'s upper term and in ``trained_off`` were caught only once ``top_random_high`` and ``top_trap_after_resolve`` were added (Faults of the released block), so other package functions may hold terms that no test reaches.
-- The epoch compares of the L2's trigger intake, of its record install and of the buffer lookup never decide alone. ``l2_hold`` is high in the transfer cycle and the epoch advances at its end, so the hold already stops every trigger, install and use that the epoch would stop. No stimulus reaches them, the coverage points for records dropped by the epoch count the hold's drops instead (``dv/coverage/README.rst``), and the L2 and buffer proofs still pass with the install compare removed. The compares are kept, so that the rule does not rest on the hold's timing alone.
-- The top-level model accepts a pending L2 group that goes unread when a victim is queued and groups were read in each of the two cycles before, without knowing banks or the read-modify-write state. Only ``unit-l2btb`` and the L2 proofs check the wait rule exactly.
-- The L2 and buffer proofs (``make formal``) take the L2's RAM data as free, so the way choice and the target rebuild are checked there only as far as the properties need, and they run the design on a free-running clock without its clock gate. The victim bound is proved at the shipped queue depth.
 - No rule removes a BTB way that predicts a branch at a plain instruction. Since the tag folds in ``pc[22:15]``, two windows alias only when they lie in different aligned 8 MiB regions, or in two contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect (``METRIC alias_mispredicts`` 0 on both large-footprint traces, ``make test`` and ``make test-full``, where release 1.1 gave 27,037 on the full run of trace_large_footprint). Where windows still alias, the alias is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
-- The L2 tests were each run on a copy with one matching fault (deliberate test bugs, outside the repository). top_l2_cold_chain failed with the buffer's epoch compare inverted, top_l2_redirects without the cancel of pending groups, top_l2_fill_collide without the bank check of BTB writes against S0, top_l2_victim_chain with the victim taken from the side output in the wrong cycle, and top_l2_maint_fence_i with records installed whatever the epoch and hold (top_l2_maint_flush_asid and top_l2_maint_flush_all passed that copy). top_l2_buf_train passed three copies that treat a buffer slot as a slot of way 0 (in the training rule's way choice, in its way contents and in the FTQ's landed-write patches), because no way of a block with buffer slots hits its window, so the faults stay hidden. No test is shown to catch them.
 
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
 - Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
-- The refused-step count of the L2 (``bkw_l2btb``, VICTIM WAIT) increments only when the region read does not wait, but in a wait cycle no bank is claimed, so no step is refused and the count clears in the arm before. The condition is therefore always true where it is tested, and its other arm is never taken (``make coverage``). It costs one gate and was found after the layout of the release RTL, so it was left in.
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.
 - The layout margins are thin, hold at BC with 8.4 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
