@@ -11,7 +11,7 @@
     int            cycle;
     l2_set_t       set;
     bkw_l2_entry_t entry;
-    int            ahead;  // victims unwritten when it was taken, those of its cycle before it
+    int            ahead;  // victims queued at the start of its cycle, and those of its cycle before it
     bit            empty_start;  // the queue held no victim at the start of its cycle
   } l2_queued_t;
 
@@ -393,8 +393,7 @@
         end else if (trained && !dropped) begin
           moves_due.push_back(due);
         end
-        if (strict_direct && entry.outcome.slot[s].valid &&
-            block.slot[s].br_type inside {BR_JUMP, BR_CALL})
+        if (strict_direct && trained && block.slot[s].br_type inside {BR_JUMP, BR_CALL})
           check(!entry.outcome.mispredict[s], $sformatf(
                 "direct L2 slot at %h mispredicted", pc));
       end
@@ -555,7 +554,7 @@
         item.cycle = cycle;
         item.set = l2_home_set(vic.set, vic.entry[w].tag);
         item.entry = vic.entry[w];
-        item.ahead = held - writing;
+        item.ahead = held;
         item.empty_start = held_start == 0;
         queue.push_back(item);
         held++;
