@@ -1963,7 +1963,7 @@ package bkw_ref_pkg;
       foreach (inflight[i]) begin
         if (inflight[i].cycle < cycle && inflight[i].s1_cycle < 0) begin
           if (sweep_now[GRP_BTB]) inflight[i].btb_swept = 1'b1;
-          if (sweep_now[GRP_BTB] || sweep_now[GRP_L2]) inflight[i].l2_swept = 1'b1;
+          if (sweep_now[GRP_BTB] || closed_now[GRP_L2]) inflight[i].l2_swept = 1'b1;
           if (sweep_now[GRP_BIM]) begin
             inflight[i].bim_swept = 1'b1;
             inflight[i].bim = bim_row_init();
