@@ -253,7 +253,11 @@
 
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       bkw_ftq_wr_t ftq = seen.ftq_wr;
-      if (seen.l2_rd.valid && written_at == watch.cycle - 1 && seen.l2_rd.set == written_set) begin
+
+      // Skip reads squashed by a redirect in their own cycle, because a later block of the same
+      // start PC would otherwise be judged against their write
+      if (seen.l2_rd.valid && written_at == watch.cycle - 1 && seen.l2_rd.set == written_set &&
+          !seen.be_redirect.valid && !seen.s1_redirect) begin
         collisions++;
         collide_reads[seen.early_rd.pc] = watch.cycle;
         collide_entry[seen.early_rd.pc] = written;
@@ -263,7 +267,8 @@
         written = seen.l2_wr.entry;
         written_at = watch.cycle;
       end
-      if (ftq.valid && !seen.be_redirect.valid && collide_reads.exists(ftq.entry.block.start_pc) &&
+      if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.l2_read &&
+          collide_reads.exists(ftq.entry.block.start_pc) &&
           watch.find_read(ftq.entry.block.start_pc) >= 0 &&
           watch.reads[watch.find_read(ftq.entry.block.start_pc)].cycle ==
           collide_reads[ftq.entry.block.start_pc] && !seen.sweeping) begin
