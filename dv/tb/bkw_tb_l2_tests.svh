@@ -22,6 +22,11 @@
   } l2_snapshot_t;
 
   typedef struct {
+    int     cycle;
+    vaddr_t pc;
+  } l2_early_read_t;
+
+  typedef struct {
     int                 deadline;
     logic [BtbSetW-1:0] set;
     bkw_l2_entry_t      key;  // tag, context, offset and type of the slot
@@ -973,17 +978,19 @@
   // MOVES MEETING READS OF THEIR SET
   // One-window loops of six copies, predicted from the L2 while earlier iterations move the
   // loop branch back. Forced writes stall S0 for one cycle, and a block read after the move
-  // must hit the way it wrote. No branch may end up in two ways.
+  // must take the moved branch from the way it wrote. Its return can still be an L2 slot,
+  // since it moves in a record of its own. No branch may end up in two ways.
   class bkw_test_l2_fill_collide extends bkw_test_l2;
     vaddr_t follow_pc = '0;
     int follow_way = 0;
+    off_t follow_off = '0;
     int follow_cycle = -1;
     bit follow_stalled = 0;
     int collisions = 0;
     int forced = 0;
     int checked_after = 0;
     bit l2_windows[window_t];
-    int read_cycle[vaddr_t];
+    l2_early_read_t early_reads[$];  // of the last 16 cycles
 
     function new(string name);
       super.new(name);
@@ -999,10 +1006,28 @@
       return 1;
     endfunction
 
+    // The loop window is read in every cycle, so a block takes the last read of its start PC
+    // two or more cycles before its FTQ write, as the watch does for L2 reads
+    function int early_read_cycle(vaddr_t pc);
+      int found = -1;
+      foreach (early_reads[k])
+      if (early_reads[k].pc == pc && early_reads[k].cycle <= watch.cycle - 2)
+        found = early_reads[k].cycle;
+      return found;
+    endfunction
+
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       bkw_btb_wr_t wr = seen.btb_wr;
       bkw_ftq_wr_t ftq = seen.ftq_wr;
-      if (seen.early_rd.valid) read_cycle[seen.early_rd.pc] = watch.cycle;
+      int read_at;
+      while (early_reads.size() > 0 && early_reads[0].cycle < watch.cycle - 16)
+        void'(early_reads.pop_front());
+      if (seen.early_rd.valid) begin
+        l2_early_read_t read;
+        read.cycle = watch.cycle;
+        read.pc = seen.early_rd.pc;
+        early_reads.push_back(read);
+      end
       if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.slot_l2 != '0)
         l2_windows[pc_window(ftq.entry.block.start_pc)] = 1;
 
@@ -1017,6 +1042,7 @@
           begin
             follow_pc = window_pc(window);
             follow_way = w;
+            follow_off = wr.entry[w].off;
             follow_cycle = watch.cycle;
             follow_stalled = seen.stall_early;
           end
@@ -1026,15 +1052,19 @@
         collisions++;
         if (follow_stalled) forced++;
       end
+      read_at = ftq.valid ? early_read_cycle(ftq.entry.block.start_pc) : -1;
       if (follow_cycle >= 0 && follow_cycle >= watch.cycle - 6 && ftq.valid &&
           !seen.be_redirect.valid && pc_window(ftq.entry.block.start_pc) == pc_window(follow_pc) &&
-          read_cycle.exists(ftq.entry.block.start_pc) &&
-          read_cycle[ftq.entry.block.start_pc] > follow_cycle &&
-          read_cycle[ftq.entry.block.start_pc] <= watch.cycle - 2) begin
+          read_at > follow_cycle) begin
+        bit main_slot = 0;
+        for (int s = 0; s < 2; s++)
+        if (ftq.entry.block.slot[s].valid && ftq.entry.block.slot[s].off == follow_off &&
+            !ftq.entry.meta.btb.slot_l2[s])
+          main_slot = 1;
         checked_after++;
-        check(ftq.entry.meta.btb.way_hit[follow_way] && ftq.entry.meta.btb.slot_l2 == '0,
-              $sformatf("block %h read after the move into way %0d does not hit it",
-                        ftq.entry.block.start_pc, follow_way));
+        check(ftq.entry.meta.btb.way_hit[follow_way] && main_slot, $sformatf(
+              "block %h read after the move into way %0d does not take offset %0d from it",
+              ftq.entry.block.start_pc, follow_way, follow_off));
       end
     endfunction
 
