@@ -1125,6 +1125,11 @@
       return best + Low;
     endfunction
 
+    function bit all_reached();
+      foreach (reached[k]) if (reached[k] == 0) return 0;
+      return 1;
+    endfunction
+
     virtual function void request(bkw_sample_t seen);
       if (cycle == planned_issue) begin
         env.maint.issue(op, env.backend.user_ctx.asid);
@@ -1132,12 +1137,14 @@
         next_try = cycle + 1200;
         return;
       end
-      if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready) return;
+      if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready ||
+          all_reached())
+        return;
 
       // A mispredict due in back-end cycle d is sent in test cycle d + 1 and its trigger
       // reaches the L2 one cycle later. A request issued in cycle c is accepted in c + 1.
       // Triggers come only while code is cold, so the first tries follow the reset sweep and
-      // each operation's flush.
+      // each operation's flush. Once every offset is reached the run is left to the L2.
       foreach (env.backend.pending[k]) begin
         bkw_resolve_item item = env.backend.pending[k];
         int offset = next_offset();
@@ -1160,7 +1167,7 @@
       if (seen.maint_valid && seen.maint_ready) accepted_at = watch.cycle;
       if (seen.maint_done) begin
         done_seen++;
-        next_try = watch.cycle + 1500;
+        next_try = watch.cycle + 1;
       end
 
       // Offsets are judged once every trigger up to three cycles on has been seen
