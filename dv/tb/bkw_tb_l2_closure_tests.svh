@@ -171,13 +171,18 @@
   // VICTIMS UNDER L2 READS
   // A ring of eight or twelve copies handed over by indirect jumps. Each copy is a run of
   // windows that jump to the next one, so the window keeps S0 reading the L2 while every
-  // fill replaces a way of a shared set. Wrong-path mispredicts add triggers. The queue fills
-  // when commits and resolves come at once, and victims wait longest behind reads, where the
-  // victim step takes its bank at its bound, when commits are held back.
+  // fill replaces a way of a shared set. Wrong-path mispredicts add triggers. Victims wait
+  // longest behind reads, where the victim step takes its bank at its bound, when commits are
+  // held back 20 to 60 cycles.
+  // The queue overflows only when commits are held a fixed 40 cycles. A run's entries then
+  // train back to back while S0 waits on the full FTQ, so the side port learns nearly every
+  // victim. With commits right behind the resolves about half the victims are lost and the
+  // queue drains as fast as it fills.
   class bkw_test_l2_close_victims extends bkw_test_l2_closure;
     bit bound;
     int run_windows = 12;
     int commit_delay = 20;
+    int commit_extra = 40;
     int latency = 3;
 
     function new(string name, bit check_bound);
@@ -188,7 +193,8 @@
       if (!bound) begin
         copies = 8;
         run_windows = 24;
-        commit_delay = 0;
+        commit_delay = 40;
+        commit_extra = 0;
         latency = 1;
       end
     endfunction
@@ -227,7 +233,7 @@
       fetch.ready_pct = 100;
       backend.latency_max = latency;
       backend.commit_delay_min = commit_delay;
-      backend.commit_delay_max = 2 * commit_delay;
+      backend.commit_delay_max = commit_extra;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
       backend.wrong_mispredict_pct = 60;

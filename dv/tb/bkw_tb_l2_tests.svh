@@ -875,8 +875,11 @@
   // FULL VICTIM QUEUE
   // A ring of eight copies handed over by indirect jumps, each a run of 24 windows that jump
   // to the next one. Every fill replaces a way of a shared set, and the window keeps the L2
-  // banks busy with reads. Commits right behind resolves of latency 1 bring the replacing
-  // writes in bursts, and wrong-path mispredicts add triggers.
+  // banks busy with reads. Wrong-path mispredicts add triggers.
+  // Commits are held a fixed 40 cycles, so the FTQ fills and a run's entries train back to
+  // back while S0 waits. The side port is then free to learn nearly every victim, and they
+  // come faster than the L2 writes them. With commits right behind the resolves about half
+  // the victims are lost for want of a read, and the queue drains as fast as it fills.
   class bkw_test_l2_victim_drop extends bkw_test_l2;
     int run_windows = 24;
 
@@ -915,7 +918,7 @@
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
       backend.latency_max = 1;
-      backend.commit_delay_min = 0;
+      backend.commit_delay_min = 40;
       backend.commit_delay_max = 0;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
@@ -932,7 +935,7 @@
 
   // VICTIMS UNDER HELD COMMITS
   // Six runs of 40 windows that jump to the next one, called from a main loop, with commits
-  // held back 30 to 60 cycles, so the replacing writes of the cold runs train in bursts and
+  // held back 30 to 90 cycles, so the replacing writes of the cold runs train in bursts and
   // the queue holds 8 victims. It keeps the checks of the full-queue test.
   class bkw_test_l2_victim_held extends bkw_test_l2_victim_drop;
     function new(string name);
