@@ -173,11 +173,8 @@
   // windows that jump to the next one, so the window keeps S0 reading the L2 while every
   // fill replaces a way of a shared set. Wrong-path mispredicts add triggers. Victims wait
   // longest behind reads, where the victim step takes its bank at its bound, when commits are
-  // held back 20 to 60 cycles.
-  // The queue overflows only when commits are held a fixed 40 cycles. A run's entries then
-  // train back to back while S0 waits on the full FTQ, so the side port learns nearly every
-  // victim. With commits right behind the resolves about half the victims are lost and the
-  // queue drains as fast as it fills.
+  // held back 20 to 60 cycles. The queue overflows when commits are held a fixed 40 cycles,
+  // as in the full-queue test.
   class bkw_test_l2_close_victims extends bkw_test_l2_closure;
     bit bound;
     int run_windows = 12;
