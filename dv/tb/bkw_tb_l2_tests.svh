@@ -11,7 +11,7 @@
     int            cycle;
     l2_set_t       set;
     bkw_l2_entry_t entry;
-    int            ahead;  // victims queued at the start of its cycle, and those of its cycle before it
+    int            ahead;  // queued at the start of its cycle, and those of its cycle before it
     bit            empty_start;  // the queue held no victim at the start of its cycle
   } l2_queued_t;
 
