@@ -11,7 +11,7 @@
     int            cycle;
     l2_set_t       set;
     bkw_l2_entry_t entry;
-    int            ahead;  // victims unwritten when it was taken, those of its cycle before it
+    int            ahead;  // queued at the start of its cycle, and those of its cycle before it
     bit            empty_start;  // the queue held no victim at the start of its cycle
   } l2_queued_t;
 
@@ -20,6 +20,11 @@
     vaddr_t        pc;
     bkw_l2_entry_t way[BKW_CFG.l2_ways];
   } l2_snapshot_t;
+
+  typedef struct {
+    int     cycle;
+    vaddr_t pc;
+  } l2_early_read_t;
 
   typedef struct {
     int                 deadline;
@@ -393,8 +398,7 @@
         end else if (trained && !dropped) begin
           moves_due.push_back(due);
         end
-        if (strict_direct && entry.outcome.slot[s].valid &&
-            block.slot[s].br_type inside {BR_JUMP, BR_CALL})
+        if (strict_direct && trained && block.slot[s].br_type inside {BR_JUMP, BR_CALL})
           check(!entry.outcome.mispredict[s], $sformatf(
                 "direct L2 slot at %h mispredicted", pc));
       end
@@ -555,7 +559,7 @@
         item.cycle = cycle;
         item.set = l2_home_set(vic.set, vic.entry[w].tag);
         item.entry = vic.entry[w];
-        item.ahead = held - writing;
+        item.ahead = held;
         item.empty_start = held_start == 0;
         queue.push_back(item);
         held++;
@@ -871,8 +875,11 @@
   // FULL VICTIM QUEUE
   // A ring of eight copies handed over by indirect jumps, each a run of 24 windows that jump
   // to the next one. Every fill replaces a way of a shared set, and the window keeps the L2
-  // banks busy with reads. Commits right behind resolves of latency 1 bring the replacing
-  // writes in bursts, and wrong-path mispredicts add triggers.
+  // banks busy with reads. Wrong-path mispredicts add triggers.
+  // Commits are held a fixed 40 cycles, so the FTQ fills and a run's entries train back to
+  // back while S0 waits. The side port is then free to learn nearly every victim, and they
+  // come faster than the L2 writes them. With commits right behind the resolves about half
+  // the victims are lost for want of a read, and the queue drains as fast as it fills.
   class bkw_test_l2_victim_drop extends bkw_test_l2;
     int run_windows = 24;
 
@@ -911,7 +918,7 @@
       super.configure(backend, fetch);
       fetch.ready_pct = 100;
       backend.latency_max = 1;
-      backend.commit_delay_min = 0;
+      backend.commit_delay_min = 40;
       backend.commit_delay_max = 0;
       backend.two_commit_pct = 100;
       backend.wrong_resolve_pct = 100;
@@ -928,7 +935,7 @@
 
   // VICTIMS UNDER HELD COMMITS
   // Six runs of 40 windows that jump to the next one, called from a main loop, with commits
-  // held back 30 to 60 cycles, so the replacing writes of the cold runs train in bursts and
+  // held back 30 to 90 cycles, so the replacing writes of the cold runs train in bursts and
   // the queue holds 8 victims. It keeps the checks of the full-queue test.
   class bkw_test_l2_victim_held extends bkw_test_l2_victim_drop;
     function new(string name);
@@ -974,17 +981,19 @@
   // MOVES MEETING READS OF THEIR SET
   // One-window loops of six copies, predicted from the L2 while earlier iterations move the
   // loop branch back. Forced writes stall S0 for one cycle, and a block read after the move
-  // must hit the way it wrote. No branch may end up in two ways.
+  // must take the moved branch from the way it wrote. Its return can still be an L2 slot,
+  // since it moves in a record of its own. No branch may end up in two ways.
   class bkw_test_l2_fill_collide extends bkw_test_l2;
     vaddr_t follow_pc = '0;
     int follow_way = 0;
+    off_t follow_off = '0;
     int follow_cycle = -1;
     bit follow_stalled = 0;
     int collisions = 0;
     int forced = 0;
     int checked_after = 0;
     bit l2_windows[window_t];
-    int read_cycle[vaddr_t];
+    l2_early_read_t early_reads[$];  // of the last 16 cycles
 
     function new(string name);
       super.new(name);
@@ -1000,10 +1009,28 @@
       return 1;
     endfunction
 
+    // The loop window is read in every cycle, so a block takes the last read of its start PC
+    // two or more cycles before its FTQ write, as the watch does for L2 reads
+    function int early_read_cycle(vaddr_t pc);
+      int found = -1;
+      foreach (early_reads[k])
+      if (early_reads[k].pc == pc && early_reads[k].cycle <= watch.cycle - 2)
+        found = early_reads[k].cycle;
+      return found;
+    endfunction
+
     virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
       bkw_btb_wr_t wr = seen.btb_wr;
       bkw_ftq_wr_t ftq = seen.ftq_wr;
-      if (seen.early_rd.valid) read_cycle[seen.early_rd.pc] = watch.cycle;
+      int read_at;
+      while (early_reads.size() > 0 && early_reads[0].cycle < watch.cycle - 16)
+        void'(early_reads.pop_front());
+      if (seen.early_rd.valid) begin
+        l2_early_read_t read;
+        read.cycle = watch.cycle;
+        read.pc = seen.early_rd.pc;
+        early_reads.push_back(read);
+      end
       if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.slot_l2 != '0)
         l2_windows[pc_window(ftq.entry.block.start_pc)] = 1;
 
@@ -1018,6 +1045,7 @@
           begin
             follow_pc = window_pc(window);
             follow_way = w;
+            follow_off = wr.entry[w].off;
             follow_cycle = watch.cycle;
             follow_stalled = seen.stall_early;
           end
@@ -1027,15 +1055,19 @@
         collisions++;
         if (follow_stalled) forced++;
       end
+      read_at = ftq.valid ? early_read_cycle(ftq.entry.block.start_pc) : -1;
       if (follow_cycle >= 0 && follow_cycle >= watch.cycle - 6 && ftq.valid &&
           !seen.be_redirect.valid && pc_window(ftq.entry.block.start_pc) == pc_window(follow_pc) &&
-          read_cycle.exists(ftq.entry.block.start_pc) &&
-          read_cycle[ftq.entry.block.start_pc] > follow_cycle &&
-          read_cycle[ftq.entry.block.start_pc] <= watch.cycle - 2) begin
+          read_at > follow_cycle) begin
+        bit main_slot = 0;
+        for (int s = 0; s < 2; s++)
+        if (ftq.entry.block.slot[s].valid && ftq.entry.block.slot[s].off == follow_off &&
+            !ftq.entry.meta.btb.slot_l2[s])
+          main_slot = 1;
         checked_after++;
-        check(ftq.entry.meta.btb.way_hit[follow_way] && ftq.entry.meta.btb.slot_l2 == '0,
-              $sformatf("block %h read after the move into way %0d does not hit it",
-                        ftq.entry.block.start_pc, follow_way));
+        check(ftq.entry.meta.btb.way_hit[follow_way] && main_slot, $sformatf(
+              "block %h read after the move into way %0d does not take offset %0d from it",
+              ftq.entry.block.start_pc, follow_way, follow_off));
       end
     endfunction
 
@@ -1096,6 +1128,11 @@
       return best + Low;
     endfunction
 
+    function bit all_reached();
+      foreach (reached[k]) if (reached[k] == 0) return 0;
+      return 1;
+    endfunction
+
     virtual function void request(bkw_sample_t seen);
       if (cycle == planned_issue) begin
         env.maint.issue(op, env.backend.user_ctx.asid);
@@ -1103,12 +1140,14 @@
         next_try = cycle + 1200;
         return;
       end
-      if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready) return;
+      if (planned_issue >= 0 || cycle < next_try || env.maint.busy() || !seen.maint_ready ||
+          all_reached())
+        return;
 
       // A mispredict due in back-end cycle d is sent in test cycle d + 1 and its trigger
       // reaches the L2 one cycle later. A request issued in cycle c is accepted in c + 1.
       // Triggers come only while code is cold, so the first tries follow the reset sweep and
-      // each operation's flush.
+      // each operation's flush. Once every offset is reached the run is left to the L2.
       foreach (env.backend.pending[k]) begin
         bkw_resolve_item item = env.backend.pending[k];
         int offset = next_offset();
@@ -1131,7 +1170,7 @@
       if (seen.maint_valid && seen.maint_ready) accepted_at = watch.cycle;
       if (seen.maint_done) begin
         done_seen++;
-        next_try = watch.cycle + 1500;
+        next_try = watch.cycle + 1;
       end
 
       // Offsets are judged once every trigger up to three cycles on has been seen
