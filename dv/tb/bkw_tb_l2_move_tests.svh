@@ -221,27 +221,46 @@
 
   // VICTIM WRITE AND READ OF ONE L2 SET
   // Three copies in a ring whose long indirect jumps compete for ways 2 and 3, so each copy's
-  // branch is evicted and read again within a few cycles. A read in the cycle after a victim
-  // write of its set sees the written entry, so a hitting entry must be a slot of the block
-  // unless the block ends before it or two lower slots fill it.
+  // branch is evicted and read again within a few cycles. A jump lands on the start of the
+  // next copy's window and on its third halfword in turn, so its main way is updated in place
+  // and its victim often carries another target than the L2's copy. A read in the cycle after
+  // a victim write of its set sees the written entry, so a hitting entry must be a slot of the
+  // block unless the block ends before it or two lower slots fill it, and an L2 slot there
+  // must hold the written target.
   class bkw_test_l2_update_collide extends bkw_test_l2;
     l2_set_t written_set;
     bkw_l2_entry_t written;
+    bit written_changed;  // the write replaced another entry
     int written_at = -10;
     int collide_reads[vaddr_t];  // start PC of a colliding read and its cycle
     bkw_l2_entry_t collide_entry[vaddr_t];
+    bit collide_changed[vaddr_t];
     int collisions = 0;
+    int changed_collisions = 0;
     int checked = 0;
+    int changed_checked = 0;
+    int changed_l2_slots = 0;
 
     function new(string name);
       super.new(name);
       copies = 3;
-      cycles = 12000;
+      cycles = 16000;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
       generator.image.base = base;
-      ring(generator, base);
+      for (int k = 0; k < copies; k++) entries.push_back(copy_base(base, k) + vaddr_t'(39'h100));
+      foreach (entries[k]) begin
+        bkw_behaviour landing = new();
+        landing.kind = TARGET_CYCLE;
+        landing.targets.push_back(entries[(k + 1) % copies]);
+        landing.targets.push_back(entries[(k + 1) % copies] + vaddr_t'(39'h4));
+        generator.cursor = entries[k];
+        generator.fill_to(4);
+        void'(generator.emit(BR_IND, 1'b1, '0, generator.add_behaviour(landing)));
+        generator.fill_to(15);
+      end
+      generator.image.boot_addr = entries[0];
       return 1;
     endfunction
 
@@ -259,12 +278,15 @@
       if (seen.l2_rd.valid && written_at == watch.cycle - 1 && seen.l2_rd.set == written_set &&
           !seen.be_redirect.valid && !seen.s1_redirect) begin
         collisions++;
+        if (written_changed) changed_collisions++;
         collide_reads[seen.early_rd.pc] = watch.cycle;
         collide_entry[seen.early_rd.pc] = written;
+        collide_changed[seen.early_rd.pc] = written_changed;
       end
       if (seen.l2_wr.valid) begin
         written_set = seen.l2_wr.set;
         written = seen.l2_wr.entry;
+        written_changed = seen.l2_wr.entry != watch.l2_overwritten;
         written_at = watch.cycle;
       end
       if (ftq.valid && !seen.be_redirect.valid && ftq.entry.meta.btb.l2_read &&
@@ -274,24 +296,46 @@
           collide_reads[ftq.entry.block.start_pc] && !seen.sweeping) begin
         bkw_block_t block = ftq.entry.block;
         bkw_l2_entry_t entry = collide_entry[block.start_pc];
+        bit changed = collide_changed[block.start_pc];
+        vaddr_t target = rebuild_target(pc_window(block.start_pc), entry.off, entry.target,
+                                        entry.long_form);
         bit placed = block.end_off < entry.off || (block.slot[0].valid && block.slot[1].valid &&
                                                    block.slot[1].off < entry.off);
         for (int s = 0; s < 2; s++)
         if (block.slot[s].valid && block.slot[s].off == entry.off) placed = 1;
         if (watch.l2_hits(entry, block, entry.off) && entry.off >= block.start_pc[4:1]) begin
           checked++;
+          if (changed) changed_checked++;
           check(placed, $sformatf("block %h read its L2 set after the write of offset %0d and has no slot there",
                                   block.start_pc, entry.off));
+
+          // A main way at the offset wins, so only an L2 slot shows the written entry
+          for (int s = 0; s < 2; s++)
+          if (block.slot[s].valid && block.slot[s].off == entry.off &&
+              ftq.entry.meta.btb.slot_l2[s]) begin
+            if (changed) changed_l2_slots++;
+            check(block.slot[s].br_type == entry.br_type && block.slot[s].target == target,
+                  $sformatf("L2 slot %0d of block %h holds %s to %h, the write before %s to %h",
+                            s, block.start_pc, block.slot[s].br_type.name(), block.slot[s].target,
+                            entry.br_type.name(), target));
+          end
         end
         collide_reads.delete(block.start_pc);
+        collide_entry.delete(block.start_pc);
+        collide_changed.delete(block.start_pc);
       end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
-      $display("METRIC l2_update_collide collisions %0d checked %0d", collisions, checked);
+      $display("METRIC l2_update_collide collisions %0d changed %0d checked %0d", collisions,
+               changed_collisions, checked);
+      $display("METRIC l2_update_collide changed_checked %0d changed_l2_slots %0d",
+               changed_checked, changed_l2_slots);
       check(collisions > 0, "no L2 read met a victim write of its set in the cycle before");
       check(checked > 0, "no block that read a freshly written entry reached the FTQ");
+      check(changed_l2_slots > 0,
+            "no block took an L2 slot from a write of the cycle before that replaced an entry");
     endfunction
   endclass
 

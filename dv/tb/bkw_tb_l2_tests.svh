@@ -128,6 +128,7 @@
     int victims_back_to_back = 0;  // victim of a way written by the record before
     int l2_writes = 0;
     int l2_rewrites = 0;  // to the way holding the same branch
+    bkw_l2_entry_t l2_overwritten;  // entry of the way that the last L2 write replaced
     int max_queue = 0;
     int max_latency = 0;
     int btb_writes = 0;
@@ -606,6 +607,7 @@
       if (!found) expected = l2_victim_way(wr.entry.off);
       check(wr.way == expected, $sformatf("L2 write of set %0d into way %0d, expected way %0d",
                                           wr.set, wr.way, expected));
+      l2_overwritten = l2[wr.set][wr.way];
       l2[wr.set][wr.way] = wr.entry;
     endfunction
 
