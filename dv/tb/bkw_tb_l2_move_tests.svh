@@ -78,7 +78,7 @@
       switch_ctx = 1;
     endfunction
 
-    function vaddr_t jump_window(bkw_program_generator generator, vaddr_t top);
+    virtual function vaddr_t jump_window(bkw_program_generator generator, vaddr_t top);
       vaddr_t tail = top + vaddr_t'(39'h100);
       generator.cursor = top;
       generator.fill_to(5);
@@ -108,10 +108,15 @@
       void'(generator.emit(BR_RET, 1'b1));
       generator.fill_to(15);
       entries.push_back(alias_pc);
+      order_calls();
       calling_main(generator, base);
       generator.cursor = copy_base(base, copies + 2);
       generator.handler();
       return 1;
+    endfunction
+
+    // Order in which the main loop calls the windows
+    virtual function void order_calls();
     endfunction
 
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
@@ -124,6 +129,47 @@
       super.final_checks(backend, scoreboard);
       check(watch.phantom_slots > 0, "no block took a phantom slot from the L2");
       check(backend.ctx_switches > 0, "no ASID switch took place");
+    endfunction
+  endclass
+
+  // PHANTOM CONDITIONAL SLOTS PREDICTED NOT TAKEN
+  // As above, but A has a conditional branch taken once in four where it had its jump, and
+  // returns from the next window when it falls through. B's block predicts the phantom not
+  // taken, so nothing redirects or traps there, and the block ends at B's return, which trains.
+  // The phantom then lies before the end of a trained entry, and only its missing outcome
+  // keeps it out of the main BTB.
+  // Copy A is called after the other copies. The branches fill ways 0 to 3 in call order and
+  // every later fill replaces way 3, so A's branch must not be among the first four.
+  class bkw_test_l2_phantom_not_taken extends bkw_test_l2_phantom;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual function vaddr_t jump_window(bkw_program_generator generator, vaddr_t top);
+      vaddr_t tail = top + vaddr_t'(39'h100);
+      generator.cursor = top;
+      generator.fill_to(5);
+      void'(generator.emit(BR_COND, 1'b1, tail, generator.pattern_behaviour(32'h1, 4)));
+      generator.fill_to(15);
+      generator.fill_to(3);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      generator.cursor = tail;
+      generator.fill_to(3);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      return top;
+    endfunction
+
+    virtual function void order_calls();
+      vaddr_t first = entries.pop_front();
+      entries.insert(copies - 1, first);
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      super.final_checks(backend, scoreboard);
+      check(watch.phantom_exposed > 0,
+            "no phantom conditional slot lay before the end of a trained entry");
     endfunction
   endclass
 
@@ -419,6 +465,7 @@
       "l2_move_two": test = bkw_test_l2_move_two::new(name);
       "l2_move_back_to_back": test = bkw_test_l2_move_back_to_back::new(name);
       "l2_phantom": test = bkw_test_l2_phantom::new(name);
+      "l2_phantom_not_taken": test = bkw_test_l2_phantom_not_taken::new(name);
       "l2_window_expiry": test = bkw_test_l2_window_expiry::new(name);
       "l2_yield": test = bkw_test_l2_yield::new(name);
       "l2_update_collide": test = bkw_test_l2_update_collide::new(name);

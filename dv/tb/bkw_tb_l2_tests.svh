@@ -121,6 +121,7 @@
     int move_skipped = 0;  // eligible slot that no way took
     int move_kept = 0;  // eligible slot already held by a way, so its placement changed nothing
     int phantom_slots = 0;
+    int phantom_exposed = 0;  // phantom conditional slots kept out of the BTB by the outcome alone
     int moves_after_done = 0;
     int victims = 0;
     int victims_lost = 0;
@@ -395,6 +396,9 @@
           phantom_slots++;
           check(!entry.outcome.slot[s].valid, $sformatf(
                 "phantom L2 slot at %h has a recorded outcome", pc));
+          if (!dropped && block.slot[s].br_type == BR_COND &&
+              trained_off(block.slot[s].off, block.end_off, entry.outcome.trap))
+            phantom_exposed++;
           moves_due.push_back(due);
         end else if (trained && !dropped) begin
           moves_due.push_back(due);
@@ -639,7 +643,8 @@
                move_records, two_move_records, moves_not_taken, move_skipped, move_kept);
       $display("METRIC l2_moves_full %0d after_move_victims %0d lost %0d", two_move_full,
                move_victims, move_victims_lost);
-      $display("METRIC l2_phantom_slots %0d victim_reads %0d", phantom_slots, victim_reads);
+      $display("METRIC l2_phantom_slots %0d exposed %0d victim_reads %0d", phantom_slots,
+               phantom_exposed, victim_reads);
       $display("METRIC l2_victims %0d lost %0d dropped %0d written %0d rewrites %0d", victims,
                victims_lost, victims_dropped, l2_writes, l2_rewrites);
       $display("METRIC l2_victim_queue max %0d latency %0d back_to_back %0d", max_queue,
