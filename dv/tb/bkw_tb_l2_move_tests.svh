@@ -5,21 +5,123 @@
   // 10. The branches replace different ways of the full set, so a block often finds one in
   // the main BTB and the other in the L2. Such a block must predict both, so its entry trains
   // with no mispredict when the conditional branch falls through.
+  // In every other copy the jump is indirect and lands on two halfwords of its tail in turn.
+  // Its main way is then updated in place while the L2 still holds an older target, and a
+  // block that finds both at the jump's offset must take the main way.
   class bkw_test_l2_mixed_window extends bkw_test_l2;
+    int same_offset = 0;  // main way and L2 way hit at one offset of the block
+    int same_offset_differ = 0;  // of them with another type or target in the L2
+    int main_checked = 0;  // slots compared with the shadow of the main way
+
     function new(string name);
       super.new(name);
       cycles = 14000;
     endfunction
 
+    function vaddr_t turning_copy(bkw_program_generator generator, vaddr_t base);
+      vaddr_t top = base + vaddr_t'(39'h100);
+      vaddr_t side = base + vaddr_t'(39'h300);
+      vaddr_t tail = base + vaddr_t'(39'h200);
+      bkw_behaviour landing = new();
+      landing.kind = TARGET_CYCLE;
+      landing.targets.push_back(tail);
+      landing.targets.push_back(tail + vaddr_t'(39'h4));
+      generator.cursor = top;
+      generator.fill_to(1);
+      void'(generator.emit(BR_COND, 1'b1, side, generator.pattern_behaviour(32'h1, 8)));
+      generator.fill_to(9);
+      void'(generator.emit(BR_IND, 1'b1, '0, generator.add_behaviour(landing)));
+      generator.fill_to(15);
+      generator.cursor = tail;
+      generator.fill_to(3);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      generator.cursor = side;
+      generator.fill_to(6);
+      void'(generator.emit(BR_RET, 1'b1));
+      generator.fill_to(15);
+      return top;
+    endfunction
+
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
-      pair_program(generator, base);
+      generator.image.base = base;
+      for (int k = 0; k < copies; k++)
+      entries.push_back(k % 2 == 1 ? turning_copy(generator, copy_base(base, k)) :
+                                     pair_copy(generator, copy_base(base, k)));
+      calling_main(generator, base);
       return 1;
+    endfunction
+
+    // A main way and an L2 way that hit the block at one offset give a main slot there. The
+    // way's content is taken from the shadow only when no write to it landed from the cycle
+    // before the read on, because a read in the landing cycle may see either content.
+    virtual function void observe_l2(bkw_sample_t seen, bkw_backend backend);
+      bkw_ftq_wr_t ftq = seen.ftq_wr;
+      bkw_block_t block = ftq.entry.block;
+      bkw_btb_meta_t meta = ftq.entry.meta.btb;
+      logic [BtbSetW-1:0] set = btb_set(block.start_pc);
+      int read;
+      if (!ftq.valid || seen.be_redirect.valid || !meta.l2_read || meta.swept || seen.sweeping)
+        return;
+      read = watch.find_read(block.start_pc);
+      if (read < 0) return;
+      for (int off = int'(block.start_pc[4:1]); off < 16; off++) begin
+        int main_way = -1;
+        int slot = -1;
+        bit covered;
+        bit differ = 0;
+        for (int w = 0; w < BKW_CFG.btb_ways; w++)
+        if (meta.way_valid[w] && meta.way_hit[w] && meta.way_off[w] == off_t'(off)) main_way = w;
+        if (main_way < 0) continue;
+        for (int s = 0; s < 2; s++)
+        if (block.slot[s].valid && block.slot[s].off == off_t'(off)) slot = s;
+        covered = block.end_off >= off_t'(off) &&
+            !(block.slot[0].valid && block.slot[1].valid && block.slot[1].off < off_t'(off));
+        foreach (watch.reads[read].way[w]) begin
+          bkw_l2_entry_t entry = watch.reads[read].way[w];
+          bkw_btb_entry_t held = watch.btb[set][main_way];
+          int key = int'(set) * 4 + main_way;
+          vaddr_t l2_target;
+          vaddr_t main_target;
+          if (!watch.l2_hits(entry, block, off_t'(off))) continue;
+          same_offset++;
+          check(slot >= 0 || !covered, $sformatf(
+                "block %h has no slot at offset %0d, where main way %0d and L2 way %0d hit",
+                block.start_pc, off, main_way, w));
+          if (slot < 0) break;
+          check(!meta.slot_l2[slot] && int'(block.slot[slot].way) == main_way, $sformatf(
+                "slot %0d of block %h at offset %0d is not taken from main way %0d over L2 way %0d",
+                slot, block.start_pc, off, main_way, w));
+          if ((watch.last_write_cycle.exists(key) &&
+               watch.last_write_cycle[key] >= watch.reads[read].cycle - 1) ||
+              held.br_type == BR_NONE || held.off != off_t'(off) ||
+              held.tag != btb_tag(block.start_pc))
+            break;
+          l2_target = rebuild_target(pc_window(block.start_pc), off_t'(off), entry.target,
+                                     entry.long_form);
+          main_target = rebuild_target(pc_window(block.start_pc), off_t'(off), held.target,
+                                       main_way >= 2);
+          if (entry.br_type != held.br_type || l2_target != main_target) differ = 1;
+          main_checked++;
+          check(block.slot[slot].br_type == held.br_type && block.slot[slot].target == main_target,
+                $sformatf("slot %0d of block %h holds %s to %h, main way %0d %s to %h, L2 %s to %h",
+                          slot, block.start_pc, block.slot[slot].br_type.name(),
+                          block.slot[slot].target, main_way, held.br_type.name(), main_target,
+                          entry.br_type.name(), l2_target));
+          break;
+        end
+        if (differ) same_offset_differ++;
+      end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
       super.final_checks(backend, scoreboard);
+      $display("METRIC l2_mixed_window same_offset %0d differ %0d main_checked %0d", same_offset,
+               same_offset_differ, main_checked);
       check(watch.mixed_blocks > 0, "no block had a main slot and an L2 slot");
       check(watch.mixed_clean > 0, "no block with a main slot and an L2 slot trained without a mispredict");
+      check(same_offset_differ > 0,
+            "no block met a main way and an L2 way of other content at one offset");
     endfunction
   endclass
 
