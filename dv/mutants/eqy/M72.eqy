@@ -19,6 +19,13 @@ gold-match *_o
 gold-match u_train.same_branch
 gold-match u_train.free
 gold-match u_train.fits_short
+gold-match u_train.way_entry
+gold-match u_train.way_queued
+gold-match u_train.place_entry
+gold-match u_train.place_way
+gold-match u_train.place_take
+gold-match u_train.place_replace
+gold-match u_train.place_move
 
 [strategy sat]
 use sat
