@@ -250,17 +250,17 @@ The L2 BTB was reworked after release 1.1. It is now read beside the main BTB wh
      - model without the L2
      - share removed
    * - large_footprint
-     - FP_UNIT
-     - FP_MODEL
-     - FP_NOL2
-     - FP_SHARE
+     - 109.95
+     - 98.79
+     - 134.27
+     - 0.181
    * - large_spread
-     - SP_UNIT
-     - SP_MODEL
-     - SP_NOL2
-     - SP_SHARE
+     - 131.32
+     - 119.89
+     - 157.89
+     - 0.168
 
-The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (FULL_FIGURES). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes MODEL_SHARES.
+The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (0.245 on trace_large_spread and 0.285 on trace_large_footprint, the best figures). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
 
 The model sorts every remaining mispredict of an unknown branch by cause (``METRIC unknown_cause_*``, ``make test``):
 
@@ -297,11 +297,11 @@ First executions and branches never taken before are 44% (large_spread) and 52% 
 Two attempts were made on the goal, each measured by ``make test``.
 
 1. Victim reads serve every queued record of the set, and the record in the rule stage goes first on the side port (prediction note, Victims). Lost victims on trace_large_spread fell from 5,071 to 4,864 and the share removed moved from 0.072 to 0.074.
-2. The L2 set map was changed from ``s ^ {t, 2'b00}``, which left about half of the L2's rows unused on trace_large_spread because its parts differ only in tag bits that landed on the same set bits, to ``s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}``. Twenty-four maps of this kind were compared first in the model alone, outside the repository, and none did better on both traces (a multiplicative hash, as an upper bound for any map, gave 0.234 and 0.252 at the cut). The share removed by the unit rose to SP_SHARE and FP_SHARE, and by the model with the L2 to MODEL_SHARES.
+2. The L2 set map was changed from ``s ^ {t, 2'b00}``, which left about half of the L2's rows unused on trace_large_spread because its parts differ only in tag bits that landed on the same set bits, to ``s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}``. Twenty-four maps of this kind were compared first in the model alone, outside the repository, and none did better on both traces (a multiplicative hash, as an upper bound for any map, gave 0.234 and 0.252 at the cut). The share removed by the unit rose to 0.168 and 0.181, and by the model with the L2 to 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
 
 The same model study found that only more capacity reaches one third: an L2 of 8,192 entries with each window's victims split over two sets by ``off[3]``, read as two rows per block, gave 0.363 and 0.352 at the cut. That doubles the L2's storage, beyond the plan's figure (review row L12), and puts twelve candidates in S1, so it was not built.
 
-The unit stays below its model because victims are lost (VICTIMS_LOST) and because training moves a branch only after its entry commits. A fill is never held back for its victim, and a record whose write lands in the cycle after its rule stage has had one cycle for a read. Keeping each FTQ entry's way contents current with landed writes, as its way metadata already is, would give every victim at training, at the cost of about 160 bits per entry. It was not built.
+The unit stays below its model because victims are lost (about a third of the replaced ways, 47.7 per 1,000 instructions on trace_large_spread) and because training moves a branch only after its entry commits. A fill is never held back for its victim, and a record whose write lands in the cycle after its rule stage has had one cycle for a read. Keeping each FTQ entry's way contents current with landed writes, as its way metadata already is, would give every victim at training, at the cost of about 160 bits per entry. It was not built.
 
 .. list-table:: L2 events per 1,000 instructions (``make test``, ``make suite-metrics``)
    :header-rows: 1
@@ -316,7 +316,76 @@ The unit stays below its model because victims are lost (VICTIMS_LOST) and becau
      - victims written
      - victims lost
      - victims dropped
-EVENT_ROWS
+   * - nested_loops
+     - 0.82
+     - 0.00
+     - 9.03
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - outer_history
+     - 1.25
+     - 0.00
+     - 12.49
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - recursion
+     - 1.32
+     - 0.00
+     - 15.51
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - dispatch
+     - 1.65
+     - 27.74
+     - 232.98
+     - 2.13
+     - 15.07
+     - 3.17
+     - 6.43
+     - 0.07
+     - 0.00
+   * - random_branches
+     - 0.85
+     - 217.25
+     - 1161.98
+     - 0.32
+     - 113.04
+     - 8.52
+     - 13.48
+     - 0.13
+     - 0.00
+   * - large_footprint
+     - 108.47
+     - 399.44
+     - 1917.51
+     - 2.63
+     - 230.96
+     - 36.71
+     - 70.81
+     - 28.96
+     - 0.00
+   * - large_spread
+     - 124.24
+     - 700.75
+     - 2290.64
+     - 3.57
+     - 447.11
+     - 45.23
+     - 96.08
+     - 47.72
+     - 0.00
 
 The three release traces that fit the main BTB read the L2 only after a trigger and take no L2 slot. random_branches triggers often, because a conditional branch that is mostly not taken is never filled and each taken instance is an unknown taken branch, so its L2 is read for most blocks without giving it anything to predict.
 
@@ -425,8 +494,7 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes SP_SHARE on trace_large_spread and FP_SHARE on trace_large_footprint in ``make test``, and FULL_SHARES in ``make test-full``, its best figures. The model with the L2, the unit's best case, removes MODEL_SHARES. The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
-L2_TEST_ITEMS
+- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.168 on trace_large_spread and 0.181 on trace_large_footprint in ``make test``, and 0.245 and 0.285 in ``make test-full``, its best figures. The model with the L2, the unit's best case, removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``). The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,547 bursts (``make test``) and is listed as known.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
@@ -479,10 +547,17 @@ Verification limits
 - No rule removes a BTB way that predicts a branch at a plain instruction. Since the tag folds in ``pc[22:15]``, two windows alias only when they lie in different aligned 8 MiB regions, or in two contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect (``METRIC alias_mispredicts`` 0 on both large-footprint traces, ``make test`` and ``make test-full``, where release 1.1 gave 27,037 on the full run of trace_large_footprint). Where windows still alias, the alias is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
 - The reference model's immediate-training baseline resynchronizes to the next trace record when that record lies more than 1 MiB ahead, which only the directed L2 programs, whose copies sit 32 MiB apart, reach without a branch record.
 
+- Each new directed L2 test was run once on a copy of the design with a matching fault (deliberate test bugs, outside the repository). top_l2_move_two, top_l2_move_back_to_back, top_l2_window_expiry, top_l2_yield, top_l2_inflight_flush_asid and top_l2_inflight_pwr failed on their own checks. top_l2_mixed_window (an L2 way winning a tie with a main way) failed only on the scoreboard and the assertion ``a_main_wins``, top_l2_reset (the count not cleared by a reset) and top_l2_inflight_fence_i (the count not cleared by the hold) only on the assertion ``a_count_clear``, because the sweep that follows clears the count before any read shows it. top_l2_update_collide (a read that misses the write of the cycle before) and top_l2_phantom (moves without the recorded-outcome test) passed their faults. Their stimulus was then changed, so that collisions write a new entry and a phantom branch is predicted not taken (top_l2_phantom_not_taken), and top_l2_mixed_window gained its own check of the tie, but these three were not run again on the faulty copies.
+- The scoreboard checks that every offered victim equals the entry that the way held, but it counts a lost victim as an error only when one of the six newest queued records would have given it, so a victim lost although a read reached it goes unnoticed. The unit test of the update engine checks the captures from reads exactly. The scoreboard's victim queue allows one place more than the note, and its bound check accepts both readings of whether the victim being written still counts, because the note does not say whether the entry in the read-modify-write is still queued.
+- The scoreboard does not check ``l2_load`` for a block squashed in its read cycle, nor ``meta.btb.l2_read`` for a block written while the BTB group is swept.
+- top_l2_victim_held reaches the full victim queue with one drop, so a small change of timing can leave it below its own check.
+
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
+- The reworked L2 and the eight-candidate slot choice meet 2.5 ns by synthesis's layout estimate with 3.2 ps to spare, on the path from the BTB's RAM read register through the slot choice into the history (``make synth``). The choice was restructured once to meet it (both BTB banks compared before the bank select, pair orders of the raw offsets), which gave 25.0 ps, and the later rule that voids the L2 slots at parking moved the estimate back to 3.2 ps. Layout, netlist proofs and gate-level runs were not run on this RTL.
+- The elaboration check reports six reads of the training queue's 17 slots with a 5-bit index (``bkw_update``, ``make elab``). The index comes from the search for the oldest pending record and never passes slot 16.
 - Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.
