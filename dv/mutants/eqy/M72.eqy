@@ -19,13 +19,11 @@ gold-match *_o
 gold-match u_train.same_branch
 gold-match u_train.free
 gold-match u_train.fits_short
-gold-match u_train.way_entry
-gold-match u_train.way_queued
-gold-match u_train.place_entry
-gold-match u_train.place_way
-gold-match u_train.place_take
-gold-match u_train.place_replace
-gold-match u_train.place_move
+
+# The bits of the registered write and of the registered victims share their cones, so they
+# are proved as one partition
+[partition *]
+merge wr_q vic_q
 
 [strategy sat]
 use sat
