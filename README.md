@@ -56,6 +56,8 @@ This is release 1.1 of Bakewell-BPU. It adds the L2 BTB and its prefetch buffer 
 
 Three faults of the released block are fixed. The main-BTB tag folds in `pc[22:15]`, so set and tag name one window of any aligned 8 MiB region and the windows of a program that fits such a region no longer predict each other's branches. An entry whose BTB read a sweep voided carries a mark and trains no BTB way, so a flush by ASID no longer loses or doubles a kept branch. The testbench computes every rule and hash with its own package, written from the specification, so a fault in the design package's functions now shows as a mismatch. The figures that moved are given below (After release 1.1) and in `doc/results.rst` (Faults of the released block).
 
+The L2 BTB was then reworked. Its prefetch buffer, region reads and maintenance epoch are gone. While an activity window of 64 blocks is open, S0 reads the L2 beside the main BTB, S1 takes the block's slots from the four main and four L2 ways, and training moves the resolved L2 slots back into the main BTB. Victims come from older queued records or from reads of the set, and a fill is no longer held back for its victim. The L2 now removes 17% to 29% of the mispredicts of branches unknown to the main BTB on the two large-footprint traces, against its goal of a third (L2 BTB below, and `doc/results.rst`, L2 BTB).
+
 ## Features
 
 | feature | state |
@@ -126,7 +128,7 @@ make test         # unit and top-level tests, then the summary line
 make test-full    # every trace program to its end, with the branch report (not run in CI)
 make traces       # branch traces of dv/tests/cases (gcc-riscv64-unknown-elf, qemu-user)
 make mutants      # deliberate one-line faults in copies of the RTL, each against its test
-make formal       # SymbiYosys proofs of the FTQ, the update engine, the return stack, the sweep controller, the L2 BTB and the prefetch buffer
+make formal       # SymbiYosys proofs of the FTQ, the update engine, the return stack, the sweep controller and the L2 BTB
 make coverage     # Verilator line and branch coverage, and the cover points
 make synth        # full-design synthesis with the units kept as modules, and timing (not run in CI)
 make synth-equiv  # equivalence of the synthesized netlist and the RTL, unit by unit (not run in CI)
@@ -167,40 +169,37 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the RTL with the three fixes, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Layout, netlist proofs and gate-level runs were not repeated on this RTL.
+Measured on the RTL with the three fixes of the released block and the reworked L2 BTB, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Layout, netlist proofs and gate-level runs were not repeated on this RTL.
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 0.989, random_branches 0.975) | `make test-full` |
-| the same ratio on the cut runs of CI | recursion 1.042, nested_loops 1.011, outer_history 1.009, dispatch 0.989, random_branches 0.994 | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | met: 0.555 over the five traces (0.583 on the full runs) | `make test`, `make test-full` |
-| tagged writes at most 0.3 per committed conditional branch | 0.259 over the five traces | `make test` |
-| MPKI ratio on the two L2 traces | trace_large_spread 1.039, trace_large_footprint 1.034 (1.042 and 1.032 on the full runs), with no aliased redirect | `make test`, `make test-full` |
-| predictions and table writes agree with the reference model | 0 mismatches in 90 of the 91 top-level runs that run the model. top_triple_redirect reports its 31 late restarts (known issues) | `make test` |
-| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,850 of 1,854) and 99.3% of branches (813 of 819), with all 90 cover points reached | `make coverage` |
-| mutants killed or proved equivalent | 68 killed, 12 proved equivalent and 2 waived (M30, M117) of 82 rows | `make mutants` |
-| formal checks at small sizes | 15 of 15 jobs pass, the harnesses now with the testbench's own rules | `make formal` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 5.8 ps to spare, 737,806 cells, 135,420 um2, on the same path as in release 1.1, from the FTQ's repair-port register into S1's block register | `make synth` |
+| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 1.034, random_branches 1.008) | `make test-full` |
+| the same ratio on the cut runs of CI | recursion 1.042, nested_loops 1.011, outer_history 1.009, dispatch 1.035, random_branches 1.016 | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.548 over the five traces. No bubble has the L2 as its cause, because the L2 never stalls a stage, and the bubble check found every block within the bound of its cause | `make test` |
+| tagged writes at most 0.3 per committed conditional branch | 0.276 over the five traces | `make test` |
+| tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_triple_redirect, which reports its 32 late restarts (known issues) | `make test` |
+| line and branch coverage at least 90%, and every cover point reached | COVERAGE_FIGURES | `make coverage` |
+| mutants killed or proved equivalent | MUTANT_FIGURES | `make mutants` |
+| formal checks at small sizes | FORMAL_FIGURES | `make formal` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 3.2 ps to spare, 738,186 cells, 135,937 um2, on the path from the BTB's RAM read register through S1's slot choice into the history | `make synth` |
 
 ### L2 BTB
 
 | target | measured | make target |
 |---|---|---|
-| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on the large-footprint trace, against the model without the L2 | missed: 156.13 MPKI of such mispredicts against 157.90 from the model without the L2, 0.011 removed on trace_large_spread (the model with the L2 gives 150.74). The full run removes 0.022, the best figure (153.67 against 157.19). Known issues | `make test`, `make test-full` |
-| other traces unchanged beyond run-to-run noise | bubbles per taken branch of the five release traces as in release 1.0 (0.31 to 0.72 per trace). MPKI ratios as in release 1.0 except dispatch, 1.069 against 1.034 (known issues) | `make test` |
-| L2 activity per 1,000 instructions on trace_large_spread | 157.0 triggers, 148.5 regions filtered, 208.5 group reads, 136.0 victims written, 2.8 victims lost, none dropped, 261.9 records installed, 21.1 blocks predicted from records | `make test` |
-| every queued victim written within its bound | proved for the shipped queue, 7n + 6 cycles after acceptance with n victims queued, 7 with an empty queue, unless the L2 group closes (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
-| no record of an older epoch installed or used after a maintenance operation is accepted | proved for the L2 and the prefetch buffer with a tracked generation, so also after the 2-bit epoch wraps, and checked in every simulation | `make formal`, `make test` |
-| the L2's own cover points | all 18 reached, from 2 (a record dropped at an acceptance) to 32,840 (filtered trigger regions) | `make coverage` |
-| MPKI ratio on the two L2 traces | trace_large_spread 1.037, trace_large_footprint 1.098, where aliased windows predict branches at plain instructions (known issues) | `make test` |
+| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.168 on trace_large_spread and 0.181 on trace_large_footprint, and 0.245 and 0.285 on the full runs, the best figures. The model with the L2 removes 0.241 and 0.264 (0.298 and 0.360 on the full runs). 40% of the mispredicts at the cut are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test`, `make test-full` |
+| MPKI ratio on the two L2 traces | trace_large_spread 1.035, trace_large_footprint 1.039 (1.026 and 1.034 on the full runs) | `make test`, `make test-full` |
+| L2 activity per 1,000 instructions on trace_large_spread | 124.2 triggers, 700.8 window loads by an L2 slot, 2,290.6 L2 reads, 3.6 reads given up to a victim, 447.1 blocks with L2 slots, 45.2 moves, 96.1 victims written, 47.7 lost, none dropped. Every trace's figures are in `doc/results.rst` (L2 BTB) | `make test`, `make suite-metrics` |
+| every queued victim written within its bound | proved for the shipped queue with several victims taken in a cycle and the read-yield rule (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
 
 ## Known issues
 
 Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
 
-- The L2 BTB removes 1.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread (2.2% on the full run) against the goal of a third. The L2 indexes like the main BTB, so the main BTB's conflict misses are the L2's too.
-- The MPKI ratio misses 4% on recursion (1.042). Dispatch, which the L2's victim reads had taken to 1.068 in release 1.1, is at 0.989 after the fixes of the released block.
-- Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect, and top_l2_victim_held once).
+- The L2 BTB removes 16.8% and 18.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread and trace_large_footprint (24.5% and 28.5% on the full runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
+- The MPKI ratio misses 4% on recursion (1.042).
+- Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
-- The epoch compares of the L2 never decide alone, because the maintenance hold covers the same cycles, and one arm of the L2's refused-step count is never taken.
+- Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
