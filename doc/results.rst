@@ -557,7 +557,7 @@ Implementation and layout
 
 - Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
 - The reworked L2 and the eight-candidate slot choice meet 2.5 ns by synthesis's layout estimate with 3.2 ps to spare, on the path from the BTB's RAM read register through the slot choice into the history (``make synth``). The choice was restructured once to meet it (both BTB banks compared before the bank select, pair orders of the raw offsets), which gave 25.0 ps, and the later rule that voids the L2 slots at parking moved the estimate back to 3.2 ps. Layout, netlist proofs and gate-level runs were not run on this RTL.
-- The elaboration check reports six reads of the training queue's 17 slots with a 5-bit index (``bkw_update``, ``make elab``). The index comes from the search for the oldest pending record and never passes slot 16.
+- The elaboration check reports eight reads of the training queue's 17 slots, or of per-slot flags, with a 5-bit index (``bkw_update``, ``make elab``). The indices come from the searches for the oldest pending record and for the record that the side port serves, and never pass slot 16.
 - Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.

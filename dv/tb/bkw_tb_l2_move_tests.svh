@@ -221,8 +221,15 @@
     virtual function void order_calls();
     endfunction
 
+    // The knobs are fixed at the values the simulator's solver drew for this seed, because those
+    // of the Verilator build's solver evicted no alias copy into the L2, and the test then had no
+    // phantom to follow
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
+      fetch.ready_pct = 84;
+      backend.latency_max = 18;
+      backend.commit_delay_max = 5;
+      backend.wrong_resolve_pct = 38;
       backend.asids.push_back(16'h0024);
       backend.asids.push_back(16'h0420);
     endfunction

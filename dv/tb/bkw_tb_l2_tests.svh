@@ -1067,12 +1067,20 @@
           !seen.be_redirect.valid && pc_window(ftq.entry.block.start_pc) == pc_window(follow_pc) &&
           read_at > follow_cycle) begin
         bit main_slot = 0;
-        for (int s = 0; s < 2; s++)
-        if (ftq.entry.block.slot[s].valid && ftq.entry.block.slot[s].off == follow_off &&
-            !ftq.entry.meta.btb.slot_l2[s])
-          main_slot = 1;
+        bit reachable;
+        int below = 0;
+        for (int s = 0; s < 2; s++) begin
+          if (ftq.entry.block.slot[s].valid && ftq.entry.block.slot[s].off == follow_off &&
+              !ftq.entry.meta.btb.slot_l2[s])
+            main_slot = 1;
+          if (ftq.entry.block.slot[s].valid && ftq.entry.block.slot[s].off < follow_off) below++;
+        end
+        // The moved branch can be a slot only if the block starts at or before it, does not end
+        // before it and has no two slots below it
+        reachable = follow_off >= ftq.entry.block.start_pc[4:1] &&
+            follow_off <= ftq.entry.block.end_off && below < 2;
         checked_after++;
-        check(ftq.entry.meta.btb.way_hit[follow_way] && main_slot, $sformatf(
+        check(ftq.entry.meta.btb.way_hit[follow_way] && (main_slot || !reachable), $sformatf(
               "block %h read after the move into way %0d does not take offset %0d from it",
               ftq.entry.block.start_pc, follow_way, follow_off));
       end
