@@ -541,7 +541,7 @@ Verification limits
 - A top-level run that fails ends on ``$fatal`` and writes no coverage data. The known-issue runs that fail therefore add nothing to the coverage figures. The coverage summary names every run without data and the reason.
 - The S1 direction table (``bkw_s1_dir``) has two mutant rows, both in control logic. Its only data line drew a row that does not build, and no other data line is left to draw.
 - The model's BTB, return-stack and indirect training take the final taken branch from the note's rule in the testbench's rules package. Their earlier searches let a slot win over the extra outcome and took the predicted taken slot of an entry that was not truncated. In one ``make test`` run no trained entry reached a case in which the rules differ, and the check counts of ``make test`` did not change when the BTB training moved to the note's rule.
-- Every top-level test draws its knobs (fetch-ready share, resolve latency, commit delay, wrong-path resolves) with ``randomize()``, whose solver picks other values in the Verilator build than in the simulator for the same seed. The coverage runs therefore drive other stimulus than ``make test`` does, for example fetch ready 58% against 90% and resolve latency up to 17 against 6 cycles in ``top_ras_wrong_path``. That test counted only the wrong-path calls written after its hold started, so under the slower fetch of the Verilator build it saw 8 overflowing wrong paths where the design repaired 78, and failed its bound of 10. It now also counts the calls already live when the hold starts (151 in the simulator, 78 in the Verilator build).
+- Every top-level test draws its knobs (fetch-ready share, resolve latency, commit delay, wrong-path resolves) with ``randomize()``, whose solver picks other values in the Verilator build than in the simulator for the same seed. The coverage runs therefore drive other stimulus than ``make test`` does, for example fetch ready 58% against 90% and resolve latency up to 17 against 6 cycles in ``top_ras_wrong_path``. That test counted only the wrong-path calls written after its hold started, so under the slower fetch of the Verilator build it saw 8 overflowing wrong paths where the design repaired 78, and failed its bound of 10. It now also counts the calls already live when the hold starts (151 in the simulator, 78 in the Verilator build). top_l2_phantom fixes its knobs at the simulator's values, because those of the Verilator build evicted no alias copy into the L2 and left the test without a phantom to follow.
 - Mutants M30 and M117 are waived (``dv/mutants/README.rst``), both reset values that no read sees, which is the limit of two. M72 is proved equivalent only for the entries the FTQ can record.
 - The package's functions carry six mutant rows (M110 to M115), two of them in the rule for the entry's final taken branch. Faults in ``btb_tag``'s upper term and in ``trained_off`` were caught only once ``top_random_high`` and ``top_trap_after_resolve`` were added (Faults of the released block), so other package functions may hold terms that no test reaches.
 - No rule removes a BTB way that predicts a branch at a plain instruction. Since the tag folds in ``pc[22:15]``, two windows alias only when they lie in different aligned 8 MiB regions, or in two contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect (``METRIC alias_mispredicts`` 0 on both large-footprint traces, ``make test`` and ``make test-full``, where release 1.1 gave 27,037 on the full run of trace_large_footprint). Where windows still alias, the alias is resolved as a redirect that is not a branch, which truncates its entry as a trap, so the entry does not train the BTB and the alias predicts again. Each such redirect costs a restart that the MPKI figures do not count.
