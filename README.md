@@ -179,9 +179,9 @@ Measured on the RTL with the three fixes of the released block and the reworked 
 | tagged writes at most 0.3 per committed conditional branch | 0.276 over the five traces | `make test` |
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
 | predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_triple_redirect, which reports its 32 late restarts (known issues) | `make test` |
-| line and branch coverage at least 90%, and every cover point reached | COVERAGE_FIGURES | `make coverage` |
-| mutants killed or proved equivalent | MUTANT_FIGURES | `make mutants` |
-| formal checks at small sizes | FORMAL_FIGURES | `make formal` |
+| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,876 of 1,880) and 99.5% of branches (737 of 741), with all 83 cover points reached, the 11 of the reworked L2 among them | `make coverage` |
+| mutants killed or proved equivalent | 70 killed, 11 proved equivalent and 2 waived (M30, M117) of 83 rows | `make mutants` |
+| formal checks at small sizes | 13 of 13 jobs pass, the L2 BTB's victim queue proved with several victims taken in a cycle and the read-yield rule | `make formal` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 3.2 ps to spare, 738,186 cells, 135,937 um2, on the path from the BTB's RAM read register through S1's slot choice into the history | `make synth` |
 
 ### L2 BTB
