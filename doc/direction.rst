@@ -50,7 +50,7 @@ The FTQ entry keeps, per block, the eight row indices and tags and a flag that t
 Training
 ~~~~~~~~
 
-Only conditional slots of blocks that read the tagged tables train TAGE. A forwarded record for the same table, row and lane replaces the counter and useful bit read at prediction. When its tag differs from the entry's tag for that table, the entry read at prediction is gone, and steps 1 to 3 skip that table. The bimodal table is trained for a slot whose provider is the base, for every conditional branch of a block that read no tagged table, and for a conditional branch that the BTB did not know, which has no TAGE metadata.
+Only conditional slots of blocks that read the tagged tables train TAGE. The newest forwarded record that writes the low column of the same table, row and lane replaces the counter and useful bit read at prediction. The tag is compared column by column, each column with the newest forwarded record that writes it. When the bits of either column differ from the entry's tag for that table, the entry read at prediction is gone. A gone provider skips steps 1 to 3, and a gone alternate still gives the direction of its saved counter. The bimodal table is trained for a slot whose provider is the base, for every conditional branch of a block that read no tagged table, and for a conditional branch that the BTB did not know, which has no TAGE metadata.
 
 Each trained conditional branch of an entry, in slot order, applies these steps to the values read at prediction, corrected by the training queue (see the update engine rules of the prediction note).
 
@@ -58,11 +58,11 @@ Each trained conditional branch of an entry, in slot order, applies these steps 
 2. When the provider is weak, its useful bit is 0, and the provider and alternate directions differ, the use-alternate counter moves toward the alternate's correctness.
 3. When the provider and alternate directions differ, the provider's useful bit becomes 1 if the provider was right and 0 otherwise.
 4. When the final TAGE direction was wrong and the provider is not table 8, we allocate, except where the provider is a tagged table whose counter, as ``train_entry`` shows it, is weak and gives the outcome. The alternate was chosen over that provider, which only needs training, so the exception is no allocation attempt at all. The candidates are the tables above the provider whose lane entry has useful bit 0. A one-bit step of a 16-bit Fibonacci LFSR picks the second candidate instead of the first when it is 1 and a second exists. The LFSR is seeded with 1, steps once per allocation attempt (throttled ones included), shifts left, and takes in ``s[15] ^ s[13] ^ s[12] ^ s[10]`` (the polynomial x^16 + x^14 + x^13 + x^11 + 1), which is also the step's output. The first output after the seed is therefore 0. The new entry takes the tag, a counter of 0 for taken or -1 for not taken, and useful bit 0.
-5. An allocation attempt that finds no candidate counts a failure, throttled or not. Every fourth failure clears the useful bit of the entry in the table just above the provider. The aging write covers the 8-bit column, and where no queued record gives that column's counter and low tag bits it writes them as 0, which in effect drops the entry. This is the only aging, so aging writes are paced by failed allocations and count toward the tagged write rate.
+5. An allocation attempt that finds no candidate counts a failure, throttled or not. Every fourth failure clears the useful bit of the entry in the table just above the provider. The aging write covers the 8-bit column, and where no queued record gives that column's counter and low tag bits it writes them as 0. This drops the entry unless its low tag bits were 0, in which case it keeps hitting with counter 0 and useful bit 0. This is the only aging, so aging writes are paced by failed allocations and count toward the tagged write rate.
 
-Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 changes the useful bit of a provider whose counter was not weak from 0 to 1, and loses one at each allocation, saturating at 0 and 63. A 3-bit count of every allocation attempt runs alongside. While the credit is 0, an attempt allocates only when that count reads 7 before it steps, which is every eighth attempt. A throttled attempt writes nothing.
+Allocation is throttled. A 6-bit credit counter starts at 32, gains one when step 3 changes the useful bit of a provider whose counter was not weak from 0 to 1, and loses one at each allocation, saturating at 0 and 63. A 3-bit count of every allocation attempt runs alongside. While the credit is 0, an attempt allocates only when that count reads 7 before it steps, which is every eighth attempt. A throttled attempt allocates nothing, but one that finds no candidate still counts as a failure and can age (step 5).
 
-The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order by every entry that training accepts while the TAGE group is not swept, also by an entry that forms no record. A throttled attempt that writes nothing therefore still steps the attempt count, so a branch whose attempts are all throttled still reaches every eighth one. The state is cleared by reset and by a sweep of the TAGE group. In the first cycle of a TAGE sweep S2 still sees the counter from before the sweep, with the entry in the rule stage applied, and the clear shows from the next cycle. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every entry accepted in earlier cycles (see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``, bit 0 first: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
+The use-alternate counter, the LFSR, the attempt and failure counts and the credit counter are training state, advanced in training order by every entry that training accepts while the TAGE group is not swept, also by an entry that forms no record. A throttled attempt that forms no record therefore still steps the attempt count, so a branch whose attempts are all throttled still reaches every eighth one. The state is cleared by reset and by a sweep of the TAGE group. In the first cycle of a TAGE sweep S2 still sees the counter from before the sweep, with the entry in the rule stage applied, and the clear shows from the next cycle. S2 reads the use-alternate counter as it stands in the cycle S2 holds the block, so it includes every entry accepted in earlier cycles (see the update engine in the prediction note). A new tag enables the high column only where its high bits differ from those known from the entry or a queued record. A tagged entry is written only when its counter, useful bit or tag changes. A counter or useful-bit change enables the 8-bit column alone (write lanes of ``bkw_tage_wr_t``, bit 0 first: slot 0 low, slot 0 high, slot 1 low, slot 1 high). These rules, together with the block-level read gating, aim at the requirement of at most 0.3 tagged writes per committed conditional branch.
 
 Three of these rules keep the write rate down:
 

@@ -1,7 +1,7 @@
 Interface
 =========
 
-The unit predicts one fetch block per cycle and hands blocks to the fetch unit through a 48-entry fetch target queue (FTQ). The back end resolves and commits the blocks by FTQ index. Everything runs on one clock ``clk_i`` (2.5 ns) with one active-low asynchronous reset ``rst_ni``. The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_ni`` rises.
+The unit predicts one fetch block per cycle and hands blocks to the fetch unit through a 48-entry fetch target queue (FTQ). The back end resolves and commits the blocks by FTQ index. Everything runs on one clock ``clk_i`` (2.5 ns) with one active-low asynchronous reset ``rst_ni``. The reset is asserted asynchronously and released through a two-flop synchronizer, so the logic leaves reset on the second rising edge after ``rst_ni`` rises. Cycles out of reset are counted from the cycle that begins at that edge, which is the first.
 
 Payloads are packed structs of ``bkw_pkg`` and reach ``bkw_bpu`` as type parameters. Their field widths follow the one configuration struct ``BKW_CFG``. Addresses are Sv39 virtual addresses of 39 bits. Bit 0 of every address is zero.
 
@@ -147,7 +147,7 @@ Timing
    * - port
      - timing
    * - fetch
-     - Driven from flops through the FTQ read multiplexer. An entry written by the S2 stage in cycle t is offered from cycle t+1. Output delay budget 1.0 ns.
+     - Driven from flops through the FTQ read multiplexer. An entry written by the S2 stage in cycle t is offered from cycle t+1. Output delay budget 1.0 ns. ``fetch_ready_i`` has an input delay of at most 1.2 ns.
    * - resolve
      - Used in the cycle it arrives. Input delay at most 0.7 ns, because the checkpoint restore follows in the same cycle.
    * - commit
@@ -157,7 +157,7 @@ Timing
    * - context
      - ``priv`` and ``asid`` are registered every cycle, also during reset, and S0 uses the value of the previous cycle. Because the back end changes them only together with a redirect, which restarts S0 in the next cycle, every block sees the context of its own path. ``boot_addr`` is registered the same way, and the first block starts at its value in the last cycle of reset. Input delay at most 1.2 ns.
 
-Every output is driven from a flop or through a multiplexer whose select comes from a flop, so the output delay budget of 1.0 ns holds for all of them.
+Every output is driven from a flop or through a multiplexer whose select comes from a flop, so the output delay budget of 1.0 ns holds for all of them. Every input and output has a minimum delay of 0.
 
 Normal operation
 ----------------
@@ -229,7 +229,9 @@ Reduced mode
 
 A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops. In simulation they lose their contents too, and the wake sweep rewrites them before any stage reads them.
 
-The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The power-down groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the power-down groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the power-down groups as described for maintenance. When the groups are parked at reset, their macros power down in the cycle after reset ends and ``pwr_ack_o`` rises in the cycle after the last cycle of the post-reset sweep, 512 cycles after reset ends.
+The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The power-down groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the power-down groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the power-down groups as described for maintenance. When the groups are parked at reset, their macros power down in the second cycle out of reset and ``pwr_ack_o`` rises in the 513th, the cycle after the post-reset sweep.
+
+When idle, the unit starts to park, or starts the wake sweep, in the third cycle after the first cycle in which ``pwr_req_i`` has its new value. Counting that first cycle as cycle n, ``maint_ready_o`` can still be high in n+1, and an operation accepted there runs first. It is low from n+2, and the groups are parked, or swept, from n+3. With no tagged block in S2, ``pwr_ack_o`` then rises in n+4. At a wake the sweep runs from n+3 to n+514, ``pwr_ack_o`` falls in n+515 and ``maint_ready_o`` rises in n+516.
 
 Meeting requests
 ----------------
@@ -282,7 +284,7 @@ Meeting requests
      - served. The parked groups are not swept and are swept at wake
    * - a maintenance request while reduced mode is entered or during the wake sweep
      - ``maint_ready_o`` stays low until the acknowledge has risen, or until the wake sweep has ended
-   * - the first transfer in the cycle after reset ends
+   * - a transfer in the first cycles out of reset
      - resolves and commits are ignored because no entry is live. ``maint_ready_o`` and ``pwr_ack_o`` are low until the post-reset sweep ends
 
 Reset
@@ -290,7 +292,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle, which takes 512 cycles. Reset empties the L2's victim queue and closes its activity window. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ three cycles after the logic leaves reset and is offered at the fetch port in the cycle after that. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle. The post-reset sweep takes the first 512 cycles out of reset, and with ``pwr_req_i`` low ``maint_ready_o`` rises in the 513th. Reset empties the L2's victim queue and closes its activity window. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ in the third cycle out of reset and offered at the fetch port from the fourth. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------

@@ -308,7 +308,7 @@ Wrappers
 
 ``bkw_sram_1rw #(Depth, Lanes, LaneW)``: ``clk_i``, ``rst_ni``, ``ce_i``, ``we_i``, ``side_i``, ``addr_i``, ``lane_en_i``, ``wdata_i``, ``rdata_o``, ``side_rdata_o``, ``pwr_off_i``. A read (``ce_i`` without ``we_i``) returns data in the next cycle, and ``rdata_o`` holds it until the next read. A side read (``side_i`` with the read) returns its data on ``side_rdata_o`` in the next cycle and leaves ``rdata_o`` showing the read before it. A write changes only the lanes whose enable is set. Arrays above 4,096 bits are built from ASAP7 macros, one column of macros per lane, and smaller arrays from flops. While ``pwr_off_i`` is high the contents are lost.
 
-``bkw_rf_1r1w #(Depth, Width)``: ``clk_i``, ``rst_ni``, ``re_i``, ``raddr_i``, ``rdata_o``, ``we_i``, ``waddr_i``, ``wdata_i``.
+``bkw_rf_1r1w #(Depth, Width)``: ``clk_i``, ``rst_ni``, ``re_i``, ``raddr_i``, ``rdata_o``, ``we_i``, ``waddr_i``, ``wdata_i``. A read returns its data in the next cycle, and ``rdata_o`` holds it until the next read. A read and a write of one address in one cycle return the old word. ``rdata_o`` is 0 after reset, and the contents are not reset.
 
 ``bkw_clock_gate``: ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``.
 
