@@ -223,13 +223,13 @@ The operand carries no privilege level, so flush by ASID drops the matching entr
 Reduced mode
 ~~~~~~~~~~~~
 
-1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector, indirect and L2 groups (the power-down groups). From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it powers the macros down, gates the power-down groups' clocks and raises ``pwr_ack_o``. The controller may then remove their power.
-2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before the power-down write nothing to the power-down groups. While the L2 is parked no block reads it and no victim reaches it.
-3. The controller restores power and lowers ``pwr_req_i``. The unit sweeps the power-down groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the power-down groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
+1. The power controller raises ``pwr_req_i``. When no sweep or operation is running, the unit parks the tagged TAGE, corrector, indirect and L2 groups (the reduced-mode groups). From the first parked cycle it stops reading and writing their tables, drops their queued writes and trains nothing into them. Once no block in S2 holds data read from a tagged TAGE macro, it gates the groups' clocks and raises ``pwr_ack_o``.
+2. Prediction continues with the micro-BTB, BTB, bimodal table and return stack, and their training continues. Entries predicted before parking write nothing to the reduced-mode groups. While the L2 is parked no block reads it and no victim reaches it.
+3. The controller lowers ``pwr_req_i``. The unit sweeps the reduced-mode groups back to their initial state while bimodal and BTB carry prediction. Entries allocated before this sweep ends write nothing to the reduced-mode groups, as after a maintenance sweep. In the cycle after the sweep ends full prediction resumes and ``pwr_ack_o`` falls.
 
-A parked macro holds its power-down input high, loses its contents and must see no enable. The corrector and indirect tables are flops. In simulation they lose their contents too, and the wake sweep rewrites them before any stage reads them.
+Reduced mode saves the clock and access power of the parked groups and powers nothing down. The supply of the reduced-mode groups must stay on through the whole handshake, because the block has no switched rail and no isolation. A parked macro sees no enable. The contents of the reduced-mode groups must be treated as lost, and the wake sweep rewrites them before any stage reads them. In simulation the RAM wrapper and the corrector and indirect flops turn the parked contents to X, the wrapper through its ``pwr_off_i`` input, which synthesis leaves unconnected.
 
-The macros power down and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The power-down groups' clocks are gated from the same cycle until the wake sweep starts. The macros power up in the first cycle of the wake sweep, and in that cycle the power-down groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the power-down groups as described for maintenance. When the groups are parked at reset, their macros power down in the second cycle out of reset and ``pwr_ack_o`` rises in the 513th, the cycle after the post-reset sweep.
+The groups' clocks are gated and ``pwr_ack_o`` rises in the cycle after the first cycle, from the first parked cycle on, in which S2 holds no block that read the tagged TAGE tables. The clocks stay gated until the wake sweep starts, and in its first cycle the reduced-mode groups turn from parked (``sweep.off``) to swept (``sweep.active``). The acknowledge stays high until the cycle after the wake sweep ends. Entries allocated before the wake sweep ends drop their writes to the reduced-mode groups as described for maintenance. When the groups are parked at reset, their clocks are gated from the second cycle out of reset and ``pwr_ack_o`` rises in the 513th, the cycle after the post-reset sweep.
 
 When idle, the unit starts to park, or starts the wake sweep, in the third cycle after the first cycle in which ``pwr_req_i`` has its new value. Counting that first cycle as cycle n, ``maint_ready_o`` can still be high in n+1, and an operation accepted there runs first. It is low from n+2, and the groups are parked, or swept, from n+3. With no tagged block in S2, ``pwr_ack_o`` then rises in n+4. At a wake the sweep runs from n+3 to n+514, ``pwr_ack_o`` falls in n+515 and ``maint_ready_o`` rises in n+516.
 
@@ -292,7 +292,7 @@ Reset
 
 The unit has one clock domain, so a reset of the unit is a reset of the whole block. While the logic is in reset no port accepts a transfer: ``fetch_valid_o``, ``maint_ready_o``, ``maint_done_o`` and ``pwr_ack_o`` are low, and resolves and commits are ignored.
 
-A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle. The post-reset sweep takes the first 512 cycles out of reset, and with ``pwr_req_i`` low ``maint_ready_o`` rises in the 513th. Reset empties the L2's victim queue and closes its activity window. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ in the third cycle out of reset and offered at the fetch port from the fourth. When ``pwr_req_i`` is high as reset ends, the power-down groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
+A reset of the unit alone voids every FTQ index. The back end must drop every FTQ index it holds when the unit is reset, and any resolve or commit that names an entry the FTQ does not hold is ignored. After reset every table is swept to its initial state, one row per bank per cycle. The post-reset sweep takes the first 512 cycles out of reset, and with ``pwr_req_i`` low ``maint_ready_o`` rises in the 513th. Reset empties the L2's victim queue and closes its activity window. Prediction falls through to the next window and training is dropped until the sweep ends. The first block, at ``boot_addr``, is written to the FTQ in the third cycle out of reset and offered at the fetch port from the fourth. When ``pwr_req_i`` is high as reset ends, the reduced-mode groups stay parked and out of the sweep, ``pwr_ack_o`` rises once the sweep of the other groups ends, and the parked groups are swept at wake. A controller that had seen the acknowledge before the reset may lower the request during the post-reset sweep. The acknowledge then stays low, and the parked groups are swept as at a wake right after the post-reset sweep. A reset in the middle of a maintenance operation, a power handshake or a wake sweep ends it without ``maint_done_o``, and the unit starts over with the post-reset sweep.
 
 Obligations of the partners
 ---------------------------
@@ -301,7 +301,7 @@ Obligations of the partners
 * The back end changes privilege level or ASID only together with a redirect or a flush.
 * The back end commits in order, each entry once, including entries truncated by a trap.
 * The fetch unit keeps ``fetch_ready_i`` free of any combinational path from ``fetch_valid_o``.
-* The power controller lowers ``pwr_req_i`` only after it has seen ``pwr_ack_o`` high, and raises it again only after it has seen ``pwr_ack_o`` low.
+* The power controller lowers ``pwr_req_i`` only after it has seen ``pwr_ack_o`` high, and raises it again only after it has seen ``pwr_ack_o`` low. It keeps the block powered in reduced mode.
 
 Observation points
 ------------------

@@ -498,6 +498,7 @@ Missed targets and failing tests
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - A BTB or bimodal write is forced two cycles before its eight-cycle bound, and in the cycle after a back-end redirect it waits for the bound. Redirects in three or more consecutive cycles, or a pair soon after a restart has held a write back, can still meet a write at its bound. The prediction note (Update engine) lets the write win there and S0 stall, so the restart is a cycle late and misses the target of a first prediction in the next cycle. top_triple_redirect meets a write at its bound in 30 of 1,547 bursts (``make test``) and is listed as known.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
+- Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).
 - The routed netlist is proved unit by unit, not as a whole. A unit's proof leaves out its output bits that nothing outside the unit reads, and the top proof ties unit inputs that the layout disconnected, because their units do not read them, to their synthesized sources, after checking that no unit reads them (``tools/equiv.mk``). Both rest on the top proof, which sees the units as black boxes. top_random_1 and the power-up test also pass on the routed netlist (``make gate-test``, ``make gate-reset``). A whole-design proof of an earlier flat layout ended twice without an answer.
 
 Accuracy, bubbles and write rate
@@ -534,7 +535,7 @@ Verification limits
 - No directed test makes a block that read the tagged tables reach S2 in the first cycle of a TAGE sweep. The case was reached by chance in top_maint_flush_all, where it showed a reference-model error that is fixed.
 - The corrector's threshold is read in the cycle S1 fires, but no test tells that timing apart, because at most two threshold flags per test would change if it were read a cycle later. top_ras_read_timing checks the same timing for the return stack.
 - The corrector and indirect tables are flops. Their simulation model turns the contents to X at the first clock edge after parking starts, which is the first cycle of the wake sweep because the groups' clocks are stopped while parked. A read in a parked cycle before it would still see the old contents, but it would register nothing with the clock stopped.
-- The testbench assigns each macro to its table group by the instance path (``tage``, ``btb``, ``bim`` in the name), for the check that no powered-down macro is enabled and for the enable counts of reduced mode.
+- The testbench assigns each macro to its table group by the instance path (``tage``, ``btb``, ``bim`` in the name), for the check that no parked macro is enabled and for the enable counts of reduced mode.
 - The monitor reads ``ras_s0_addr``, ``spec`` and ``rule_valid``, which the interface note does not list as observation nets.
 - ``bkw_tb_cover`` reads nets inside ``bkw_ras``, ``bkw_ind``, ``bkw_ftq`` and ``bkw_pm`` by their hierarchical names, so renaming one of them breaks the build of the top-level testbench.
 - The update engine's unit testbench drives stand-in training rules. The real rules are checked by their own unit tests and, inside the engine, only by the top-level tests.

@@ -250,7 +250,7 @@ Connections
    * - ``tage_pwr_off``
      - ``logic``
      - pm, tage
-     - the TAGE macros are powered down
+     - the reduced-mode groups are parked with their clocks gated. Only the RAM wrapper's simulation model reads it
 
 Ports of each unit
 ------------------
@@ -295,18 +295,18 @@ Ports of each unit
 
 ``bkw_imli``: ``rd_pc_i``, ``rd_imli_i``, ``oh_o`` (combinational), ``train_i``, ``entry_i``, ``wr_o``, ``sweep_i``, ``busy_o``.
 
-``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``pwr_off_i`` (to every macro), ``busy_o``.
+``bkw_tage``: ``s1_i``, ``bank_o``, ``rd_i``, ``base_dir_i``, ``use_alt_i``, ``meta_o``, ``wr_i``, ``sweep_i``, ``pwr_off_i`` (to every RAM wrapper), ``busy_o``.
 
 ``bkw_tage_train``: ``clear_i``, ``entry_i``, ``fwd_i`` (``bkw_tage_wr_t [Cfg.updq_entries-1:0][7:0]``, newest record first), ``accept_i`` (the entry in the rule stage advances the training state, with or without a record), ``wr_o``, ``use_alt_o`` (before this entry), ``use_alt_next_o`` (after this entry's steps). The update engine gives it four forwarded records.
 
-``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``commit_ptr_i``, ``train_ptr_i``, ``alloc_ptr_i``, ``s2_tage_i``, ``group_busy_i`` (per group), ``sweep_o``, ``tage_pwr_off_o``, ``l2_pwr_off_o``, ``l2_hold_o``, ``clk_en_o`` (per group, low for parked groups once their macros are down).
+``bkw_pm``: ``maint_valid_i``, ``maint_ready_o``, ``maint_i``, ``maint_done_o``, ``pwr_req_i``, ``pwr_ack_o``, ``commit_ptr_i``, ``train_ptr_i``, ``alloc_ptr_i``, ``s2_tage_i``, ``group_busy_i`` (per group), ``sweep_o``, ``tage_pwr_off_o``, ``l2_pwr_off_o``, ``l2_hold_o``, ``clk_en_o`` (per group, low for parked groups while ``tage_pwr_off_o`` is high).
 
 ``bkw_l2btb``: ``rd_i`` (``early_rd``), ``s0_fire_i``, ``trig_i``, ``load_i`` (``l2_load``), ``hold_i``, ``sweep_i``, ``pwr_off_i``, ``victim_i``, ``resp_o`` (the ways read in the last cycle), ``rd_o``, ``wr_o``, ``vic_drop_o``, ``busy_o``.
 
 Wrappers
 --------
 
-``bkw_sram_1rw #(Depth, Lanes, LaneW)``: ``clk_i``, ``rst_ni``, ``ce_i``, ``we_i``, ``side_i``, ``addr_i``, ``lane_en_i``, ``wdata_i``, ``rdata_o``, ``side_rdata_o``, ``pwr_off_i``. A read (``ce_i`` without ``we_i``) returns data in the next cycle, and ``rdata_o`` holds it until the next read. A side read (``side_i`` with the read) returns its data on ``side_rdata_o`` in the next cycle and leaves ``rdata_o`` showing the read before it. A write changes only the lanes whose enable is set. Arrays above 4,096 bits are built from ASAP7 macros, one column of macros per lane, and smaller arrays from flops. While ``pwr_off_i`` is high the contents are lost.
+``bkw_sram_1rw #(Depth, Lanes, LaneW)``: ``clk_i``, ``rst_ni``, ``ce_i``, ``we_i``, ``side_i``, ``addr_i``, ``lane_en_i``, ``wdata_i``, ``rdata_o``, ``side_rdata_o``, ``pwr_off_i``. A read (``ce_i`` without ``we_i``) returns data in the next cycle, and ``rdata_o`` holds it until the next read. A side read (``side_i`` with the read) returns its data on ``side_rdata_o`` in the next cycle and leaves ``rdata_o`` showing the read before it. A write changes only the lanes whose enable is set. Arrays above 4,096 bits are built from ASAP7 macros, one column of macros per lane, and smaller arrays from flops. ``pwr_off_i`` is read only by the simulation model, in which it marks the whole array lost, and a read then returns X in every lane not written since. Synthesis leaves it unconnected, because the macros have no power-down pin.
 
 ``bkw_rf_1r1w #(Depth, Width)``: ``clk_i``, ``rst_ni``, ``re_i``, ``raddr_i``, ``rdata_o``, ``we_i``, ``waddr_i``, ``wdata_i``. A read returns its data in the next cycle, and ``rdata_o`` holds it until the next read. A read and a write of one address in one cycle return the old word. ``rdata_o`` is 0 after reset, and the contents are not reset.
 

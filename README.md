@@ -75,7 +75,8 @@ The L2 BTB was then reworked. Its prefetch buffer, region reads and maintenance 
 | indirect predictor with base, four tagged tables and a region table, all read with the early tables, final target in S1 | built |
 | repairing return stack, 64 linked speculative entries with depth check, 32 committed entries, checkpointed in every FTQ entry | built |
 | maintenance operations (flush all, flush by ASID with an ASID-selective BTB sweep, fence.i) with the drain of committed entries | built |
-| reduced mode with power-down of the tagged TAGE macros, clock gating and wake sweep, and the four-phase power handshake. The corrector and indirect tables are flops, so their clocks are stopped but they are not powered down | built |
+| reduced mode that parks the tagged TAGE, corrector, indirect and L2 groups (no enable reaches a parked macro, queued writes dropped), gates their clocks and sweeps them at wake, with the four-phase power handshake | built |
+| power-down of the tagged TAGE, corrector, indirect and L2 memories in reduced mode | not built, no memory is powered down (known issues) |
 
 
 Software does not address the unit. It is controlled through the maintenance port, driven by the back end on fence.i and address-space flushes, so the block has no software-visible register and no register header.
@@ -158,7 +159,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 | first prediction after a mispredict in the next cycle, return stack restored | missed in 30 of 1,547 bursts of redirects in three consecutive cycles (top_triple_redirect, known issues). No late restart in any other test that passes, and the return-stack state compared after every back-end redirect | `make test` |
 | tagged reads only for blocks with a conditional branch | 0 tagged reads for other blocks | `make test` |
 | tagged writes at most 0.3 per committed conditional branch (macro column enables) | 0.264 over the trace suite (per trace 0.04 to 0.33) | `make test` |
-| no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
+| no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test (the macros are parked, not powered down), longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | formal checks at small sizes | 15 of 15 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size, L2 BTB (epoch rule, victim queue order and bound) by k-induction at full size and prefetch buffer (epoch rule) by k-induction at 32 records. The indirect predictor has no harness | `make formal` |
 | line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.8% of lines (1,848 of 1,852) and 99.3% of branches (807 of 813), with all 87 cover points reached, in the clean clone. Of the 85 top-level runs, five known-issue runs end on a failed check and write no coverage data, so the line and branch figures come from the other 80 | `make coverage` |
 | mutants killed or proved equivalent | 61 killed, 12 proved equivalent and 1 waived (M30) of 74 rows, in the clean clone | `make mutants` |
@@ -202,4 +203,5 @@ Each is described, with its cause and figures, in `doc/results.rst` (Known issue
 - Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
+- Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
 - Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
