@@ -418,7 +418,7 @@ A victim costs a hint when it is lost or dropped, never a wrong prediction that 
 Maintenance, power and reset of the L2
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The L2 is its own table group (``GRP_L2``) with a clock gate and a power-down input on its macros. Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel. The whole sweep takes 256 cycles and the ASID sweep 512, so the L2 sweep ends within the main BTB's. Every cycle in which the L2 group is closed clears the victim queue and a read-modify-write in flight. Because a maintenance sweep starts eight cycles after every earlier entry has trained, the queue has taken every victim of those entries by then, and what it still holds is cleared.
+The L2 is its own table group (``GRP_L2``) with a clock gate. While it is parked no enable reaches its macros, and their contents are treated as lost (interface note, Reduced mode). Fence.i and flush all sweep it whole, and flush by ASID invalidates its entries of the operand's hash, reading and writing back each row in two cycles with the four banks in parallel. The whole sweep takes 256 cycles and the ASID sweep 512, so the L2 sweep ends within the main BTB's. Every cycle in which the L2 group is closed clears the victim queue and a read-modify-write in flight. Because a maintenance sweep starts eight cycles after every earlier entry has trained, the queue has taken every victim of those entries by then, and what it still holds is cleared.
 
 ``l2_hold`` is high from the transfer cycle of a maintenance operation up to and including the cycle of ``maint_done_o``. No L2 read is made while it is high and the count is cleared, so no block reads the L2 between acceptance and done. Blocks already in the pipeline follow the main BTB's rules (Sweeps): their L2 slots vanish at the sweep, and their entries carry the sweep mark.
 
