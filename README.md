@@ -161,7 +161,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 | no powered-down macro enabled, maintenance done within 1,100 cycles | no enable of a parked macro in any test, longest acceptance to done 1,057 cycles (flush by ASID with commits held back, top_maint_held) | `make test` |
 | formal checks at small sizes | 15 of 15 jobs pass (`dv/formal/README.rst`): FTQ proved by property-directed reachability at 6 entries, update engine by k-induction at 4 records in 5 slots, return stack by k-induction at 16 speculative and 8 committed entries with at most 4 blocks held, sweep controller by k-induction at full size, L2 BTB (epoch rule, victim queue order and bound) by k-induction at full size and prefetch buffer (epoch rule) by k-induction at 32 records. The indirect predictor has no harness | `make formal` |
 | line and branch coverage at least 90%, and every cover point of `dv/coverage/cover_points.txt` reached | 99.8% of lines (1,848 of 1,852) and 99.3% of branches (807 of 813), with all 87 cover points reached, in the clean clone. Of the 85 top-level runs, five known-issue runs end on a failed check and write no coverage data, so the line and branch figures come from the other 80 | `make coverage` |
-| mutants killed or proved equivalent | 61 killed, 12 proved equivalent and 1 waived (M30) of 74 rows, in the clean clone | `make mutants` |
+| mutants killed or proved equivalent | 62 killed, 12 proved equivalent and 1 waived (M30) of 75 rows. M31 was missing from the table of the clean clone, so its row was run alone on the same commit, and the other 74 rows come from the clean clone | `make mutants` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 5.3 ps to spare, 739,574 cells, 135,614 um2, with the units and the L2 BTB kept as modules. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
 | layout at both corners, no negative slack | met: every net routed (831,327 nets), 0 router DRC violations, no new unit port. WC setup +18.5 ps and hold +12.7 ps, BC setup +427.9 ps and hold +8.4 ps. Die 480 x 480 um as in release 1.0, 144,145 um2 of cells and macros (65.3% of the core), 831,201 cells without fillers and taps, 88 macros (8 fakeram7_256x34, 24 fakeram_256x64 of which 16 are the L2's, 56 fakeram_512x8), 35.6 min for the layout on 6 cores | `make synth`, then `make pnr-layout` and `make pnr-check`, the steps of `make pnr` |
 | routed netlist equal to the RTL | met: all 16 proofs pass, the 15 units (the L2 BTB among them) against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). Each unit is proved without the output bits that nothing outside it reads (3,115 bits in all, the same in both netlists, `dropped.txt` of each proof), and the top proof ties 369 unit input bits that the layout left without a source, and that their units do not read, to their sources in the synthesized netlist (`ties.txt`). The synthesized netlist passes the same 16 proofs | `make pnr-equiv`, `make synth-equiv` |
@@ -180,7 +180,7 @@ Measured on the RTL with the three fixes of the released block and the reworked 
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
 | predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_triple_redirect, which reports its 32 late restarts (known issues) | `make test` |
 | line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,876 of 1,880) and 99.5% of branches (737 of 741), with all 83 cover points reached, the 11 of the reworked L2 among them | `make coverage` |
-| mutants killed or proved equivalent | 70 killed, 11 proved equivalent and 2 waived (M30, M117) of 83 rows | `make mutants` |
+| mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. M31 was run alone, and the other 83 rows come from the full run before it | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass, the L2 BTB's victim queue proved with several victims taken in a cycle and the read-yield rule | `make formal` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 3.2 ps to spare, 738,186 cells, 135,937 um2, on the path from the BTB's RAM read register through S1's slot choice into the history | `make synth` |
 
