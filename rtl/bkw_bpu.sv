@@ -480,6 +480,7 @@ module bkw_bpu
       .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
       .be_redirect_i(be_redirect.valid),
+      .s0_fire_i    (s0_fire),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -559,10 +560,11 @@ module bkw_bpu
     late_rd.valid |-> (tage_req.valid && !stall_late));
 
   // S1 is empty in the cycle after a back-end redirect, so only the early tables need the
-  // update engine's restart rule
+  // update engine's restart rule. A second redirect in that cycle discards the block, and a
+  // stall there costs nothing.
   a_restart_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    be_redirect.valid |=> !stall_early && !stall_late);
+    be_redirect.valid ##1 !be_redirect.valid |-> !stall_early && !stall_late);
 
   a_write_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_n) ftq_wr.valid |-> ftq_wr.idx == alloc_idx);

@@ -25,6 +25,7 @@ module bkw_update
     input  bkw_bank_use_t  [Cfg.tage_tables-1:0] tage_bank_i,
     input  sweep_t                               sweep_i,
     input  logic                                 be_redirect_i,
+    input  logic                                 s0_fire_i,
     output logic                                 stall_early_o,
     output logic                                 stall_late_o,
     output btb_wr_t                              btb_wr_o,
@@ -297,17 +298,16 @@ module bkw_update
   assign bim_age    = age_q[bim_slot];
 
   // EARLY BANK STEERING
-  // An early write is forced RestartMargin cycles before its bound. In the cycle after a back-end
-  // redirect it takes S0's bank only at the bound, so the first block of the new path issues after
-  // redirects in up to two consecutive cycles. A write held back leaves less margin for itself and
-  // the writes close behind it until the table's queue runs empty.
-  logic restart_q;  // S0 holds the first block after a back-end redirect
+  // An early write is forced RestartMargin cycles before its bound. While S0 holds the first
+  // block after a back-end redirect it takes S0's bank only at the bound, so the restarted block
+  // issues at once unless a write has waited the full bound.
+  logic hold_q;  // S0 holds the first block after a back-end redirect
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_q <= 1'b0;
+      hold_q <= 1'b0;
     end else begin
-      restart_q <= be_redirect_i;
+      hold_q <= be_redirect_i || (hold_q && !s0_fire_i);
     end
   end
 
@@ -317,8 +317,8 @@ module bkw_update
   logic s0_bim_bank;
   logic btb_collide;
   logic bim_collide;
-  logic btb_forced;
-  logic bim_forced;
+  logic btb_due;
+  logic bim_due;
   logic btb_issue;
   logic bim_issue;
 
@@ -330,11 +330,23 @@ module bkw_update
   assign btb_collide = s0_blk_i.valid && (s0_btb_bank == btb_oldest.set[0]);
   assign bim_collide = s0_blk_i.valid && (s0_bim_bank == bim_oldest.row[0]);
 
-  assign btb_forced = restart_q ? (btb_age == age_t'(ForceWait)) : (btb_age >= DueAge);
-  assign bim_forced = restart_q ? (bim_age == age_t'(ForceWait)) : (bim_age >= DueAge);
+  assign btb_due = hold_q ? (btb_age == age_t'(ForceWait)) : (btb_age >= DueAge);
+  assign bim_due = hold_q ? (bim_age == age_t'(ForceWait)) : (bim_age >= DueAge);
 
-  assign btb_issue = btb_found && !btb_swept && (btb_forced || !btb_collide);
-  assign bim_issue = bim_found && !bim_swept && (bim_forced || !bim_collide);
+  // The redirect discards S0's block of its own cycle, so the oldest write is forced then. It
+  // arrives late from the resolve ports through the FTQ, so it selects only the final terms.
+  logic btb_ready;
+  logic bim_ready;
+  logic btb_press;  // oldest write ready in S0's bank
+  logic bim_press;
+
+  assign btb_ready = btb_found && !btb_swept;
+  assign bim_ready = bim_found && !bim_swept;
+  assign btb_press = btb_ready && btb_collide;
+  assign bim_press = bim_ready && bim_collide;
+
+  assign btb_issue = btb_ready && (btb_due || !btb_collide || be_redirect_i);
+  assign bim_issue = bim_ready && (bim_due || !bim_collide || be_redirect_i);
 
   always_comb begin
     btb_wr_o = btb_oldest;
@@ -343,8 +355,8 @@ module bkw_update
     bim_wr_o.valid = bim_issue;
   end
 
-  assign stall_early_o = (btb_issue && btb_forced && btb_collide) ||
-                         (bim_issue && bim_forced && bim_collide);
+  assign stall_early_o = (btb_press && btb_due) || (bim_press && bim_due) ||
+                         (be_redirect_i && (btb_press || bim_press));
 
   // VICTIMS
   // A queued record keeps the victims of its replaced ways known so far, from older records at
@@ -738,6 +750,12 @@ module bkw_update
                    !btb_q[0].valid && !bim_q[0].valid && tage_newest_pending == '0 &&
                    !btb_pending_q[0] && !bim_pending_q[0]);
 
+  logic btb_forced;
+  logic bim_forced;
+
+  assign btb_forced = be_redirect_i || btb_due;
+  assign bim_forced = be_redirect_i || bim_due;
+
   a_forced_lands_btb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    btb_found && btb_forced |-> btb_issue || btb_swept);
@@ -750,12 +768,27 @@ module bkw_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stall_late_o |-> (tage_issue & tage_head_forced_q) != '0);
 
-  // Only a write at its bound takes the restarted block's bank
+  // Only a write at its bound takes the bank of the block that S0 holds after a redirect
   a_restart_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_q && stall_early_o |->
+                   hold_q && !be_redirect_i && stall_early_o |->
                    (btb_found && btb_age == age_t'(ForceWait)) ||
                    (bim_found && bim_age == age_t'(ForceWait)));
+
+  a_restart_btb_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_q && !be_redirect_i && btb_wr_o.valid && s0_blk_i.valid &&
+                   s0_btb_bank == btb_wr_o.set[0] |-> btb_age == age_t'(ForceWait));
+
+  a_restart_bim_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_q && !be_redirect_i && bim_wr_o.valid && s0_blk_i.valid &&
+                   s0_bim_bank == bim_wr_o.row[0] |-> bim_age == age_t'(ForceWait));
+
+  // The oldest write of each early table lands in a redirect cycle
+  a_redirect_lands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   be_redirect_i |-> (btb_issue || !btb_ready) && (bim_issue || !bim_ready));
 
   a_btb_bank_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
