@@ -13,7 +13,7 @@ module tb_update;
 
   localparam int unsigned Depth = 16;
   localparam int unsigned Bound = 8;
-  localparam int unsigned DueAge = Bound - 2;  // early writes are forced from here outside a restart
+  localparam int unsigned DueAge = Bound - 2;  // early writes are forced from here outside a hold
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned WatchdogCycles = 60000;
   localparam int unsigned PoolSize = 6;
@@ -38,6 +38,8 @@ module tb_update;
   tage_bank_t                     tage_bank;
   bkw_sweep_t                     sweep;
   logic                           be_redirect;
+  logic                           s1_ready;
+  logic                           s0_fire;
   logic                           stall_early;
   logic                           stall_late;
   bkw_btb_wr_t                    btb_wr;
@@ -68,6 +70,7 @@ module tb_update;
       .tage_bank_i  (tage_bank),
       .sweep_i      (sweep),
       .be_redirect_i(be_redirect),
+      .s0_fire_i    (s0_fire),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -79,6 +82,9 @@ module tb_update;
   );
 
   `include "bkw_unit_time_check.svh"
+
+  // S0 fires as in the prediction pipe. S1 is driven free, so a hold can last several cycles.
+  assign s0_fire = s1_ready && !stall_early;
 
   // MODEL
   typedef struct {
@@ -97,7 +103,7 @@ module tb_update;
   record_t queue[$];  // index 0 is the oldest record, with a few beyond the newest Depth kept
 
   tage_use_alt_t tage_counter;
-  bit restart;  // S0 holds the first block after a back-end redirect
+  bit hold;  // S0 holds the first block after a back-end redirect
   int cycle;
 
   // Coverage of the cases the run must reach
@@ -110,6 +116,9 @@ module tb_update;
   int forced_free;
   int restart_held;
   int restart_stalls;
+  int dead_forced;  // writes below DueAge forced by a redirect into S0's bank
+  int long_holds;  // hold cycles after the first
+  int hold_age;
   int sweep_drops;
   int fwd_hits;
   int prev_hits;
@@ -146,7 +155,8 @@ module tb_update;
   function automatic void model_reset();
     queue.delete();
     tage_counter = '0;
-    restart = 0;
+    hold = 0;
+    hold_age = 0;
     side_next = '0;
     s1_next = '0;
   endfunction
@@ -366,10 +376,13 @@ module tb_update;
     if (btb_index >= 0) begin
       int age = cycle - queue[btb_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("BTB write of age %0d", age));
-      btb_forced = restart ? (age == Bound) : (age >= DueAge);
+      btb_forced = be_redirect || (hold ? (age == Bound) : (age >= DueAge));
       btb_collide = s0_blk.valid && btb_set(s0_blk.pc) [0] == queue[btb_index].btb.set[0];
       btb_issue = !btb_swept && (btb_forced || !btb_collide);
-      if (restart && !btb_swept && btb_collide && age >= DueAge && age < Bound) restart_held++;
+      if (hold && !be_redirect && !btb_swept && btb_collide && age >= DueAge && age < Bound) begin
+        restart_held++;
+      end
+      if (be_redirect && !btb_swept && btb_collide && age < DueAge) dead_forced++;
     end
 
     // Side read for the rule stage's record when it misses a victim, else for the oldest queued
@@ -452,10 +465,13 @@ module tb_update;
     if (bim_index >= 0) begin
       int age = cycle - queue[bim_index].formed;
       check(age >= RecordDelay && age <= Bound, $sformatf("bimodal write of age %0d", age));
-      bim_forced  = restart ? (age == Bound) : (age >= DueAge);
+      bim_forced  = be_redirect || (hold ? (age == Bound) : (age >= DueAge));
       bim_collide = s0_blk.valid && bim_row(s0_blk.pc) [0] == queue[bim_index].bim.row[0];
       bim_issue   = !bim_swept && (bim_forced || !bim_collide);
-      if (restart && !bim_swept && bim_collide && age >= DueAge && age < Bound) restart_held++;
+      if (hold && !be_redirect && !bim_swept && bim_collide && age >= DueAge && age < Bound) begin
+        restart_held++;
+      end
+      if (be_redirect && !bim_swept && bim_collide && age < DueAge) dead_forced++;
     end
 
     check(vic_rd.valid == read, "victim read valid");
@@ -512,7 +528,8 @@ module tb_update;
       check(group_busy == expect_busy, "group busy");
     end
     if (expect_stall) forced_stalls++;
-    if (expect_stall && restart) restart_stalls++;
+    if (expect_stall && hold && !be_redirect) restart_stalls++;
+    if (hold && !be_redirect && hold_age > 0) long_holds++;
     if ((btb_issue && btb_forced && !btb_collide) ||
         (bim_issue && bim_forced && !bim_collide)) begin
       forced_free++;
@@ -599,7 +616,8 @@ module tb_update;
     end else if (push && tage_keep != '0) begin
       tage_counter++;
     end
-    restart = be_redirect;
+    hold_age = (hold && !be_redirect) ? hold_age + 1 : 0;
+    hold = be_redirect || (hold && !s0_fire);
 
   endfunction
 
@@ -616,6 +634,7 @@ module tb_update;
   int             train_percent;
   int             write_percent;
   int             redirect_percent;
+  int             stuck_percent;  // cycles in which S1 does not take S0's block
   int             sweep_left;
   logic     [3:0] sweep_groups;
   int             replace_percent;
@@ -697,6 +716,7 @@ module tb_update;
     s1_blk.valid = 1'($urandom());
     s1_blk.pc = random_pc();
     s0_reads = ($urandom_range(0, 3) != 0);
+    s1_ready = ($urandom_range(0, 99) >= stuck_percent);
     be_redirect = ($urandom_range(0, 99) < redirect_percent);
 
     if (sweep_left == 0 && $urandom_range(0, 999) < 4) begin
@@ -720,6 +740,7 @@ module tb_update;
     train_valid = 1'b0;
     sweep = '0;
     be_redirect = 1'b0;
+    s1_ready = 1'b1;
     s0_blk = '0;
     tage_bank = '0;
     repeat (cycles) @(negedge clk);
@@ -834,60 +855,82 @@ module tb_update;
     cycle++;
   endtask
 
-  // One record under constant early bank pressure, with back-end redirects in the steps after its
-  // handshake that redirect_at gives
-  task automatic pressure_run(logic [Bound:0] redirect_at, output int early_at,
-                              output bit restart_stall);
+  // Records of one block under constant early bank pressure. They are accepted in the first steps,
+  // the back end redirects in the steps of redirect_at and S1 refuses S0's block in those of
+  // stuck_at. Each mask has a bit per step after the first handshake.
+  typedef logic [2*Bound:0] run_steps_t;
+
+  task automatic pressure_run(int records, run_steps_t redirect_at, run_steps_t stuck_at,
+                              output run_steps_t landed, output run_steps_t live_stalls);
+    bkw_ftq_entry_t first;
     bkw_ftq_entry_t entry;
-    early_at = -1;
-    restart_stall = 0;
+    landed = '0;
+    live_stalls = '0;
     reset_dut(3);
+    first = writing_entry();
 
-    @(negedge clk);
-    entry = writing_entry();
-    train_valid = 1'b1;
-    train_entry = entry;
-    be_redirect = redirect_at[0];
-    s0_blk = '0;
-    tage_bank = '0;
-    sweep = '0;
-    #4;
-    model_step();
-    cycle++;
-
-    for (int step = 1; step <= Bound; step++) begin
+    for (int step = 0; step <= 2 * Bound; step++) begin
       @(negedge clk);
-      train_valid = 1'b0;
+      entry = writing_entry();
+      entry.block.start_pc = first.block.start_pc;
+      train_valid = (step < records);
+      train_entry = (step == 0) ? first : entry;
       be_redirect = redirect_at[step];
-      s0_blk = pressing_blk(entry);
+      s1_ready = !stuck_at[step];
+      s0_blk = (step == 0) ? '0 : pressing_blk(first);
+      tage_bank = '0;
+      sweep = '0;
       #4;
-      if (redirect_at[step-1] && stall_early) restart_stall = 1;
-      if (btb_wr.valid && early_at < 0) early_at = step;
+      check(btb_wr.valid == bim_wr.valid, "early writes of one block land together");
+      landed[step] = btb_wr.valid;
+      live_stalls[step] = hold && !be_redirect && stall_early;
       model_step();
       cycle++;
     end
+    train_valid = 1'b0;
     be_redirect = 1'b0;
+    s1_ready = 1'b1;
   endtask
 
-  // A write due in the cycle after a redirect waits, and the restarted block issues. Redirects in
-  // two consecutive cycles still find the write short of the bound, and a third meets it there.
+  // A redirect forces the oldest write whatever its age. The next write, due while S0 holds the
+  // restarted block, waits and the block issues, and a hold that S1 prolongs ends at the bound.
+  // Redirects in alternate cycles over a backlog of four or five writes bring the last ones to the
+  // bound in a hold cycle.
   task automatic directed_restart();
-    int early_at;
-    bit restart_stall;
-    logic [Bound:0] redirect_at;
-    int expect_at[4] = '{DueAge + 1, Bound, Bound, DueAge};
-    bit expect_stall[4] = '{0, 0, 1, 0};
+    localparam int Cases = 8;
+    int records[Cases] = '{2, 2, 1, 1, 1, 1, 4, 5};
+    run_steps_t redirect_at[Cases] = '{
+        run_steps_t'(1) << 6,
+        run_steps_t'(3) << 6,
+        run_steps_t'(1) << 6,
+        run_steps_t'(1) << 2,
+        run_steps_t'(1) << 1,
+        run_steps_t'(1) << 1,
+        run_steps_t'(21) << 6,
+        run_steps_t'(21) << 6
+    };
+    run_steps_t stuck_at[Cases] = '{0, 0, 0, 0, run_steps_t'(63) << 2, run_steps_t'(15) << 2, 0, 0};
+    run_steps_t expect_landed[Cases] = '{
+        run_steps_t'(5) << 6,
+        run_steps_t'(3) << 6,
+        run_steps_t'(1) << 6,
+        run_steps_t'(1) << 2,
+        run_steps_t'(1) << 8,
+        run_steps_t'(1) << 7,
+        run_steps_t'(53) << 6,
+        run_steps_t'(117) << 6
+    };
+    run_steps_t expect_live[Cases] = '{
+        0, 0, 0, 0, run_steps_t'(1) << 8, 0, run_steps_t'(1) << 11, run_steps_t'(3) << 11
+    };
+    run_steps_t landed;
+    run_steps_t live_stalls;
 
-    for (int n = 0; n < 4; n++) begin
-      redirect_at = '0;
-      if (n < 3) begin
-        for (int k = 0; k <= n; k++) redirect_at[DueAge-1+k] = 1'b1;
-      end else begin
-        redirect_at[DueAge] = 1'b1;
-      end
-      pressure_run(redirect_at, early_at, restart_stall);
-      check(early_at == expect_at[n] && restart_stall == expect_stall[n], $sformatf(
-            "redirects %b: landed at %0d, stalled %0d", redirect_at, early_at, restart_stall));
+    for (int n = 0; n < Cases; n++) begin
+      pressure_run(records[n], redirect_at[n], stuck_at[n], landed, live_stalls);
+      check(landed == expect_landed[n] && live_stalls == expect_live[n], $sformatf(
+            "%0d records, redirects %b, S1 stuck %b: landed %b, hold stalls %b", records[n],
+            redirect_at[n], stuck_at[n], landed, live_stalls));
     end
   endtask
 
@@ -1494,7 +1537,9 @@ module tb_update;
     tage_bank = '0;
     sweep = '0;
     be_redirect = 1'b0;
+    s1_ready = 1'b1;
     redirect_percent = 0;
+    stuck_percent = 0;
     replace_percent = 0;
     side_row = '0;
     s1_row = '0;
@@ -1523,6 +1568,7 @@ module tb_update;
         train_percent = $urandom_range(20, 100);
         write_percent = $urandom_range(10, 100);
         redirect_percent = $urandom_range(0, 3) * 10;
+        stuck_percent = $urandom_range(0, 2) * 25;
         replace_percent = $urandom_range(0, 4) * 20;
         if (n % 4000 == 0) begin
           foreach (pool[i]) pool[i] = random_pc();
@@ -1548,6 +1594,9 @@ module tb_update;
     check(forced_stalls > 100, $sformatf("%0d forced stalls", forced_stalls));
     check(forced_free > 10, $sformatf("%0d forced writes to a free bank", forced_free));
     check(restart_held > 100, $sformatf("%0d writes held back at a restart", restart_held));
+    check(dead_forced > 100, $sformatf("%0d young writes forced in a redirect cycle", dead_forced));
+    check(long_holds > 100, $sformatf("%0d hold cycles after the first", long_holds));
+    check(restart_stalls > 10, $sformatf("%0d hold cycles stalled at the bound", restart_stalls));
     check(late_stalls > 100, $sformatf("%0d forced late stalls", late_stalls));
     check(late_deferred > 100, $sformatf("%0d TAGE writes held for S1", late_deferred));
     check(tage_writes > 1000, $sformatf("%0d TAGE writes", tage_writes));
@@ -1576,6 +1625,8 @@ module tb_update;
         pushes, evictions, forced_stalls, late_stalls, sweep_drops, fwd_hits);
     $display("writes held back for a restarted block %0d, restarts stalled at the bound %0d",
              restart_held, restart_stalls);
+    $display("young writes forced in a redirect cycle %0d, hold cycles after the first %0d",
+             dead_forced, long_holds);
     $display("victim reads %0d, offered %0d, invalid %0d, lost %0d, with the L2 closed %0d",
              vic_reads, vic_offers, vic_invalid, vic_lost_count, vic_closed);
     $display("victims from older records %0d, side port %0d, S1 rows %0d, in the landing cycle %0d",
