@@ -25,6 +25,7 @@ module bkw_update_formal
     input bkw_bank_use_t [  NumTage-1:0]               tage_bank_i,
     input bkw_sweep_t                                  sweep_i,
     input logic                                        be_redirect_i,
+    input logic                                        s0_fire_i,
     input logic          [NumTables-1:0]               track_i,
     input logic                                        replace_i,    // the BTB fill replaces valid ways
     input bkw_btb_row_t                                side_row_i,   // any row on the side port
@@ -48,7 +49,6 @@ module bkw_update_formal
   localparam int unsigned EntryAge = 2;  // first cycle a record can be written, from acceptance
   localparam int unsigned RestartMargin = 2;  // as in the design
   localparam int unsigned DueAge = (Bound > RestartMargin) ? Bound - RestartMargin : 0;
-  localparam int unsigned FreshAge = (DueAge > EntryAge) ? DueAge : EntryAge;
   localparam int unsigned SeqW = 6;
   localparam int unsigned AgeW = 4;
 
@@ -166,6 +166,7 @@ module bkw_update_formal
       .tage_bank_i  (tage_bank_i),
       .sweep_i      (sweep_i),
       .be_redirect_i(be_redirect_i),
+      .s0_fire_i    (s0_fire_i),
       .stall_early_o(stall_early),
       .stall_late_o (stall_late),
       .btb_wr_o     (btb_wr),
@@ -252,14 +253,27 @@ module bkw_update_formal
     end
   end
 
-  // S0 holds the first block after a back-end redirect
+  // S0 holds the first block after a back-end redirect. S0's fire is free, so a hold can last
+  // any number of cycles.
   logic restart_q;
+  logic hold_cycle;  // held and not discarded by a new redirect
+  logic long_hold_q;  // the hold has lasted more than one cycle
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_q <= 1'b0;
+      long_hold_q <= 1'b0;
     end else begin
-      restart_q <= be_redirect_i;
+      restart_q <= be_redirect_i || (restart_q && !s0_fire_i);
+      long_hold_q <= hold_cycle && !s0_fire_i;
+    end
+  end
+
+  assign hold_cycle = restart_q && !be_redirect_i;
+
+  always_comb begin
+    if (rst_ni && Invariants) begin
+      assert (restart_q == u_update.hold_q);
     end
   end
 
@@ -458,17 +472,13 @@ module bkw_update_formal
     end
 
     // RESTART
-    // An early write is due RestartMargin cycles before the bound. One due in the cycle after a
-    // redirect is held back when it meets S0's bank. Until the table's queue next runs empty, a
-    // later restart cycle may then meet it or a write queued behind it at the bound. Without such
-    // a held write, no write takes the restarted block's bank, and every pending write of the
-    // table is at most FreshAge old.
+    // A redirect lands the oldest early write whatever its age. In a hold cycle an early write
+    // takes S0's bank only at the bound, and in any other cycle only from the due age.
     if (t < 2) begin : gen_restart
       logic found;
       logic s0_bank;
+      logic collide;
       age_t head_age;
-      logic held;
-      logic spent_q;
 
       if (t == 0) begin : gen_btb_head
         assign found = u_update.btb_found;
@@ -480,31 +490,19 @@ module bkw_update_formal
         assign s0_bank = pc_row_of(s0_blk_i.pc);
       end
 
-      assign held = restart_q && found && !swept[t] && !wr_valid[t] && (head_age >= age_t'(DueAge));
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          spent_q <= 1'b0;
-        end else if (swept[t] || (pending == '0)) begin
-          spent_q <= 1'b0;
-        end else if (held) begin
-          spent_q <= 1'b1;
-        end
-      end
+      assign collide = wr_valid[t] && s0_blk_i.valid && (wr_bank[t] == s0_bank);
 
       always_comb begin
         if (rst_ni) begin
-          assert (!(restart_q && wr_valid[t] && s0_blk_i.valid && (wr_bank[t] == s0_bank)) ||
-                  spent_q);
-          cover (held);
-          cover (restart_q && wr_valid[t] && s0_blk_i.valid && (wr_bank[t] == s0_bank));
-        end
-        if (rst_ni && Invariants && !spent_q) begin
-          for (int i = 0; i < Slots; i++) begin
-            if (pending[i]) begin
-              assert (32'(u_update.age_q[i]) <= FreshAge);
-            end
-          end
+          assert (!(be_redirect_i && found && !swept[t]) || wr_valid[t]);
+          assert (!(hold_cycle && collide) || (head_age == age_t'(Bound)));
+          assert (!(!restart_q && !be_redirect_i && collide) || (head_age >= age_t'(DueAge)));
+          assert (!(!restart_q && found && !swept[t] && (head_age >= age_t'(DueAge))) ||
+                  wr_valid[t]);
+          cover (be_redirect_i && collide && (head_age < age_t'(DueAge)));
+          cover (hold_cycle && found && !swept[t] && !wr_valid[t] && (head_age >= age_t'(DueAge)));
+          cover (hold_cycle && collide);
+          cover (long_hold_q && hold_cycle && collide);
         end
       end
     end
