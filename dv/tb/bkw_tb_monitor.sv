@@ -152,7 +152,8 @@ module bkw_tb_monitor
         model.tgt_early_read(ras_s0_addr_i, !$isunknown(ras_s0_addr_i));
       end else if (bim_rd_i.valid) begin
         model.bim_read(bim_rd_i);
-      end else begin
+      end else if (!be_redirect_i.valid) begin
+        // A second redirect discards S0's block and sets a check of its own
         model.early_read_missing();
       end
       model.tgt_ind_read(ind_rd_i, early_rd_i.valid === 1'b1);

@@ -5709,9 +5709,9 @@ package bkw_tb_pkg;
   // Back-end redirects in three consecutive cycles in the one-window loop, where S0 keeps
   // reading the bank that training writes. The back end holds each architectural mispredict
   // until two wrong-path blocks have been fetched, then redirects at the younger one, at the
-  // older one and at the architectural branch in three consecutive cycles. A write queued
-  // before the first redirect can then reach its eight-cycle bound in the cycle after the
-  // third, where the prediction note lets it win and S0 restart a cycle late.
+  // older one and at the architectural branch in three consecutive cycles. Writes queued
+  // before the burst land in its redirect cycles, and none may take S0's bank in the cycle
+  // after the third.
   class bkw_test_triple_redirect extends bkw_test;
     bkw_resolve_item held;
     bkw_resolve_item released;  // the held mispredict of the last burst
@@ -5723,6 +5723,7 @@ package bkw_tb_pkg;
     longint          triples = 0;
     longint          write_after = 0;
     longint          stall_after = 0;
+    longint          burst_writes = 0;  // early writes in the second or third redirect cycle
 
     function new(string name);
       super.new(name);
@@ -5765,6 +5766,8 @@ package bkw_tb_pkg;
         if (seen.btb_wr.valid || seen.bim_wr.valid) write_after++;
         if (seen.stall_early) stall_after++;
       end
+      if (seen.be_redirect.valid && streak >= 1 && (seen.btb_wr.valid || seen.bim_wr.valid))
+        burst_writes++;
       streak = seen.be_redirect.valid ? streak + 1 : 0;
       if (streak == 3) begin
         triples++;
@@ -5805,9 +5808,12 @@ package bkw_tb_pkg;
       $display("METRIC redirect_triples %0d", triples);
       $display("METRIC redirect_triples_write_after %0d", write_after);
       $display("METRIC redirect_triples_stall_after %0d", stall_after);
+      $display("METRIC redirect_burst_writes %0d", burst_writes);
       check(triples >= 200, $sformatf("only %0d redirects in three consecutive cycles", triples));
-      check(write_after >= 10, $sformatf(
-            "only %0d early writes landed in the cycle after the third redirect", write_after));
+      check(burst_writes >= 10, $sformatf(
+            "only %0d early writes landed in a burst after its first redirect", burst_writes));
+      check(stall_after == 0, $sformatf(
+            "S0 stalled in the cycle after %0d of the bursts", stall_after));
     endfunction
   endclass
 

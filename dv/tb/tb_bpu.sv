@@ -161,11 +161,12 @@ module tb_bpu;
   );
 
   // INVARIANTS AT THE TOP
-  // The early read is not flagged during a sweep, so a sweep excuses the restart
+  // The early read is not flagged during a sweep, so a sweep excuses the restart. A second
+  // redirect in the next cycle discards S0's block, which may then stall.
   a_restart_next_cycle :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-    dut.be_redirect.valid |=> (|dut.sweep.active) ||
+    dut.be_redirect.valid ##1 !dut.be_redirect.valid |-> (|dut.sweep.active) ||
         (dut.early_rd.valid && dut.early_rd.pc == $past(
       dut.be_redirect.target
   )))
