@@ -312,7 +312,15 @@ Each table is split into two single-port banks. In each cycle the engine writes,
 
 A record counts as formed in the cycle in which training accepts its entry. A record formed in cycle e can be written from cycle e+2. Every write lands in cycle e+8 at the latest. Writes to one table land in record order.
 
-The first block after a back-end redirect must issue in the next cycle, so in that cycle an early write takes S0's bank only once it has waited eight cycles. The two cycles that early writes keep in hand cover redirects in up to two consecutive cycles. After a restart has held a write back, the full margin is certain again only once the table's queue has run empty. Until then, or after redirects in three or more consecutive cycles, a restart can meet a write at eight cycles, and S0 then stalls. S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
+The first block after a back-end redirect must issue in the next cycle. We steer the early writes (BTB and bimodal) by three kinds of cycle:
+
+* In a cycle with a back-end redirect, S0's block is discarded, so the oldest early write of each table is forced whatever its age. S0 stalls when the write meets its bank, which costs nothing.
+* From the cycle after a redirect up to and including the cycle in which S0 fires a block (restart cycles), an early write takes S0's bank only once it has waited eight cycles. A new redirect in that span makes the cycle a redirect cycle and restarts the span.
+* In every other cycle an early write is forced after six cycles, as above.
+
+S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
+
+Each table lands one write per cycle, and in a restart cycle a younger write that meets S0's bank does not land while every pending write of the table ages. Redirects in alternate cycles can therefore still bring a write to its bound in a restart cycle, where it wins and the restart is late. The smallest case is four writes of one early table in S0's bank, formed in consecutive cycles while S0 keeps reading that bank, with redirects in the cycles in which the oldest is six, eight and ten cycles old. The fourth write is then eight cycles old in the cycle after the third redirect, and the block issues one cycle late. Each further write of the table, formed in the cycle after the one before, keeps S0 stalled one more cycle. This is a known miss.
 
 Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 

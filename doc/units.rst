@@ -289,7 +289,7 @@ Ports of each unit
 
 ``bkw_train_fwd``: ``load_i`` (the offered entry moves to the rule stage), ``entry_i`` (offered entry), ``rule_entry_i`` (entry in the rule stage), ``btb_q_i``, ``bim_q_i``, ``tage_q_i`` (the 17 queue slots, newest first), ``shifted_i`` (slot 0 holds a record), ``push_i`` (slot 0 takes a record at this edge), ``btb_fwd_o``, ``bim_fwd_o``, ``tage_fwd_o`` (the rule stage's forwarded records, newest first).
 
-``bkw_update``: ``vic_rd_o``, ``side_row_i``, ``s1_row_i``, ``l2_vic_o``, ``vic_lost_o``, ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``be_redirect_i`` (valid bit of the back-end redirect), ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``rule_entry_o``, ``sc_train_o``, ``group_busy_o``, ``busy_o``.
+``bkw_update``: ``vic_rd_o``, ``side_row_i``, ``s1_row_i``, ``l2_vic_o``, ``vic_lost_o``, ``train_valid_i``, ``train_entry_i``, ``train_ready_o``, ``s0_blk_i``, ``s1_blk_i``, ``tage_bank_i``, ``sweep_i``, ``be_redirect_i`` (valid bit of the back-end redirect), ``s0_fire_i`` (S0 fires a block, which ends the hold after a redirect), ``stall_early_o``, ``stall_late_o``, ``btb_wr_o``, ``bim_wr_o``, ``tage_wr_o``, ``use_alt_o``, ``rule_entry_o``, ``sc_train_o``, ``group_busy_o``, ``busy_o``.
 
 ``bkw_sc``: ``rd_i``, ``s1_i``, ``s1_o`` (combinational from the held read data, S1's slots and the threshold), ``train_i``, ``entry_i`` (the rule stage's entry), ``wr_o``, ``sweep_i``, ``busy_o``.
 
