@@ -320,7 +320,7 @@ The first block after a back-end redirect must issue in the next cycle. We steer
 
 S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
 
-Each table lands one write per cycle, and in a restart cycle a younger write that meets S0's bank does not land while every pending write of the table ages. Redirects in alternate cycles can therefore still bring a write to its bound in a restart cycle, where it wins and the restart is late. The smallest case is four writes of one early table in S0's bank, formed in consecutive cycles while S0 keeps reading that bank, with redirects in the cycles in which the oldest is six, eight and ten cycles old. The fourth write is then eight cycles old in the cycle after the third redirect, and the block issues one cycle late. Each further write of the table, formed in the cycle after the one before, keeps S0 stalled one more cycle. This is a known miss.
+Each table lands one write per cycle, and in a restart cycle a younger write that meets S0's bank does not land while every pending write of the table ages. Redirects in alternate cycles can therefore still bring a write to its bound in a restart cycle, where it wins and the restart is late. The smallest case is four writes of one early table in S0's bank, formed in consecutive cycles while S0 keeps reading that bank, with redirects in cycles t, t+2 and t+4, where the oldest write is six cycles old in cycle t. The redirects land the first three writes, the fourth is eight cycles old in the restart cycle t+5, and the block issues one cycle late. Each further write of the table, formed in the cycle after the one before, keeps S0 stalled one more cycle. This is a known miss.
 
 Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 
