@@ -6928,6 +6928,7 @@ package bkw_tb_pkg;
   `include "bkw_tb_l2_move_tests.svh"
   `include "bkw_tb_sweep_tests.svh"
   `include "bkw_tb_trap_tests.svh"
+  `include "bkw_tb_burst_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6990,6 +6991,7 @@ package bkw_tb_pkg;
         test = create_l2_test(name);
         if (test == null) test = create_sweep_test(name);
         if (test == null) test = create_trap_test(name);
+        if (test == null) test = create_burst_test(name);
       end
     endcase
     return test;

@@ -1,0 +1,523 @@
+  // REDIRECT BURSTS
+  // Runs of back-end redirects and the restart after each one, from the observation nets. A
+  // run of back-to-back redirects and a run of redirects two cycles apart are counted by length
+  // when they end. A restart is late when S0 makes no early read in the cycle after the
+  // redirect, and missed when the next redirect comes before any early read.
+  class bkw_burst_watch;
+    localparam int MaxRun = 8;  // longer runs share the last bucket
+    localparam int EventLines = 16;
+
+    int     cycle = 0;
+    int     last_redirect = -8;
+    int     streak = 0;
+    int     alternate = 0;
+    longint redirects = 0;
+    longint consecutive_runs[MaxRun+1];
+    longint alternate_runs[MaxRun+1];
+
+    // Restart of the newest redirect
+    bit     waiting = 0;
+    int     redirect_at = 0;
+    int     redirect_streak = 0;
+    int     redirect_alternate = 0;
+    longint on_time = 0;
+    longint late = 0;
+    longint missed = 0;
+    longint late_by[MaxRun+1];
+    int     worst = 0;
+    int     worst_streak = 0;
+    int     worst_alternate = 0;
+    int     events_left = EventLines;
+
+    // Early writes and stalls in redirect and hold cycles
+    longint redirect_cycles = 0;
+    longint redirect_writes = 0;
+    longint hold_cycles = 0;
+    longint hold_writes = 0;
+    longint hold_stalls = 0;
+
+    function new();
+      foreach (consecutive_runs[k]) begin
+        consecutive_runs[k] = 0;
+        alternate_runs[k] = 0;
+        late_by[k] = 0;
+      end
+    endfunction
+
+    function int bucket(int length);
+      return length > MaxRun ? MaxRun : length;
+    endfunction
+
+    // The restart of the last redirect is due and has not been seen
+    function bit overdue();
+      return waiting && cycle > redirect_at;
+    endfunction
+
+    function void step(bkw_sample_t seen);
+      bit redirect = seen.rst_n && seen.be_redirect.valid;
+      bit early_write = seen.btb_wr.valid || seen.bim_wr.valid;
+      cycle++;
+      if (!seen.rst_n || seen.sweeping) waiting = 0;
+      if (redirect) begin
+        redirect_cycles++;
+        if (early_write) redirect_writes++;
+      end
+      if (waiting) begin
+        hold_cycles++;
+        if (early_write) hold_writes++;
+        if (seen.stall_early) hold_stalls++;
+      end
+
+      // Restart of the previous redirect
+      if (waiting) begin
+        if (seen.early_rd.valid) begin
+          int cycles_late = cycle - redirect_at - 1;
+          waiting = 0;
+          if (cycles_late == 0) on_time++;
+          else note_late(cycles_late);
+        end else if (redirect) begin
+          waiting = 0;
+          missed++;
+          if (events_left > 0) begin
+            events_left--;
+            $display("METRIC restart_missed_event cycle %0d consecutive %0d alternate %0d",
+                     redirect_at, redirect_streak, redirect_alternate);
+          end
+        end
+      end
+
+      // Runs
+      if (redirect) begin
+        redirects++;
+        if (last_redirect == cycle - 1) begin
+          streak++;
+          if (alternate > 1) alternate_runs[bucket(alternate)]++;
+          alternate = 1;
+        end else begin
+          streak = 1;
+          alternate = last_redirect == cycle - 2 ? alternate + 1 : 1;
+        end
+        last_redirect = cycle;
+        waiting = !seen.sweeping;
+        redirect_at = cycle;
+        redirect_streak = streak;
+        redirect_alternate = alternate;
+      end else begin
+        if (last_redirect == cycle - 1) consecutive_runs[bucket(streak)]++;
+        if (last_redirect == cycle - 2 && alternate > 1) alternate_runs[bucket(alternate)]++;
+      end
+    endfunction
+
+    function void note_late(int cycles_late);
+      late++;
+      late_by[bucket(cycles_late)]++;
+      if (cycles_late > worst) begin
+        worst = cycles_late;
+        worst_streak = redirect_streak;
+        worst_alternate = redirect_alternate;
+      end
+      if (events_left > 0) begin
+        events_left--;
+        $display("METRIC restart_late_event cycle %0d late %0d consecutive %0d alternate %0d",
+                 redirect_at, cycles_late, redirect_streak, redirect_alternate);
+      end
+    endfunction
+
+    // Runs of at least the given length
+    function longint alternate_at_least(int length);
+      longint total = 0;
+      for (int k = bucket(length); k <= MaxRun; k++) total += alternate_runs[k];
+      return total;
+    endfunction
+
+    function longint consecutive_at_least(int length);
+      longint total = 0;
+      for (int k = bucket(length); k <= MaxRun; k++) total += consecutive_runs[k];
+      return total;
+    endfunction
+
+    function void report();
+      $display("METRIC burst_redirects %0d", redirects);
+      for (int k = 1; k <= MaxRun; k++)
+      $display("METRIC burst_consecutive %0d%s %0d", k, k == MaxRun ? "+" : "",
+               consecutive_runs[k]);
+      for (int k = 2; k <= MaxRun; k++)
+      $display("METRIC burst_alternate %0d%s %0d", k, k == MaxRun ? "+" : "", alternate_runs[k]);
+      $display("METRIC restart_on_time %0d", on_time);
+      $display("METRIC restart_late %0d", late);
+      for (int k = 1; k <= MaxRun; k++)
+      if (late_by[k] != 0)
+        $display("METRIC restart_late_by %0d%s %0d", k, k == MaxRun ? "+" : "", late_by[k]);
+      $display("METRIC restart_late_worst %0d", worst);
+      $display("METRIC restart_late_worst_after consecutive %0d alternate %0d", worst_streak,
+               worst_alternate);
+      $display("METRIC restart_missed %0d", missed);
+      $display("METRIC burst_redirect_cycles %0d with_early_write %0d", redirect_cycles,
+               redirect_writes);
+      $display("METRIC burst_hold_cycles %0d with_early_write %0d stalled %0d", hold_cycles,
+               hold_writes, hold_stalls);
+    endfunction
+  endclass
+
+  // One window whose indirect jump at halfword 7 goes to halfwords 0 and 3 in turn, so that
+  // every entry it ends writes its BTB way with the other target and all of these writes wait
+  // for the bank that S0 reads for the loop. The indirect tables follow the turns through the
+  // global history. The conditional branch at halfword 5 is taken once per trip and leaves for
+  // the next window, or with stay set goes back to the window's start.
+  function automatic vaddr_t toggle_window(bkw_program_generator generator, int trip_low,
+                                           int trip_high, bit stay);
+    bkw_behaviour turns = new();
+    bkw_behaviour trip = new();
+    vaddr_t top;
+    vaddr_t leave;
+    if (generator.cursor[4:1] != 4'd0) generator.fill_to(15);
+    top = generator.cursor;
+
+    trip.kind = OUTCOME_RECURSION;
+    trip.trip_low = trip_low;
+    trip.trip_high = trip_high;
+    trip.trip = generator.rng.range(trip_low, trip_high);
+    turns.kind = TARGET_CYCLE;
+    turns.targets.push_back(top);
+    turns.targets.push_back(top + vaddr_t'(6));
+
+    generator.fill_to(4);
+    leave = generator.emit(BR_COND, 1'b1, top, generator.add_behaviour(trip));
+    void'(generator.emit(BR_NONE, 1'b1));
+    void'(generator.emit(BR_IND, 1'b1, '0, generator.add_behaviour(turns)));
+    generator.fill_to(15);
+    if (!stay) generator.patch(leave, generator.cursor);
+    generator.image.loop_tops.push_back(top);
+    return top;
+  endfunction
+
+  // Random programs with toggle windows between their statements. The back end keeps a true
+  // mispredict back until some wrong-path blocks have been fetched, then resolves redirects in
+  // them, youngest first, in consecutive, alternate or mixed cycles and ends with the true one.
+  // Some cycles carry two mispredicts, of which the older wins. While a restart is overdue the
+  // rest of the burst waits, so that each late restart is measured to its end.
+  class bkw_test_redirect_bursts extends bkw_test;
+    typedef enum int {
+      BURST_CONSECUTIVE,
+      BURST_ALTERNATE,
+      BURST_MIXED
+    } burst_shape_e;
+
+    typedef struct {
+      bkw_backend_block block;
+      off_t             off;
+      insn_t            insn;
+    } point_t;
+
+    bkw_burst_watch  watch = new();
+    bkw_image        image;
+    bkw_resolve_item held;
+    int              held_at = 0;
+    int              wrong_wanted = 0;
+    int              redirects_wanted = 0;
+    burst_shape_e    shape_now = BURST_ALTERNATE;
+    longint          decided_order = -1;
+    bkw_resolve_item planned[$];
+    int              hold_limit = 30;  // cycles a true mispredict waits for wrong-path blocks
+    int              burst_pct = 70;
+    int              pair_pct = 15;
+
+    // What was planned
+    longint          bursts[3] = '{0, 0, 0};
+    longint          burst_true = 0;
+    longint          burst_wrong = 0;
+    longint          burst_pairs = 0;
+    longint          postponed = 0;
+
+    function new(string name);
+      super.new(name);
+      traps = 1;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      vaddr_t boot;
+      image = generator.image;
+      image.base = base;
+      generator.cursor = base;
+      generator.rvc_pct = 50;
+      generator.handler();
+      for (int k = 0; k < 3; k++)
+      generator.functions.push_back(generator.function_body(1, generator.rng.range(1, 3)));
+      generator.skip_gap();
+      boot = generator.cursor;
+      image.boot_addr = boot;
+      generator.plains(2);
+      for (int k = 0; k < 3; k++) begin
+        generator.statements(0, generator.rng.range(2, 4));
+        void'(toggle_window(generator, 6, 40, 1'b0));
+      end
+      void'(generator.emit(BR_JUMP, generator.pick_rvc(), boot));
+      return 1;
+    endfunction
+
+    // Knobs are fixed, because the Verilator build's solver draws other values for a seed
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      fetch.ready_pct = 90;
+      backend.latency_max = 4;
+      backend.commit_delay_max = 3;
+      backend.wrong_resolve_pct = 40;
+      backend.wrong_mispredict_pct = 3;
+    endfunction
+
+    virtual function bit take_burst();
+      return $urandom_range(99, 0) < burst_pct;
+    endfunction
+
+    virtual function void choose_burst();
+      shape_now = burst_shape_e'($urandom_range(2, 0));
+      wrong_wanted = $urandom_range(4, 0);
+      redirects_wanted = $urandom_range(8, 2);
+    endfunction
+
+    virtual function int next_gap();
+      case (shape_now)
+        BURST_CONSECUTIVE: return 1;
+        BURST_ALTERNATE: return 2;
+        default: return $urandom_range(3, 1);
+      endcase
+    endfunction
+
+    virtual function vaddr_t wrong_target(bkw_backend_block block);
+      if (image.loop_tops.size() != 0 && $urandom_range(1, 0) == 1)
+        return image.loop_tops[$urandom_range(image.loop_tops.size() - 1, 0)];
+      return image.random_start();
+    endfunction
+
+    // Commits of the entries before the held one
+    virtual function void hold_commits(bkw_backend backend);
+    endfunction
+
+    virtual function void release_commits(bkw_backend backend);
+    endfunction
+
+    // Instruction starts of a wrong-path block, last first
+    function void block_points(bkw_backend_block block, ref point_t points[$]);
+      point_t found[$];
+      vaddr_t pc = block.fetch.start_pc;
+      while (pc[VaW-1:5] == block.fetch.start_pc[VaW-1:5] && pc[4:1] <= block.end_off) begin
+        point_t point;
+        point.block = block;
+        point.off = pc[4:1];
+        if (image.has(pc)) begin
+          point.insn = image.insn[pc];
+        end else begin
+          point.insn = '0;
+          point.insn.rvc = image.outside_rvc;
+        end
+        if (!block.truncated || point.off < block.end_off) found.push_front(point);
+        pc = after_insn(pc, point.insn.rvc);
+      end
+      foreach (found[k]) points.push_back(found[k]);
+    endfunction
+
+    // A wrong-path resolve that the back end already holds for the instruction is turned into
+    // the redirect, because a second one at the same offset would arrive after the truncation.
+    function bkw_resolve_item point_item(bkw_backend backend, point_t point);
+      vaddr_t target = wrong_target(point.block);
+      br_type_e br_type = point.insn.br_type;
+      foreach (backend.pending[k]) begin
+        bkw_resolve_item item = backend.pending[k];
+        if (item.block != point.block || item.resolve.off != point.off) continue;
+        if (item.sent || item.cancelled) continue;
+        item.resolve.br_type = br_type;
+        item.resolve.rvc = point.insn.rvc;
+        item.resolve.taken = br_type != BR_NONE;
+        item.resolve.target = target;
+        item.resolve.mispredict = 1'b1;
+        item.partner = null;
+        return item;
+      end
+      return backend.add_item(point.block, point.off, br_type, point.insn.rvc,
+                              br_type != BR_NONE, target, 1'b1, 1'b1);
+    endfunction
+
+    function void plan(bkw_backend backend);
+      point_t points[$];
+      int due = backend.cycle;
+      int used = 0;
+      for (int k = backend.blocks.size() - 1; k >= 0; k--)
+      if (backend.blocks[k].order > held.block.order) block_points(backend.blocks[k], points);
+
+      // Wrong-path redirects, youngest first, then the true one
+      while (used < points.size() && used < redirects_wanted - 1) begin
+        bkw_resolve_item item = point_item(backend, points[used]);
+        item.due = due;
+        planned.push_back(item);
+        used++;
+        burst_wrong++;
+        if (used < points.size() && used < redirects_wanted - 1 &&
+            $urandom_range(99, 0) < pair_pct) begin
+          bkw_resolve_item older = point_item(backend, points[used]);
+          older.due = due;
+          older.partner = item;
+          item.partner = older;
+          planned.push_back(older);
+          used++;
+          burst_wrong++;
+          burst_pairs++;
+        end
+        due += next_gap();
+      end
+      held.due = due;
+      planned.push_back(held);
+      burst_true++;
+      bursts[shape_now]++;
+      release_commits(backend);
+    endfunction
+
+    virtual function void observe_cycle(bkw_sample_t seen, bkw_backend backend);
+      bkw_resolve_item keep[$];
+      watch.step(seen);
+      if (!seen.rst_n) begin
+        held = null;
+        planned.delete();
+        decided_order = -1;
+        return;
+      end
+
+      // The rest of the burst waits for an overdue restart
+      foreach (planned[k])
+      if (!planned[k].sent && !planned[k].cancelled) keep.push_back(planned[k]);
+      planned = keep;
+      if (watch.overdue() && planned.size() != 0) begin
+        foreach (planned[k]) if (planned[k].due >= backend.cycle) planned[k].due++;
+        postponed++;
+      end
+      if (planned.size() != 0) return;
+
+      // A new true mispredict
+      if (held == null)
+        foreach (backend.pending[k]) begin
+          bkw_resolve_item item = backend.pending[k];
+          if (item.wrong || !item.resolve.mispredict || item.sent || item.cancelled) continue;
+          if (item.block.order <= decided_order) continue;
+          decided_order = item.block.order;
+          if (!take_burst()) continue;
+          held = item;
+          held_at = watch.cycle;
+          choose_burst();
+          hold_commits(backend);
+          break;
+        end
+      if (held == null) return;
+      if (held.sent || held.cancelled) begin
+        held = null;
+        return;
+      end
+
+      // Burst once enough wrong-path blocks have been fetched
+      begin
+        int younger = 0;
+        foreach (backend.blocks[k]) if (backend.blocks[k].order > held.block.order) younger++;
+        if (younger >= wrong_wanted || watch.cycle - held_at > hold_limit) begin
+          plan(backend);
+          held = null;
+        end else begin
+          held.due = backend.cycle + 2;
+        end
+      end
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      watch.report();
+      $display("METRIC burst_planned consecutive %0d alternate %0d mixed %0d",
+               bursts[BURST_CONSECUTIVE], bursts[BURST_ALTERNATE], bursts[BURST_MIXED]);
+      $display("METRIC burst_planned_redirects true %0d wrong %0d", burst_true, burst_wrong);
+      $display("METRIC burst_pairs %0d", burst_pairs);
+      $display("METRIC burst_postponed_cycles %0d", postponed);
+      check(watch.consecutive_at_least(3) >= 50, $sformatf(
+            "only %0d runs of three or more redirects in consecutive cycles",
+            watch.consecutive_at_least(3)));
+      check(watch.alternate_at_least(3) >= 50, $sformatf(
+            "only %0d runs of three or more redirects in alternate cycles",
+            watch.alternate_at_least(3)));
+      check(burst_pairs >= 20, $sformatf("only %0d cycles with two mispredicts", burst_pairs));
+    endfunction
+  endclass
+
+  // One toggle window, re-entered by its own conditional branch, with redirects in alternate
+  // cycles. Commits of the entries before each true mispredict are held back and released when
+  // its burst starts, so that training forms a BTB record for the loop's set in nearly every
+  // cycle of the burst. Every restart goes to the loop, so S0's block reads the same bank.
+  class bkw_test_alternate_redirects extends bkw_test_redirect_bursts;
+    localparam int Alternate = 10;  // wrong-path redirects of a burst
+    localparam int MinAlternate = 6;
+    localparam int MinReached = 100;
+
+    function new(string name);
+      super.new(name);
+      traps = 0;
+      hold_limit = 40;
+    endfunction
+
+    virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
+      image = generator.image;
+      image.base = base;
+      generator.cursor = {base[VaW-1:5], 5'b0};
+      image.boot_addr = toggle_window(generator, 8, 24, 1'b1);
+      return 1;
+    endfunction
+
+    virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
+      fetch.ready_pct = 100;
+      backend.latency_max = 2;
+      backend.commit_delay_min = 8;
+      backend.commit_delay_max = 2;
+      backend.two_commit_pct = 100;
+      backend.wrong_resolve_pct = 0;
+      backend.wrong_mispredict_pct = 0;
+    endfunction
+
+    virtual function bit take_burst();
+      return 1'b1;
+    endfunction
+
+    virtual function void choose_burst();
+      shape_now = BURST_ALTERNATE;
+      wrong_wanted = 3;
+      redirects_wanted = Alternate + 1;
+      pair_pct = 0;
+    endfunction
+
+    virtual function vaddr_t wrong_target(bkw_backend_block block);
+      return image.boot_addr;
+    endfunction
+
+    virtual function void hold_commits(bkw_backend backend);
+      foreach (backend.blocks[k])
+      if (backend.blocks[k].correct && backend.blocks[k].order < held.block.order)
+        backend.blocks[k].ready_at = backend.cycle + 1000;
+    endfunction
+
+    virtual function void release_commits(bkw_backend backend);
+      foreach (backend.blocks[k])
+      if (backend.blocks[k].correct && backend.blocks[k].order < held.block.order)
+        backend.blocks[k].ready_at = backend.cycle;
+    endfunction
+
+    virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
+      longint reached = watch.alternate_at_least(MinAlternate);
+      watch.report();
+      $display("METRIC burst_planned alternate %0d", bursts[BURST_ALTERNATE]);
+      $display("METRIC burst_postponed_cycles %0d", postponed);
+      $display("METRIC alternate_reached %0d", reached);
+      check(reached >= MinReached, $sformatf(
+            "only %0d runs of %0d or more redirects in alternate cycles, %0d needed", reached,
+            MinAlternate, MinReached));
+    endfunction
+  endclass
+
+  function automatic bkw_test create_burst_test(string name);
+    bkw_test test;
+    case (name)
+      "redirect_bursts": test = bkw_test_redirect_bursts::new(name);
+      "alternate_redirects": test = bkw_test_alternate_redirects::new(name);
+      default: test = null;
+    endcase
+    return test;
+  endfunction
