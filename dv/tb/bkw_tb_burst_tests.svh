@@ -24,6 +24,9 @@
     longint late = 0;
     longint missed = 0;
     longint late_by[MaxRun+1];
+    longint late_after[MaxRun+1];  // by the redirect's place in its alternate run
+    longint missed_writes = 0;  // missed restarts with an early write in that cycle
+    longint missed_stalls = 0;
     int     worst = 0;
     int     worst_streak = 0;
     int     worst_alternate = 0;
@@ -41,6 +44,7 @@
         consecutive_runs[k] = 0;
         alternate_runs[k] = 0;
         late_by[k] = 0;
+        late_after[k] = 0;
       end
     endfunction
 
@@ -78,6 +82,8 @@
         end else if (redirect) begin
           waiting = 0;
           missed++;
+          if (early_write) missed_writes++;
+          if (seen.stall_early) missed_stalls++;
           if (events_left > 0) begin
             events_left--;
             $display("METRIC restart_missed_event cycle %0d consecutive %0d alternate %0d",
@@ -111,6 +117,7 @@
     function void note_late(int cycles_late);
       late++;
       late_by[bucket(cycles_late)]++;
+      late_after[bucket(redirect_alternate)]++;
       if (cycles_late > worst) begin
         worst = cycles_late;
         worst_streak = redirect_streak;
@@ -148,10 +155,15 @@
       for (int k = 1; k <= MaxRun; k++)
       if (late_by[k] != 0)
         $display("METRIC restart_late_by %0d%s %0d", k, k == MaxRun ? "+" : "", late_by[k]);
+      for (int k = 1; k <= MaxRun; k++)
+      if (late_after[k] != 0)
+        $display("METRIC restart_late_after_alternate %0d%s %0d", k, k == MaxRun ? "+" : "",
+                 late_after[k]);
       $display("METRIC restart_late_worst %0d", worst);
       $display("METRIC restart_late_worst_after consecutive %0d alternate %0d", worst_streak,
                worst_alternate);
-      $display("METRIC restart_missed %0d", missed);
+      $display("METRIC restart_missed %0d with_early_write %0d stalled %0d", missed,
+               missed_writes, missed_stalls);
       $display("METRIC burst_redirect_cycles %0d with_early_write %0d", redirect_cycles,
                redirect_writes);
       $display("METRIC burst_hold_cycles %0d with_early_write %0d stalled %0d", hold_cycles,
