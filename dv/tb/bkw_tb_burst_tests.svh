@@ -52,6 +52,11 @@
       return length > MaxRun ? MaxRun : length;
     endfunction
 
+    function string label(int length);
+      if (length == MaxRun) return $sformatf("%0d+", length);
+      return $sformatf("%0d", length);
+    endfunction
+
     // The restart of the last redirect is due and has not been seen
     function bit overdue();
       return waiting && cycle > redirect_at;
@@ -146,19 +151,17 @@
     function void report();
       $display("METRIC burst_redirects %0d", redirects);
       for (int k = 1; k <= MaxRun; k++)
-      $display("METRIC burst_consecutive %0d%s %0d", k, k == MaxRun ? "+" : "",
-               consecutive_runs[k]);
+      $display("METRIC burst_consecutive %s %0d", label(k), consecutive_runs[k]);
       for (int k = 2; k <= MaxRun; k++)
-      $display("METRIC burst_alternate %0d%s %0d", k, k == MaxRun ? "+" : "", alternate_runs[k]);
+      $display("METRIC burst_alternate %s %0d", label(k), alternate_runs[k]);
       $display("METRIC restart_on_time %0d", on_time);
       $display("METRIC restart_late %0d", late);
       for (int k = 1; k <= MaxRun; k++)
       if (late_by[k] != 0)
-        $display("METRIC restart_late_by %0d%s %0d", k, k == MaxRun ? "+" : "", late_by[k]);
+        $display("METRIC restart_late_by %s %0d", label(k), late_by[k]);
       for (int k = 1; k <= MaxRun; k++)
       if (late_after[k] != 0)
-        $display("METRIC restart_late_after_alternate %0d%s %0d", k, k == MaxRun ? "+" : "",
-                 late_after[k]);
+        $display("METRIC restart_late_after_alternate %s %0d", label(k), late_after[k]);
       $display("METRIC restart_late_worst %0d", worst);
       $display("METRIC restart_late_worst_after consecutive %0d alternate %0d", worst_streak,
                worst_alternate);
