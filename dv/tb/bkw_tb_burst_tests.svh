@@ -30,6 +30,7 @@
     int     worst = 0;
     int     worst_streak = 0;
     int     worst_alternate = 0;
+    int     worst_at = 0;
     int     events_left = EventLines;
 
     // Early writes and stalls in redirect and hold cycles
@@ -37,6 +38,7 @@
     longint redirect_writes = 0;
     longint hold_cycles = 0;
     longint hold_writes = 0;
+    longint hold_btb_writes = 0;
     longint hold_stalls = 0;
 
     function new();
@@ -74,6 +76,7 @@
       if (waiting) begin
         hold_cycles++;
         if (early_write) hold_writes++;
+        if (seen.btb_wr.valid) hold_btb_writes++;
         if (seen.stall_early) hold_stalls++;
       end
 
@@ -127,6 +130,7 @@
         worst = cycles_late;
         worst_streak = redirect_streak;
         worst_alternate = redirect_alternate;
+        worst_at = redirect_at;
       end
       if (events_left > 0) begin
         events_left--;
@@ -163,14 +167,14 @@
       if (late_after[k] != 0)
         $display("METRIC restart_late_after_alternate %s %0d", label(k), late_after[k]);
       $display("METRIC restart_late_worst %0d", worst);
-      $display("METRIC restart_late_worst_after consecutive %0d alternate %0d", worst_streak,
-               worst_alternate);
+      $display("METRIC restart_late_worst_after consecutive %0d alternate %0d cycle %0d",
+               worst_streak, worst_alternate, worst_at);
       $display("METRIC restart_missed %0d with_early_write %0d stalled %0d", missed,
                missed_writes, missed_stalls);
       $display("METRIC burst_redirect_cycles %0d with_early_write %0d", redirect_cycles,
                redirect_writes);
-      $display("METRIC burst_hold_cycles %0d with_early_write %0d stalled %0d", hold_cycles,
-               hold_writes, hold_stalls);
+      $display("METRIC burst_hold_cycles %0d with_early_write %0d btb_write %0d stalled %0d",
+               hold_cycles, hold_writes, hold_btb_writes, hold_stalls);
     endfunction
   endclass
 
