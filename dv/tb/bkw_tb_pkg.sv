@@ -6935,6 +6935,7 @@ package bkw_tb_pkg;
   `include "bkw_tb_sweep_tests.svh"
   `include "bkw_tb_trap_tests.svh"
   `include "bkw_tb_restart_tests.svh"
+  `include "bkw_tb_burst_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -6998,6 +6999,7 @@ package bkw_tb_pkg;
         if (test == null) test = create_sweep_test(name);
         if (test == null) test = create_trap_test(name);
         if (test == null) test = create_restart_test(name);
+        if (test == null) test = create_burst_test(name);
       end
     endcase
     return test;
