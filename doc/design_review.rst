@@ -309,7 +309,7 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
 Faults of the released block
 ----------------------------
 
-Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework.
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows.
 
 .. list-table::
    :header-rows: 1
@@ -335,3 +335,18 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - high
      - The testbench keeps its own rules and hashes in ``bkw_ref_rules_pkg``, written from the notes, and imports only sizes, types and constants from the design package, by name, so a call of a design function does not compile there
      - faults planted in copies of ``btb_tag``, ``rebuild_target``, ``trained_off`` and ``imli_vec_apply`` (doc/results.rst, Faults of the released block), mutant rows M110 to M115
+   * - F4
+     - Redirects at 13860, 13861 (two mispredicts, the older wins) and 13862, with four BTB records of S0's set formed just before. The restart cycle held every early write below its bound, so the writes reached their forcing age together, and once the restart flag had dropped each one took S0's bank while S0 still held the first block. S0 stalled in 13863 to 13866 and fired the block four cycles late
+     - high
+     - A redirect cycle lands the oldest write of each early table whatever its age, because S0's block of that cycle is discarded. The hold lasts until S0 fires, and in it a write takes S0's bank only at its bound. Redirects in alternate cycles over a backlog of one table's writes in S0's bank can still make a restart late (known issue)
+     - ``top_restart_burst`` (fails before the fix, 60 late restarts), ``top_triple_redirect``, ``top_redirect_bursts_2``, ``top_redirect_bursts_1`` and ``top_alternate_redirects`` (known, they measure the remaining case), ``unit-update``, the update engine's proofs, the assertions ``a_restart_no_stall``, ``a_restart_hold``, ``a_restart_btb_bank``, ``a_restart_bim_bank`` and ``a_redirect_lands``
+   * - F5
+     - The notes said that reduced mode powers the tagged, corrector and indirect memories down and that the power controller may then remove their power. The RAM wrapper reads its power-down input in simulation only, the ASAP7 macros have no such pin, and the layout has one supply and no isolation, so a controller that did so would float the macro outputs into the read multiplexers
+     - high
+     - No fix of the design. The notes now say what the netlist does, and the power-down is listed as not built (README, known issues)
+     - reading of the wrapper, the macro LEF pins and the platform's power grid
+   * - F6
+     - Mutant row M31 left the table as a row whose line is gone, while its text still stood in the prediction pipeline, and its waiver held that the fault cannot be seen
+     - medium
+     - The row is back at its line. The fault makes every micro-BTB entry compressed, so a four-byte call gives S0 a short return address and S1 a bubble to repair it, which the bubble check counts
+     - ``top_random_1`` kills M31 (``make mutants``)

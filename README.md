@@ -200,7 +200,7 @@ Each is described, with its cause and figures, in `doc/results.rst` (Known issue
 
 - The L2 BTB removes 16.8% and 18.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread and trace_large_footprint (24.5% and 28.5% on the full runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
 - The MPKI ratio misses 4% on recursion (1.042).
-- Redirects in three consecutive cycles can meet a table write at its bound, and S0 then restarts a cycle late (top_triple_redirect).
+- Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1 (both known).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
 - Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
