@@ -337,7 +337,7 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - faults planted in copies of ``btb_tag``, ``rebuild_target``, ``trained_off`` and ``imli_vec_apply`` (doc/results.rst, Faults of the released block), mutant rows M110 to M115
    * - F4
      - Redirects at 13860, 13861 (two mispredicts, the older wins) and 13862, with four BTB records of S0's set formed just before. The restart cycle held every early write below its bound, so the writes reached their forcing age together, and once the restart flag had dropped each one took S0's bank while S0 still held the first block. S0 stalled in 13863 to 13866 and fired the block four cycles late
-     - high
+     - medium
      - A redirect cycle lands the oldest write of each early table whatever its age, because S0's block of that cycle is discarded. The hold lasts until S0 fires, and in it a write takes S0's bank only at its bound. Redirects in alternate cycles over a backlog of one table's writes in S0's bank can still make a restart late (known issue)
      - ``top_restart_burst`` (fails before the fix, 60 late restarts), ``top_triple_redirect``, ``top_redirect_bursts_2``, ``top_redirect_bursts_1`` and ``top_alternate_redirects`` (known, they measure the remaining case), ``unit-update``, the update engine's proofs, the assertions ``a_restart_no_stall``, ``a_restart_hold``, ``a_restart_btb_bank``, ``a_restart_bim_bank`` and ``a_redirect_lands``
    * - F5
