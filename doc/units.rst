@@ -103,10 +103,18 @@ Connections
      - ``bkw_bim_row_t``
      - bimodal, pipe
      - row of the last bimodal read, held until the next one, and initial lanes from the first cycle of a bimodal sweep on
-   * - ``hist_upd``
+   * - ``hist_other``
      - ``bkw_hist_upd_t``
      - pipe, hist
-     - base state, leaving bits and operation, applied at the clock edge
+     - base state, leaving bits and operation of the update of S2, S0 or the vector writes alone, chosen without S1's redirect and applied at the clock edge
+   * - ``hist_s1``
+     - ``bkw_hist_upd_t``
+     - pipe, hist
+     - the update of S1's block, valid in an S1 redirect, which replaces ``hist_other``
+   * - ``ras_upd``
+     - ``bkw_hist_upd_t``
+     - top, ras
+     - valid bit, operation and return-stack fields of the base of the update that the history takes (``hist_s1`` when it is valid, else ``hist_other``), with the other fields zero
    * - ``spec``, ``leave``
      - ``bkw_spec_t``, ``bkw_leave_t``
      - hist, pipe
@@ -234,7 +242,7 @@ Connections
    * - ``ras_upd_src``
      - ``bkw_upd_src_t``
      - pipe, ras
-     - stage whose state is the base of ``hist_upd`` (one-hot ``s2``, ``s1``, ``s0``), given in every cycle. The stack forms a push, a pop and an unchanged state for each of the three bases and this source picks one of them
+     - stage whose state is the base of ``ras_upd`` (one-hot ``s2``, ``s1``, ``s0``), given in every cycle. The stack forms a push, a pop and an unchanged state for each of the three bases and this source picks one of them
    * - ``ras_s0_addr``, ``ras_s1_addr``
      - ``vaddr_t``
      - ras, pipe
@@ -255,7 +263,7 @@ Connections
 Ports of each unit
 ------------------
 
-``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``bim_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``veto_rd_o``, ``veto_resp_i``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``path_reg_i``, ``imli_reg_i``, ``leave_i``, ``hist_upd_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
+``bkw_pred_pipe``: ``ctx_i``, ``sweep_i``, ``s0_blk_o``, ``s1_blk_o``, ``early_rd_o``, ``bim_rd_o``, ``late_rd_o``, ``ubtb_lookup_o``, ``ubtb_resp_i``, ``ubtb_train_o``, ``s1_dir_rd_o``, ``s1_dir_resp_i``, ``s1_dir_wr_o``, ``veto_rd_o``, ``veto_resp_i``, ``btb_resp_i``, ``bim_row_i``, ``spec_i``, ``path_reg_i``, ``imli_reg_i``, ``leave_i``, ``hist_other_o``, ``hist_s1_o``, ``alloc_ready_i``, ``alloc_idx_i``, ``ftq_wr_o``, ``be_redirect_i``, ``stall_early_i``, ``stall_late_i``, ``tage_req_o``, ``tage_base_dir_o``, ``tage_meta_i``, ``s1_redirect_o``, ``s2_redirect_o``, ``s0_fire_o``, ``s1_fire_o`` (for the FTQ's landed-write records), ``sc_rd_o``, ``sc_s1_o``, ``sc_opts_i``, ``imli_oh_i``, ``ind_rd_o``, ``ind_base_i``, ``ind_s1_i``, ``ras_s0_addr_i``, ``ras_s1_snap_o``, ``ras_s1_addr_i``, ``ras_s2_snap_o``, ``ras_upd_src_o``, ``s2_tage_o`` (S2 holds a block that read the tagged TAGE macros).
 
 ``bkw_pred_options``: ``pc_i``, ``slot_i``, ``cut_i``, ``patch_en_i`` and ``patch_target_i`` (per slot, the target that replaces the BTB's), ``prev_taken_i``, ``prev_taken_slot_i``, ``prev_end_off_i``, ``prev_target_i``, ``prev_op_i`` (the stage before), ``taken_o``, ``taken_slot_o``, ``end_off_o``, ``target_o``, ``op_o``, ``differs_o`` (per direction pair), ``target_match_o`` (per slot, its final target equals ``prev_target_i``).
 
@@ -277,7 +285,7 @@ Ports of each unit
 
 ``bkw_ras``: ``repair_i``, ``upd_i`` (the history's two steps, of which the stack takes the valid bit and the operation), ``upd_src_i`` (the stage whose state is the base of ``upd_i``), ``spec_o``, ``s0_addr_o``, ``s1_snap_i``, ``s1_addr_o``, ``s2_snap_i``, ``train_i`` (``rule_valid``), ``entry_i``, ``train_o``.
 
-``bkw_hist``: ``upd_i``, ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o`` (with the repair applied), ``path_reg_o``, ``imli_reg_o`` (of the register, without it), ``leave_o``.
+``bkw_hist``: ``upd_i``, ``s1_upd_i`` (the S1 redirect, which replaces ``upd_i``), ``repair_i`` (the back-end repair, one cycle after the redirect), ``spec_o`` (with the repair applied), ``path_reg_o``, ``imli_reg_o`` (of the register, without it), ``leave_o``. The step of ``s1_upd_i`` is formed beside the step of ``upd_i`` from its own base, and its valid bit, which S1's redirect gives late in the cycle, only selects between the two results at the register and at the ring write. The repair chains with ``upd_i`` alone, because an S1 redirect never falls in a repair cycle.
 
 ``bkw_ftq``: ``trig_o``, ``wr_i``, ``alloc_ready_o``, ``alloc_idx_o``, ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``, ``resolve_valid_i``, ``resolve_i``, ``commit_valid_i``, ``commit_i``, ``redirect_o``, ``repair_o``, ``train_valid_o``, ``train_entry_o``, ``train_ready_i``, ``btb_wr_i``, ``bim_wr_i``, ``tage_wr_i`` (the table writes as they land), ``sweep_i``, ``s0_fire_i`` (a block enters S1), ``s1_fire_i`` (the S1 block enters S2), ``s1_blk_i``, ``s1_slot_i`` (context and BTB slots of the S1 block), ``commit_ptr_o``, ``train_ptr_o``, ``alloc_ptr_o``. Between writes ``wr_i`` still shows the S2 block.
 

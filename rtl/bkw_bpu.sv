@@ -105,7 +105,9 @@ module bkw_bpu
   bkw_s1_dir_resp_t                      veto_resp;
   bkw_btb_resp_t                         btb_resp;
   bkw_bim_row_t                          bim_read_row;
-  bkw_hist_upd_t                         hist_upd;
+  bkw_hist_upd_t                         hist_other;
+  bkw_hist_upd_t                         hist_s1;
+  bkw_hist_upd_t                         ras_upd;  // the final update, for the return stack
   bkw_spec_t                             hist_spec;
   bkw_spec_t                             spec;  // history state with the return-stack fields
   path_t                                 path_reg;
@@ -221,7 +223,8 @@ module bkw_bpu
       .path_reg_i     (path_reg),
       .imli_reg_i     (imli_reg),
       .leave_i        (leave),
-      .hist_upd_o     (hist_upd),
+      .hist_other_o   (hist_other),
+      .hist_s1_o      (hist_s1),
       .ras_upd_src_o  (ras_upd_src),
       .alloc_ready_i  (alloc_ready),
       .alloc_idx_i    (alloc_idx),
@@ -280,12 +283,27 @@ module bkw_bpu
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
       .repair_i  (be_repair),
-      .upd_i     (hist_upd),
+      .upd_i     (hist_other),
+      .s1_upd_i  (hist_s1),
       .spec_o    (hist_spec),
       .path_reg_o(path_reg),
       .imli_reg_o(imli_reg),
       .leave_o   (leave)
   );
+
+  // The stack reads the valid bit, the operation and its own fields of the base. The rest
+  // stays zero, which keeps a second copy of the whole update select out of the netlist.
+  always_comb begin
+    ras_upd = '0;
+    ras_upd.valid = hist_s1.valid || hist_other.valid;
+    if (hist_s1.valid) begin
+      ras_upd.op = hist_s1.op;
+      ras_upd.base.ras = hist_s1.base.ras;
+    end else begin
+      ras_upd.op = hist_other.op;
+      ras_upd.base.ras = hist_other.base.ras;
+    end
+  end
 
   bkw_ras #(
       .Cfg(Cfg)
@@ -293,7 +311,7 @@ module bkw_bpu
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
       .repair_i (be_repair),
-      .upd_i    (hist_upd),
+      .upd_i    (ras_upd),
       .upd_src_i(ras_upd_src),
       .spec_o   (ras_spec),
       .s0_addr_o(ras_s0_addr),

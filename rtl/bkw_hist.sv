@@ -7,7 +7,8 @@ module bkw_hist
     input  logic          clk_i,
     input  logic          rst_ni,
     input  bkw_hist_upd_t repair_i,  // back-end repair, applied before upd_i
-    input  bkw_hist_upd_t upd_i,
+    input  bkw_hist_upd_t upd_i,     // S2, S0 or the vector writes alone
+    input  bkw_hist_upd_t s1_upd_i,  // S1 redirect, late in the cycle, replaces upd_i
     output bkw_spec_t     spec_o,
     output path_t         path_reg_o,  // path and IMLI count of spec_q, without the repair
     output imli_t         imli_reg_o,
@@ -46,17 +47,21 @@ module bkw_hist
   // UPDATE STEPS
   // Step 0 applies the back-end repair registered in the redirect cycle, and
   // step 1 the update of this cycle on top of it. S0 takes its base from
-  // spec_o, so both steps chain within one cycle.
-  bkw_hist_upd_t [1:0] step_upd;
-  bkw_spec_t [1:0] step_spec;
-  logic [1:0] step_push;
-  logic [1:0][1:0] step_bits;
-  pair_idx_t [1:0] step_pair;
+  // spec_o, so both steps chain within one cycle. Step 2 is the S1 redirect,
+  // which is formed beside step 1 from its own base. Its valid arrives late
+  // and only picks the result at spec_d and at the ring write.
+  bkw_hist_upd_t [2:0] step_upd;
+  bkw_spec_t [2:0] step_spec;
+  logic [2:0] step_push;
+  logic [2:0] step_write;
+  logic [2:0][1:0] step_bits;
+  pair_idx_t [2:0] step_pair;
 
   assign step_upd[0] = repair_i;
   assign step_upd[1] = upd_i;
+  assign step_upd[2] = s1_upd_i;
 
-  for (genvar u = 0; u < 2; u++) begin : gen_step
+  for (genvar u = 0; u < 3; u++) begin : gen_step
     bkw_spec_t base;
     bkw_spec_t next;
     imli_t imli_cleared;
@@ -72,8 +77,10 @@ module bkw_hist
 
     if (u == 0) begin : gen_repair_vec
       assign vec_next = imli_vec_apply(repair_i.base.imli_vec, repair_i.op);
-    end else begin : gen_update_vec
+    end else if (u == 1) begin : gen_update_vec
       assign vec_next = imli_vec_apply(upd_i.base.imli_vec, upd_i.op);
+    end else begin : gen_s1_vec
+      assign vec_next = imli_vec_apply(s1_upd_i.base.imli_vec, s1_upd_i.op);
     end
 
     assign base = step_upd[u].base;
@@ -199,8 +206,16 @@ module bkw_hist
     end
   end
 
-  assign current = repair_i.valid ? step_spec[0] : spec_q;
-  assign spec_d  = upd_i.valid ? step_spec[1] : current;
+  // FINAL SELECT
+  bkw_spec_t early_next;
+
+  assign current    = repair_i.valid ? step_spec[0] : spec_q;
+  assign early_next = upd_i.valid ? step_spec[1] : current;
+  assign spec_d     = s1_upd_i.valid ? step_spec[2] : early_next;
+
+  assign step_write[0] = repair_i.valid && step_push[0];
+  assign step_write[1] = upd_i.valid && !s1_upd_i.valid && step_push[1];
+  assign step_write[2] = s1_upd_i.valid && step_push[2];
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,13 +227,14 @@ module bkw_hist
   end
 
   // The repair writes the pair just below the one that the update of the same
-  // cycle writes, so the two ring writes never collide.
+  // cycle writes, so the two ring writes never collide. An S1 redirect never
+  // meets a repair.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_q <= '0;
     end else begin
-      for (int unsigned u = 0; u < 2; u++) begin
-        if (step_upd[u].valid && step_push[u]) begin
+      for (int unsigned u = 0; u < 3; u++) begin
+        if (step_write[u]) begin
           ring_q[step_pair[u]] <= step_bits[u];
         end
       end
@@ -333,6 +349,14 @@ module bkw_hist
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_i.valid |-> (upd_i.base.folds & ~FoldUsed) == '0);
 
+  a_s1_ptr_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_upd_i.valid |-> s1_upd_i.base.ptr[0] == 1'b0);
+
+  a_s1_fold_unused_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_upd_i.valid |-> (s1_upd_i.base.folds & ~FoldUsed) == '0);
+
   a_repair_ptr_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     repair_i.valid |-> repair_i.base.ptr[0] == 1'b0);
@@ -345,6 +369,9 @@ module bkw_hist
   a_repair_chain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     repair_i.valid && upd_i.valid |-> upd_i.base.ptr == current.ptr);
+
+  a_s1_no_repair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_upd_i.valid |-> !repair_i.valid);
 
   // Closed-form check of the folds, simulation only
   a_fold_shadow :

@@ -30,7 +30,8 @@ module bkw_pred_pipe
     input  path_t                             path_reg_i,        // spec_i without the repair
     input  imli_t                             imli_reg_i,
     input  bkw_leave_t                        leave_i,
-    output bkw_hist_upd_t                     hist_upd_o,
+    output bkw_hist_upd_t                     hist_other_o,      // the choice without S1's redirect
+    output bkw_hist_upd_t                     hist_s1_o,         // valid in an S1 redirect
     output bkw_upd_src_t                      ras_upd_src_o,
     input  logic                              alloc_ready_i,
     input  ftq_idx_t                          alloc_idx_i,
@@ -693,7 +694,7 @@ module bkw_pred_pipe
   // because the micro-BTB's view that S0 applied holds none.
   bkw_spec_t       s0_base;
   logic            vector_only;
-  logic      [4:0] hist_source;  // back end, S2, S1, S0, vector writes alone
+  logic      [3:0] hist_source;  // back end, S2, S0, vector writes alone
 
   always_comb begin
     s0_base = spec_i;
@@ -706,9 +707,8 @@ module bkw_pred_pipe
   assign hist_source = {
     be_valid,
     !be_valid && s2_redirect_o,
-    !be_valid && !s2_redirect_o && s1_redirect_o,
-    !be_valid && !s2_redirect_o && !s1_redirect_o && s0_fire,
-    !be_valid && !s2_redirect_o && !s1_redirect_o && vector_only
+    !be_valid && !s2_redirect_o && s0_fire,
+    !be_valid && !s2_redirect_o && vector_only
   };
 
   // A back-end redirect leaves the history alone in its own cycle. The FTQ
@@ -716,17 +716,20 @@ module bkw_pred_pipe
   // the update of that cycle.
   always_comb begin
     unique case (1'b1)
-      hist_source[4]: hist_upd_o = '0;
-      hist_source[3]:
-      hist_upd_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_op};
+      hist_source[3]: hist_other_o = '0;
       hist_source[2]:
-      hist_upd_o = '{valid: 1'b1, base: s1_q.snap, leave: s1_q.leave, op: s1_op};
+      hist_other_o = '{valid: 1'b1, base: s2_q.snap, leave: s2_q.leave, op: s2_op};
       hist_source[1]:
-      hist_upd_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: s0_pred.op};
-      hist_source[0]: hist_upd_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: '0};
-      default: hist_upd_o = '0;
+      hist_other_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: s0_pred.op};
+      hist_source[0]: hist_other_o = '{valid: 1'b1, base: s0_base, leave: leave_i, op: '0};
+      default: hist_other_o = '0;
     endcase
   end
+
+  // The S1 redirect is decided late in the cycle, so its update is given to the history
+  // apart and the redirect only picks it there. S1's redirect already excludes the back end
+  // and S2, and it drops the block that S0 fires beside it.
+  assign hist_s1_o = '{valid: s1_redirect_o, base: s1_q.snap, leave: s1_q.leave, op: s1_op};
 
   // The return stack forms the result of every base ahead of this select
   assign ras_upd_src_o = '{

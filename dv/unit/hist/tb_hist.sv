@@ -101,6 +101,7 @@ module tb_hist;
   logic rst_n = 1'b0;
   bkw_hist_upd_t upd = '0;
   bkw_hist_upd_t repair = '0;
+  bkw_hist_upd_t s1_upd = '0;
   bkw_spec_t spec;
   bkw_leave_t leave;
 
@@ -113,6 +114,7 @@ module tb_hist;
       .rst_ni(rst_n),
       .repair_i(repair),
       .upd_i(upd),
+      .s1_upd_i(s1_upd),
       .spec_o(spec),
       .leave_o(leave)
   );
@@ -167,6 +169,7 @@ module tb_hist;
   int unsigned chained_repairs = 0;
   model_t repaired;  // state expected on spec_o while repair is driven
   int unsigned oldest_repairs = 0;
+  int unsigned s1_overrides = 0;
   int unsigned saturations = 0;
 
   function automatic vaddr_t random_pc();
@@ -191,10 +194,26 @@ module tb_hist;
     return bkw_ras_ckpt_t'({$urandom(), $urandom()});
   endfunction
 
+  // Random payload of every field, valid included
+  function automatic bkw_hist_upd_t random_update();
+    logic [$bits(bkw_hist_upd_t)-1:0] noise;
+    for (int i = 0; i < $bits(noise); i += 32) begin
+      noise = {noise, $urandom()};
+    end
+    return bkw_hist_upd_t'(noise);
+  endfunction
+
+  // The S1 port is idle but carries a random payload that must be ignored
+  task automatic quiet_s1();
+    s1_upd = random_update();
+    s1_upd.valid = 1'b0;
+  endtask
+
   task automatic reset_all();
     rst_n = 1'b0;
     upd = '0;
     repair = '0;
+    s1_upd = '0;
     current = '0;
     snap_model.delete();
     snap_spec.delete();
@@ -207,6 +226,7 @@ module tb_hist;
   // One cycle: drive at the falling edge, model at the rising edge
   task automatic step_normal(bkw_spec_op_t op);
     bkw_ras_ckpt_t ras = random_ras();
+    quiet_s1();
     snap_model.push_back(current);
     snap_spec.push_back(spec);
     snap_leave.push_back(leave);
@@ -233,6 +253,18 @@ module tb_hist;
     upd.op = op;
     current = model_apply(snap_model[keep-1], op);
 
+    // Half of the overrides come as S1 redirects, beside an update of the
+    // other port from spec_o (the block that S0 fires) that the redirect replaces
+    quiet_s1();
+    if ($urandom_range(1) == 1) begin
+      s1_upd = upd;
+      upd = random_update();
+      upd.base = spec;
+      upd.leave = leave;
+      upd.op = random_op();
+      s1_overrides++;
+    end
+
     // The repaired entry keeps its checkpoint and every younger one goes
     while (snap_model.size() > keep) begin
       void'(snap_model.pop_back());
@@ -248,6 +280,7 @@ module tb_hist;
   task automatic step_deferred(int unsigned depth, bkw_spec_op_t op, bit chain);
     int unsigned   keep = snap_model.size() - depth;
     bkw_ras_ckpt_t ras = random_ras();
+    quiet_s1();
     repair.valid = 1'b1;
     repair.base = snap_spec[keep-1];
     repair.base.ras = ras;
@@ -295,11 +328,8 @@ module tb_hist;
 
   // Random payload with valid low must leave the state alone
   task automatic step_idle();
-    logic [$bits(bkw_hist_upd_t)-1:0] noise;
-    for (int i = 0; i < $bits(noise); i += 32) begin
-      noise = {noise, $urandom()};
-    end
-    upd = bkw_hist_upd_t'(noise);
+    quiet_s1();
+    upd = random_update();
     upd.valid = 1'b0;
   endtask
 
@@ -483,6 +513,7 @@ module tb_hist;
     advance();
     repair = '0;
     upd = '0;
+    s1_upd = '0;
     advance();
   endtask
 
@@ -512,10 +543,10 @@ module tb_hist;
     run_phase(PhaseCycles);
 
     $display(
-        "repairs %0d (%0d deferred, %0d chained), from the oldest snapshot %0d, saturated cycles %0d",
-        repairs, deferred_repairs, chained_repairs, oldest_repairs, saturations);
-    if (repairs == 0 || deferred_repairs == 0 || chained_repairs == 0 || oldest_repairs == 0 ||
-        saturations == 0) begin
+        "repairs %0d (%0d deferred, %0d chained, %0d S1), from the oldest snapshot %0d, saturated cycles %0d",
+        repairs, deferred_repairs, chained_repairs, s1_overrides, oldest_repairs, saturations);
+    if (repairs == 0 || deferred_repairs == 0 || chained_repairs == 0 || s1_overrides == 0 ||
+        oldest_repairs == 0 || saturations == 0) begin
       failed++;
       $display("FAIL coverage: a scenario did not occur");
     end
