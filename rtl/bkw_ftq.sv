@@ -239,6 +239,30 @@ module bkw_ftq
   logic [1:0] resolve_plain;
   bkw_spec_op_t [1:0] resolve_op;
 
+  // BACKWARD TARGET
+  // The target is compared with the window of every entry in parallel and the
+  // index picks the result, which keeps the entry multiplexer out of the compare.
+  typedef logic [VaW-WinLsb-1:0] window_t;
+  typedef logic [(1 << FtqIdxW)-1:0] idx_map_t;  // one bit per index value
+
+  ftq_onehot_t [1:0] window_below;  // target window below the entry's window
+  idx_map_t [1:0] window_same;
+  logic [1:0] backward_target;
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      window_t target_window;
+      target_window = resolve_i[p].target[VaW-1:WinLsb];
+
+      // An index past the last entry reads a zero start_pc, as the entry multiplexer does
+      window_same[p] = {(1 << FtqIdxW){target_window == '0}};
+      for (int unsigned e = 0; e < Depth; e++) begin
+        window_below[p][e] = target_window < entries[e].block.start_pc[VaW-1:WinLsb];
+        window_same[p][e] = target_window == entries[e].block.start_pc[VaW-1:WinLsb];
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       bkw_resolve_t resolve;
@@ -254,6 +278,11 @@ module bkw_ftq
         mispredict_ok[p][e] = (mispredict_at[e] & resolve_off[p]) != '0;
         plain_ok[p][e] = (plain_at[e] & resolve_off[p]) != '0;
       end
+
+      // target < slot_pc(start_pc, off), with the window part picked per entry
+      backward_target[p] = index_select(window_below[p], resolve.ftq_idx) ||
+          (window_same[p][resolve.ftq_idx] && (resolve.target[WinLsb-1:0] < {resolve.off, 1'b0}));
+
       resolve_mispredict[p] = resolve_valid_i[p] && resolve.mispredict &&
           index_select(mispredict_ok[p], resolve.ftq_idx);
       resolve_plain[p] = resolve_valid_i[p] && !resolve.mispredict &&
@@ -302,7 +331,7 @@ module bkw_ftq
       resolve_op[p].ret = taken && (resolve.br_type == BR_RET);
       resolve_op[p].ret_addr = after_insn(br_pc, resolve.rvc);
       resolve_op[p].imli_clear = before_clear || match_clear;
-      resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && (resolve.target < br_pc);
+      resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && backward_target[p];
 
       // j-1 vector writes of the conditional slots up to the resolved instruction
       for (int unsigned i = 0; i < 2; i++) begin
