@@ -245,6 +245,22 @@ module bkw_ftq
   typedef logic [VaW-WinLsb-1:0] window_t;
   typedef logic [(1 << FtqIdxW)-1:0] idx_map_t;  // one bit per index value
 
+  // Window order as a balanced tree of {below, same} pairs, because synthesis
+  // builds a plain less-than as a ripple chain.
+  function automatic logic [1:0] window_order(window_t a, window_t b);
+    window_t below;
+    window_t same;
+    below = ~a & b;
+    same = ~(a ^ b);
+    for (int unsigned span = 1; span < $bits(window_t); span *= 2) begin
+      for (int unsigned i = 0; i + span < $bits(window_t); i += 2 * span) begin
+        below[i] = below[i+span] || (same[i+span] && below[i]);
+        same[i]  = same[i+span] && same[i];
+      end
+    end
+    return {below[0], same[0]};
+  endfunction
+
   ftq_onehot_t [1:0] window_below;  // target window below the entry's window
   idx_map_t [1:0] window_same;
   logic [1:0] backward_target;
@@ -257,8 +273,8 @@ module bkw_ftq
       // An index past the last entry reads a zero start_pc, as the entry multiplexer does
       window_same[p] = {(1 << FtqIdxW){target_window == '0}};
       for (int unsigned e = 0; e < Depth; e++) begin
-        window_below[p][e] = target_window < entries[e].block.start_pc[VaW-1:WinLsb];
-        window_same[p][e] = target_window == entries[e].block.start_pc[VaW-1:WinLsb];
+        {window_below[p][e], window_same[p][e]} =
+            window_order(target_window, entries[e].block.start_pc[VaW-1:WinLsb]);
       end
     end
   end
