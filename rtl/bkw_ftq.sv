@@ -239,12 +239,64 @@ module bkw_ftq
   logic [1:0] resolve_plain;
   bkw_spec_op_t [1:0] resolve_op;
 
+  // BACKWARD TARGET
+  // The target is compared with the window of every entry in parallel and the
+  // index picks the result, which keeps the entry multiplexer out of the compare.
+  typedef logic [VaW-WinLsb-1:0] window_t;
+  typedef logic [(1 << FtqIdxW)-1:0] idx_map_t;  // one bit per index value
+
+  // Window order as a balanced tree of {below, same} pairs, because synthesis
+  // builds a plain less-than as a ripple chain.
+  function automatic logic [1:0] window_order(window_t a, window_t b);
+    window_t below;
+    window_t same;
+    below = ~a & b;
+    same = ~(a ^ b);
+    for (int unsigned span = 1; span < $bits(window_t); span *= 2) begin
+      for (int unsigned i = 0; i + span < $bits(window_t); i += 2 * span) begin
+        below[i] = below[i+span] || (same[i+span] && below[i]);
+        same[i]  = same[i+span] && same[i];
+      end
+    end
+    return {below[0], same[0]};
+  endfunction
+
+  // The window after each entry's own is formed from flops, so the return
+  // address needs no increment behind the entry multiplexer.
+  window_t [Depth-1:0] window_after;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      window_after[e] = entries[e].block.start_pc[VaW-1:WinLsb] + 1'b1;
+    end
+  end
+
+  ftq_onehot_t [1:0] window_below;  // target window below the entry's window
+  idx_map_t [1:0] window_same;
+  logic [1:0] backward_target;
+
+  always_comb begin
+    for (int unsigned p = 0; p < 2; p++) begin
+      window_t target_window;
+      target_window = resolve_i[p].target[VaW-1:WinLsb];
+
+      // An index past the last entry reads a zero start_pc, as the entry multiplexer does
+      window_same[p] = {(1 << FtqIdxW){target_window == '0}};
+      for (int unsigned e = 0; e < Depth; e++) begin
+        {window_below[p][e], window_same[p][e]} =
+            window_order(target_window, entries[e].block.start_pc[VaW-1:WinLsb]);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
       bkw_resolve_t resolve;
       logic before_clear;
       logic match_clear;
       vaddr_t br_pc;
+      window_t ret_next;
+      logic [WinLsb:0] ret_low;  // with the carry into the window
       logic taken;
 
       resolve = resolve_i[p];
@@ -254,6 +306,11 @@ module bkw_ftq
         mispredict_ok[p][e] = (mispredict_at[e] & resolve_off[p]) != '0;
         plain_ok[p][e] = (plain_at[e] & resolve_off[p]) != '0;
       end
+
+      // target < slot_pc(start_pc, off), with the window part picked per entry
+      backward_target[p] = index_select(window_below[p], resolve.ftq_idx) ||
+          (window_same[p][resolve.ftq_idx] && (resolve.target[WinLsb-1:0] < {resolve.off, 1'b0}));
+
       resolve_mispredict[p] = resolve_valid_i[p] && resolve.mispredict &&
           index_select(mispredict_ok[p], resolve.ftq_idx);
       resolve_plain[p] = resolve_valid_i[p] && !resolve.mispredict &&
@@ -264,8 +321,10 @@ module bkw_ftq
       resolve_leave[p] = '0;
       resolve_backward[p] = '0;
       resolve_oh_j[p] = '0;
+      ret_next = window_t'(resolve.ftq_idx >= ftq_idx_t'(Depth));  // as after a zero start_pc
       for (int unsigned e = 0; e < Depth; e++) begin
         if (resolve_hit[p][e]) begin
+          ret_next |= window_after[e];
           resolve_block[p] |= entries[e].block;
           resolve_ckpt[p] |= entries[e].ckpt;
           resolve_leave[p] |= entries[e].leave;
@@ -300,9 +359,10 @@ module bkw_ftq
       resolve_op[p].target = resolve.target;
       resolve_op[p].call = taken && is_call(resolve.br_type);
       resolve_op[p].ret = taken && (resolve.br_type == BR_RET);
-      resolve_op[p].ret_addr = after_insn(br_pc, resolve.rvc);
+      ret_low = {1'b0, br_pc[WinLsb-1:0]} + (resolve.rvc ? (WinLsb + 1)'(2) : (WinLsb + 1)'(4));
+      resolve_op[p].ret_addr = {ret_low[WinLsb] ? ret_next : br_pc[VaW-1:WinLsb], ret_low[WinLsb-1:0]};
       resolve_op[p].imli_clear = before_clear || match_clear;
-      resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && (resolve.target < br_pc);
+      resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && backward_target[p];
 
       // j-1 vector writes of the conditional slots up to the resolved instruction
       for (int unsigned i = 0; i < 2; i++) begin
