@@ -261,16 +261,6 @@ module bkw_ftq
     return {below[0], same[0]};
   endfunction
 
-  // The window after each entry's own is formed from flops, so the return
-  // address needs no increment behind the entry multiplexer.
-  window_t [Depth-1:0] window_after;
-
-  always_comb begin
-    for (int unsigned e = 0; e < Depth; e++) begin
-      window_after[e] = entries[e].block.start_pc[VaW-1:WinLsb] + 1'b1;
-    end
-  end
-
   ftq_onehot_t [1:0] window_below;  // target window below the entry's window
   idx_map_t [1:0] window_same;
   logic [1:0] backward_target;
@@ -295,8 +285,6 @@ module bkw_ftq
       logic before_clear;
       logic match_clear;
       vaddr_t br_pc;
-      window_t ret_next;
-      logic [WinLsb:0] ret_low;  // with the carry into the window
       logic taken;
 
       resolve = resolve_i[p];
@@ -321,10 +309,8 @@ module bkw_ftq
       resolve_leave[p] = '0;
       resolve_backward[p] = '0;
       resolve_oh_j[p] = '0;
-      ret_next = window_t'(resolve.ftq_idx >= ftq_idx_t'(Depth));  // as after a zero start_pc
       for (int unsigned e = 0; e < Depth; e++) begin
         if (resolve_hit[p][e]) begin
-          ret_next |= window_after[e];
           resolve_block[p] |= entries[e].block;
           resolve_ckpt[p] |= entries[e].ckpt;
           resolve_leave[p] |= entries[e].leave;
@@ -359,8 +345,7 @@ module bkw_ftq
       resolve_op[p].target = resolve.target;
       resolve_op[p].call = taken && is_call(resolve.br_type);
       resolve_op[p].ret = taken && (resolve.br_type == BR_RET);
-      ret_low = {1'b0, br_pc[WinLsb-1:0]} + (resolve.rvc ? (WinLsb + 1)'(2) : (WinLsb + 1)'(4));
-      resolve_op[p].ret_addr = {ret_low[WinLsb] ? ret_next : br_pc[VaW-1:WinLsb], ret_low[WinLsb-1:0]};
+      resolve_op[p].ret_addr = after_insn(br_pc, resolve.rvc);
       resolve_op[p].imli_clear = before_clear || match_clear;
       resolve_op[p].imli_inc = taken && (resolve.br_type == BR_COND) && backward_target[p];
 
