@@ -175,6 +175,10 @@
   // longest behind reads, where the victim step takes its bank at its bound, when commits are
   // held back 20 to 60 cycles. The queue overflows when commits are held a fixed 40 cycles,
   // as in the full-queue test.
+  // For the bound, every window of every copy falls into one L2 bank, so each victim step
+  // meets S0's reads and yields once it has been refused twice. The copies keep tag bits 3:2
+  // equal, and the windows of a run alternate the BTB bank with bit 17 flipped beside bit 5,
+  // which keeps the L2 bank (set bits 1:0 xor tag bits 3:2) and lets the side port read.
   class bkw_test_l2_close_victims extends bkw_test_l2_closure;
     bit bound;
     int run_windows = 12;
@@ -196,23 +200,36 @@
       end
     endfunction
 
+    function vaddr_t run_window(vaddr_t entry, int window);
+      vaddr_t pc;
+      if (!bound) return entry + vaddr_t'(window) * vaddr_t'(39'h20);
+      pc = entry + vaddr_t'(window / 2) * vaddr_t'(39'h80);
+      if (window % 2) pc = (pc ^ vaddr_t'(39'h2_0000)) + vaddr_t'(39'h20);
+      return pc;
+    endfunction
+
     function vaddr_t run_ring_copy(bkw_program_generator generator, vaddr_t base);
       vaddr_t entry = base + vaddr_t'(39'h100);
-      generator.cursor = entry;
       for (int k = 0; k < run_windows - 1; k++) begin
-        vaddr_t next = next_window(generator.cursor);
+        generator.cursor = run_window(entry, k);
         generator.fill_to(4);
-        void'(generator.emit(BR_JUMP, 1'b1, next));
+        void'(generator.emit(BR_JUMP, 1'b1, run_window(entry, k + 1)));
         generator.fill_to(15);
       end
+      generator.cursor = run_window(entry, run_windows - 1);
       return entry;
+    endfunction
+
+    // Copies 0 to 3, 16 to 19 and 32 to 35 for the bound, all with tag bits 3:2 clear
+    function int ring_slot(int copy);
+      return bound ? copy % 4 + 16 * (copy / 4) : copy;
     endfunction
 
     virtual function bit build_program(bkw_program_generator generator, vaddr_t base);
       vaddr_t ends[$];
       generator.image.base = base;
       for (int k = 0; k < copies; k++) begin
-        entries.push_back(run_ring_copy(generator, copy_base(base, k)));
+        entries.push_back(run_ring_copy(generator, copy_base(base, ring_slot(k))));
         ends.push_back(generator.cursor);
       end
       foreach (ends[k]) begin
