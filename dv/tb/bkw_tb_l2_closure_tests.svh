@@ -220,7 +220,7 @@
       return entry;
     endfunction
 
-    // Copies 0 to 3, 16 to 19 and 32 to 35 for the bound, all with tag bits 3:2 clear
+    // Copies 0 to 3, 16 to 19 and 32 to 35 for the bound, which share tag bits 3:2
     function int ring_slot(int copy);
       return bound ? copy % 4 + 16 * (copy / 4) : copy;
     endfunction
@@ -259,7 +259,8 @@
       if (bound) begin
         check(watch.max_queue >= 3, $sformatf("victims were queued at most %0d deep",
                                               watch.max_queue));
-        check(watch.yields > 0, "no L2 read was given up to a victim step");
+        check(watch.yields >= 10, $sformatf("only %0d L2 reads were given up to a victim step",
+                                            watch.yields));
       end else begin
         check(watch.victims_dropped > 0, "no victim was dropped at the full queue");
       end
