@@ -498,6 +498,7 @@ Missed targets and failing tests
 - The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
 - The first block after a back-end redirect can still issue late when redirects come in alternate cycles while one early table has a backlog of writes in the bank that S0 reads (prediction note, Update engine). A restart cycle lands no write that meets S0's bank below its bound, so every pending write of that table ages, and a write can reach its bound in a later restart cycle, where it wins and S0 stalls for as long as the backlog reaches the bound. The smallest case is four writes formed in consecutive cycles with redirects two cycles apart, which makes the restart one cycle late. In ``make test``, top_alternate_redirects restarts late 209 times out of 5,499 restarts, by up to 9 cycles, mostly after runs of eight or more alternate redirects, and top_redirect_bursts_1 restarts late 6 times out of 2,073, by up to 3 cycles. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. All three are listed as known. Redirects in consecutive cycles no longer delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
+- ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed. The routed ``bkw_hist`` differs from its RTL at ``spec_o`` bit 26, while the synthesized ``bkw_hist`` proves equal, so a layout step changed the unit, and the cause is not found. The ``bkw_update`` proof ends without an answer on the synthesized and the routed netlists. The reference holds 865 registers that synthesis removed as unread or constant (``vic_entry_q`` bits of the short ways, fields of the forwarding stage, tag bits above a table's width), and ``vic_entry_q`` is the unit's only register without a reset. A proof with the reset named had no answer after 37 minutes. The top proof stops on unit inputs that the layout left without a source (``u_hist.s1_upd_i``, ``u_imli.entry_i``), which its ties do not cover. The layout, top_random_1 on the routed netlist and the power-up test pass (README, After release 1.1).
 - Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).
 - The routed netlist is proved unit by unit, not as a whole. A unit's proof leaves out its output bits that nothing outside the unit reads, and the top proof ties unit inputs that the layout disconnected, because their units do not read them, to their synthesized sources, after checking that no unit reads them (``tools/equiv.mk``). Both rest on the top proof, which sees the units as black boxes. top_random_1 and the power-up test also pass on the routed netlist (``make gate-test``, ``make gate-reset``). A whole-design proof of an earlier flat layout ended twice without an answer.
 

@@ -170,20 +170,26 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the RTL with the three fixes of the released block and the reworked L2 BTB, in one `make test` and one `make test-full` run. The other figures of the table above are those of release 1.1. Layout, netlist proofs and gate-level runs were not repeated on this RTL.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run and the coverage, mutant and proof figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README). The layout figures come from a clean clone of commit 221e224, which holds the same RTL. The full runs of `make test-full` were not repeated on this RTL, so their row gives the earlier RTL's figures.
+
+The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment.
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 1.034, random_branches 1.008) | `make test-full` |
-| the same ratio on the cut runs of CI | recursion 1.042, nested_loops 1.011, outer_history 1.009, dispatch 1.035, random_branches 1.016 | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | met: 0.548 over the five traces. No bubble has the L2 as its cause, because the L2 never stalls a stage, and the bubble check found every block within the bound of its cause | `make test` |
-| tagged writes at most 0.3 per committed conditional branch | 0.276 over the five traces | `make test` |
+| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | earlier RTL: missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 1.034, random_branches 1.008). Not rerun on this RTL | `make test-full` |
+| the same ratio on the cut runs of CI | nested_loops 1.011, outer_history 1.004, recursion 0.986, dispatch 1.047, random_branches 0.989 | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.529 over the five traces (0.430 over the seven traces with the two large-footprint ones). The bubble check found every block within the bound of its cause | `make test` |
+| tagged writes at most 0.3 per committed conditional branch | 0.225 over the seven traces (per trace 0.03 to 0.33) | `make test` |
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
-| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_triple_redirect, which reports its 32 late restarts (known issues) | `make test` |
-| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,876 of 1,880) and 99.5% of branches (737 of 741), with all 83 cover points reached, the 11 of the reworked L2 among them | `make coverage` |
-| mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. M31 was run alone, and the other 83 rows come from the full run before it | `make mutants` |
-| formal checks at small sizes | 13 of 13 jobs pass, the L2 BTB's victim queue proved with several victims taken in a cycle and the read-yield rule | `make formal` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 3.2 ps to spare, 738,186 cells, 135,937 um2, on the path from the BTB's RAM read register through S1's slot choice into the history | `make synth` |
+| first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed after redirects in alternate cycles over a backlog of early writes in S0's bank: 209 of 5,499 restarts late by up to 9 cycles in top_alternate_redirects, 6 of 2,073 by up to 3 cycles in top_redirect_bursts_1 (known issues) | `make test` |
+| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but the three redirect-burst runs, which report their late restarts (known issues) | `make test` |
+| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,896 of 1,900) and 99.5% of branches (741 of 745), with all 83 cover points reached | `make coverage` |
+| mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. In the clean clone's run M10 found no line and M107 was proved at another copy of its text; both rows now name their own lines and were run again alone (M10 killed, M107 proved) | `make mutants` |
+| formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 50.8 ps to spare, 761,236 cells, 138,446 um2. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
+| layout at both corners, no negative slack | met: every net routed (862,747 nets), 0 router DRC violations, no new unit port. WC setup +35.8 ps and hold +24.5 ps, BC setup +444.9 ps and hold +20.3 ps. Die 480 x 480 um, 148,207 um2 of cells and macros (67.1% of the core), 862,701 cells without fillers and taps, 88 macros, 40.0 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
+| routed netlist equal to the RTL | missed: 13 of 16 proofs pass. The routed `bkw_hist` differs from its RTL at `spec_o` bit 26, while the synthesized `bkw_hist` proves equal (`make synth-equiv-bkw_hist`), so the layout changed the unit and the cause is not found. The `bkw_update` proof ends without an answer after 409 s, as it does on the synthesized netlist. The top proof stops on unit inputs that the layout left without a source (`u_hist.s1_upd_i`, `u_imli.entry_i`), which its ties do not cover (known issues) | `make pnr-equiv` |
+| routed netlist passes a top-level test, and leaves reset from unknown state with every control output known | met on the routed netlist: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks). Not run on the synthesized netlist | `make gate-test`, `make gate-reset` with `GATE_NETLIST` |
 
 ### L2 BTB
 
@@ -203,5 +209,6 @@ Each is described, with its cause and figures, in `doc/results.rst` (Known issue
 - Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1 (both known).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
+- The routed netlist of the current RTL is not proved equal to the RTL. The routed `bkw_hist` differs at `spec_o` bit 26 although the synthesized one proves equal, the `bkw_update` proof ends without an answer on both netlists (865 reference registers that synthesis removed have no partner, among them `vic_entry_q`, the unit's only register without a reset), and the top proof stops on unit inputs left without a source. top_random_1 passes on the routed netlist.
 - Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
 - Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
