@@ -170,7 +170,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run and the coverage, mutant and proof figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README). The layout figures come from a clean clone of commit 221e224, which holds the same RTL. The full runs of `make test-full` were not repeated on this RTL, so their row gives the earlier RTL's figures.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run, the coverage and mutant figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README), and the proof figures from one `make formal` run of the same RTL. The layout figures come from a clean clone of commit 221e224, which holds the same RTL. The full runs of `make test-full` were not repeated on this RTL, so their row gives the earlier RTL's figures.
 
 The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment.
 
