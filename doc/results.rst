@@ -1,7 +1,7 @@
 Results
 =======
 
-The trace-suite, bubble and veto tables below are the measured figures of release 1.0. The L2 section gives those of release 1.1, whose RTL gives the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the current RTL, after the fixes that followed release 1.1, and the known issues are those of the current RTL. Unless another target is named, they come from the logs of one ``make test`` run of the final RTL in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The README gives the summary against the targets of the requirement.
+The trace-suite, bubble and veto tables below are the measured figures of release 1.0. Release 1.1 gave the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the RTL with the fixes that followed release 1.1, before the L2 BTB was reworked. The L2 section gives the cut runs of the reworked L2 before the restart rule of the update engine, and the full runs of the current RTL. The known issues are those of the current RTL, and the README (After release 1.1) gives its figures against the targets of the requirement. Unless another target is named, figures come from the logs of one ``make test`` run in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The ``make test-full`` figures of the current RTL come from one run in a clean clone of commit c1dd5ce, from the same kinds of lines and the branch report of each run's simulator log.
 
 The trace suite is the five programs of ``dv/tests/cases``. nested_loops, dispatch and random_branches are cut at 60,000 instructions in ``make test``, and ``make test-full`` runs every program to its end. Suite figures pool the five traces.
 
@@ -239,7 +239,7 @@ Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as 
 L2 BTB
 ------
 
-The L2 BTB was reworked after release 1.1. It is now read beside the main BTB while its activity window is open, S1 picks the block's slots from the main and L2 ways together, and training moves resolved L2 slots back into the main BTB. The figures below come from one ``make test`` run of the reworked RTL, except where ``make test-full`` is named. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, and trace_large_footprint runs the same code in one piece. ``make test`` cuts both at 105,000 instructions.
+The L2 BTB was reworked after release 1.1. It is now read beside the main BTB while its activity window is open, S1 picks the block's slots from the main and L2 ways together, and training moves resolved L2 slots back into the main BTB. The ``make test`` figures below come from one run of the reworked L2 before the restart rule of the update engine and the two timing changes that followed it (README, After release 1.1). The ``make test-full`` figures come from the run of the current RTL. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, and trace_large_footprint runs the same code in one piece. ``make test`` cuts both at 105,000 instructions.
 
 .. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test``)
    :header-rows: 1
@@ -260,7 +260,26 @@ The L2 BTB was reworked after release 1.1. It is now read beside the main BTB wh
      - 157.89
      - 0.168
 
-The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (0.245 on trace_large_spread and 0.285 on trace_large_footprint, the best figures). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
+.. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions, current RTL (``make test-full``)
+   :header-rows: 1
+
+   * - trace
+     - unit
+     - model with the L2
+     - model without the L2
+     - share removed
+   * - large_footprint
+     - 92.02
+     - 82.05
+     - 128.29
+     - 0.283
+   * - large_spread
+     - 118.70
+     - 110.34
+     - 157.18
+     - 0.245
+
+The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (0.245 on trace_large_spread and 0.283 on trace_large_footprint). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
 
 The model sorts every remaining mispredict of an unknown branch by cause (``METRIC unknown_cause_*``, ``make test``):
 
@@ -452,7 +471,7 @@ After release 1.1 the main-BTB tag took in ``pc[22:15]``, an entry whose BTB rea
      - 0.555
      - 0.583
 
-Release 1.1 gave 0.545 bubbles per taken branch over the five traces in the same ``make test`` setting, and tagged writes per trained conditional branch move from 0.264 to 0.259 (``make test``, 0.266 in ``make test-full``). Dispatch is back within the 4% target (0.989 against 1.068 in release 1.1's ``make test-full``). The baseline changed too, because it now leaves the BTB untrained for the records of the entries that the post-reset sweep marks (prediction note, Accuracy baseline), one to three records per trace (``METRIC mpki_model_marked_records``). The tag change shows on the full run of trace_large_footprint, where the aliasing starts after the cut of ``make test``. Release 1.1 gave an MPKI ratio of 1.101 there, with 27,037 redirects of aliased ways (``METRIC alias_mispredicts``) and 53,491 mispredicts of branches unknown to the main BTB against 22,941 of the model. The fixed RTL gives 1.032, no aliased redirect and 26,262 such mispredicts against 26,413 of the model without the L2 (``make test-full`` of both, the release 1.1 run of the two large-footprint traces only). The README of release 1.1 gives 1.098 for trace_large_footprint under ``make test``, which the rerun of commit 6cb1570 does not reproduce (1.033). The L2's share of the mispredicts of branches unknown to the main BTB is unchanged, 0.011 on trace_large_spread (16,390 against 16,578 without the L2, ``make test``) and 0.022 on its full run (31,648 against 32,368, ``make test-full``).
+Release 1.1 gave 0.545 bubbles per taken branch over the five traces in the same ``make test`` setting, and tagged writes per trained conditional branch move from 0.264 to 0.259 (``make test``, 0.266 in ``make test-full``). The fixes brought dispatch back within the 4% target (0.989 against 1.068 in release 1.1's ``make test-full``). The reworked L2 took it to 1.034 before the restart rule, and the current RTL gives 1.046 (Known issues). The baseline changed too, because it now leaves the BTB untrained for the records of the entries that the post-reset sweep marks (prediction note, Accuracy baseline), one to three records per trace (``METRIC mpki_model_marked_records``). The tag change shows on the full run of trace_large_footprint, where the aliasing starts after the cut of ``make test``. Release 1.1 gave an MPKI ratio of 1.101 there, with 27,037 redirects of aliased ways (``METRIC alias_mispredicts``) and 53,491 mispredicts of branches unknown to the main BTB against 22,941 of the model. The fixed RTL gives 1.032, no aliased redirect and 26,262 such mispredicts against 26,413 of the model without the L2 (``make test-full`` of both, the release 1.1 run of the two large-footprint traces only). The README of release 1.1 gives 1.098 for trace_large_footprint under ``make test``, which the rerun of commit 6cb1570 does not reproduce (1.033). The fixes did not change the share of the mispredicts of branches unknown to the main BTB that the L2 of release 1.1 removed, 0.011 on trace_large_spread (16,390 against 16,578 without the L2, ``make test``) and 0.022 on its full run (31,648 against 32,368, ``make test-full``).
 
 The new directed tests were each run once on a copy with the fault they target (deliberate test bugs, outside the repository):
 
@@ -494,9 +513,9 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.168 on trace_large_spread and 0.181 on trace_large_footprint in ``make test``, and 0.245 and 0.285 in ``make test-full``, its best figures. The model with the L2, the unit's best case, removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``). The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
-- The MPKI ratio misses the 4% target on recursion (1.042 in ``make test-full`` and in ``make test``, 10.30 against 9.88 MPKI). The branch report of ``make test-full`` splits the mispredicts that only the unit makes on recursion by cause: allocation 55, training delay 33, write rule 21, writes still queued 6, other 11. The largest class comes from the TAGE allocation LFSR, which steps per attempt, so the unit and the model choose differently once their attempts drift apart. In earlier ``make test-full`` runs, stepping it once per trained branch met the target on recursion (1.000) but missed it on nested_loops (1.041) and made the suite worse (38.35 against 38.24 MPKI), so it was not kept, and a rule by row-index parity was worse still (direction note, Allocation choice). Over the allocation seeds of the testbench the baseline itself spans 9.39 to 10.26 MPKI on recursion (``make test-full``).
-- The first block after a back-end redirect can still issue late when redirects come in alternate cycles while one early table has a backlog of writes in the bank that S0 reads (prediction note, Update engine). A restart cycle lands no write that meets S0's bank below its bound, so every pending write of that table ages, and a write can reach its bound in a later restart cycle, where it wins and S0 stalls for as long as the backlog reaches the bound. The smallest case is four writes formed in consecutive cycles with redirects two cycles apart, which makes the restart one cycle late. In ``make test``, top_alternate_redirects restarts late 209 times out of 5,499 restarts, by up to 9 cycles, mostly after runs of eight or more alternate redirects, and top_redirect_bursts_1 restarts late 6 times out of 2,073, by up to 3 cycles. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. All three are listed as known. Redirects in consecutive cycles no longer delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
+- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.245 on trace_large_spread and 0.283 on trace_large_footprint in ``make test-full``, and removed 0.168 and 0.181 in ``make test`` of the reworked L2 before the restart rule. The model with the L2, the unit's best case, removes 0.298 and 0.360 in ``make test-full`` (0.241 and 0.264 at the cut). The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
+- The MPKI ratio misses the 4% target on dispatch, 1.046 in ``make test-full`` (1.074 against 1.027 MPKI) and 1.047 in ``make test``. The full run commits 9,244 conditional branches, of which the unit mispredicts 91 and the model 87. The branch report of ``make test-full`` finds 12 mispredicts that only the unit makes, at five branches, and 8 that only the model makes. It puts the unit's 12 under allocation (7), other (4) and training delay (1), and none under queued writes, the BTB way, the write rule or a sweep. ``allocation`` names the first difference found, not a proven cause (Accuracy, bubbles and write rate). Over the allocation seeds of the testbench the baseline itself spans 0.98 to 1.09 MPKI on dispatch, and the unit's 1.074 lies inside that span (``make test-full``). The other four traces meet the target, recursion among them (0.986 in both runs), which missed it on the earlier RTL with 1.042. In ``make test-full`` runs of an earlier RTL, stepping the allocation LFSR once per trained branch instead of once per attempt took dispatch from 1.034 to 0.989 and recursion from 1.042 to 1.000, but nested_loops from 1.005 to 1.041, and made the suite worse (38.35 against 38.24 MPKI), so it was not kept (direction note, Allocation choice).
+- The first block after a back-end redirect can still issue late when redirects come in alternate cycles while one early table has a backlog of writes in the bank that S0 reads (prediction note, Update engine). A restart cycle lands no write that meets S0's bank below its bound, so every pending write of that table ages, and a write can reach its bound in a later restart cycle, where it wins and S0 stalls for as long as the backlog reaches the bound. The smallest case is four writes formed in consecutive cycles with redirects two cycles apart, which makes the restart one cycle late. In ``make test``, top_alternate_redirects restarts late 209 times out of 5,499 restarts, by up to 9 cycles, mostly after runs of eight or more alternate redirects, and top_redirect_bursts_1 restarts late 6 times out of 2,073, by up to 3 cycles. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 restarts late 2 times out of 16,289, by up to 7 cycles, and full_redirect_bursts_2 7 times out of 17,622, by up to 6 cycles, each at the second to sixth redirect of a run in alternate cycles. All five runs are listed as known. Redirects in consecutive cycles no longer delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
 - ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed. The routed ``bkw_hist`` differs from its RTL at ``spec_o`` bit 26, while the synthesized ``bkw_hist`` proves equal, so a layout step changed the unit, and the cause is not found. The ``bkw_update`` proof ends without an answer on the synthesized and the routed netlists. The reference holds 865 registers that synthesis removed as unread or constant (``vic_entry_q`` bits of the short ways, fields of the forwarding stage, tag bits above a table's width), and ``vic_entry_q`` is the unit's only register without a reset. A proof with the reset named had no answer after 37 minutes. The top proof stops on unit inputs that the layout left without a source (``u_hist.s1_upd_i``, ``u_imli.entry_i``), which its ties do not cover. The layout, top_random_1 on the routed netlist and the power-up test pass (README, After release 1.1).
 - Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).
@@ -506,10 +525,10 @@ Accuracy, bubbles and write rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The MPKI ratio reaches 1.13 on the directed corrector tests, 1.38 on the directed tests that switch context, reset or reuse wrong-path indices, and 8.6 on top_stale_train (39 MPKI, commits delayed on purpose) in ``make test``. The baseline does not model those events. The target applies to the trace suite.
-- The offset rule of BTB replacement makes two returns of dispatch's four-function window share a victim way, and they evict each other on every pass. Between ``make test-full`` runs without and with the rule, return MPKI on the full dispatch run rose from 1.68 to 4.33, while its conditional MPKI fell from 2.09 to 1.05 (direction note, Allocation choice).
+- The offset rule of BTB replacement makes two returns of dispatch's four-function window share a victim way, and they evict each other on every pass. Between ``make test-full`` runs without and with the rule, return MPKI on the full dispatch run rose from 1.68 to 4.33, while its conditional MPKI fell from 2.09 to 1.05 (direction note, Allocation choice). Those runs came before the L2 BTB. The full dispatch run of the current RTL gives 0.91 return MPKI against 0.86 of the immediate-training model (``make test-full``).
 - The causes of the branch report are judged in the monitor's model when the unit trains the entry. ``allocation`` and ``write_rule`` name the first difference found, not a proven cause, and its re-prediction reads the use-alternate counter as it stands, without the rule for the first cycle of a TAGE sweep.
-- Bubbles per taken branch meet the 0.6 target over the suite (0.555 in ``make test``), but nested_loops (0.70), outer_history (0.69) and random_branches (0.65) miss it alone. Of the 25,697 S2 overrides of the suite, 12,507 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped, mostly to not taken at a loop exit or a data-dependent branch. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 1,553 of the 5,460 vetoes on the traces, which the bubble bounds count as overrides of a micro-BTB miss (prediction note, Micro-BTB).
-- Tagged writes meet the 0.3 target over the trace suite (0.259 in ``make test``), but not on nested_loops (0.33) and outer_history (0.33) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy. In earlier ``make test`` runs, before the corrector was added, conditional MPKI with the rules was 1.9% higher over the suite than without them, 5.2% higher on nested_loops and 6.6% higher on dispatch.
+- Bubbles per taken branch meet the 0.6 target over the suite (0.529 in ``make test``), but the full runs of nested_loops (0.757), outer_history (0.608) and random_branches (0.602) miss it alone (``make test-full``). Of the 64,282 S2 overrides of the seven full runs, 30,626 turn a block whose micro-BTB hit the BTB confirmed and that no veto stopped. Where S2 takes the vetoed branch, the block pays an override that the kept hit would not have paid. This happened to 2,746 of the 7,523 vetoes of the full runs, which the bubble bounds count as overrides of a micro-BTB miss (prediction note, Micro-BTB).
+- Tagged writes meet the 0.3 target over the seven traces (0.225 in ``make test``, 0.223 in ``make test-full``), but not on the full runs of nested_loops (0.327) and outer_history (0.323) alone, nor on the allocation-failure and tight-loop tests. The three write-rate rules of TAGE training (direction note, TAGE, Training) cost accuracy. In earlier ``make test`` runs, before the corrector was added, conditional MPKI with the rules was 1.9% higher over the suite than without them, 5.2% higher on nested_loops and 6.6% higher on dispatch.
 - The IMLI components gain little on outer_history (72.0 MPKI against 74.8 without them in the immediate-training model, ``make test``). The compiler placed a conditional branch of the inner loop body above the loop head, so it is backward and clears the IMLI counter whenever it is not taken. A loop-aware counter that keeps counting through such branches removed most of outer_history's mispredicts in a study of the reference model alone. It needs about 49 more bits of speculative state per checkpoint and is not built.
 - The outcome history and the j-1 vector are indexed by address bits and the IMLI count only, so branches of different windows share entries at some counts (direction note, IMLI state).
 - The early-correction buffer is left out. Built with its reference model and run through the whole top-level suite in an earlier ``make test``, it changed trace MPKI by -2.4% to +2.0% and made training form writes that change nothing (direction note, Early correction).

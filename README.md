@@ -56,7 +56,7 @@ This is release 1.1 of Bakewell-BPU. It adds the L2 BTB and its prefetch buffer 
 
 Three faults of the released block are fixed. The main-BTB tag folds in `pc[22:15]`, so set and tag name one window of any aligned 8 MiB region and the windows of a program that fits such a region no longer predict each other's branches. An entry whose BTB read a sweep voided carries a mark and trains no BTB way, so a flush by ASID no longer loses or doubles a kept branch. The testbench computes every rule and hash with its own package, written from the specification, so a fault in the design package's functions now shows as a mismatch. The figures that moved are given below (After release 1.1) and in `doc/results.rst` (Faults of the released block).
 
-The L2 BTB was then reworked. Its prefetch buffer, region reads and maintenance epoch are gone. While an activity window of 64 blocks is open, S0 reads the L2 beside the main BTB, S1 takes the block's slots from the four main and four L2 ways, and training moves the resolved L2 slots back into the main BTB. Victims come from older queued records or from reads of the set, and a fill is no longer held back for its victim. The L2 now removes 17% to 29% of the mispredicts of branches unknown to the main BTB on the two large-footprint traces, against its goal of a third (L2 BTB below, and `doc/results.rst`, L2 BTB).
+The L2 BTB was then reworked. Its prefetch buffer, region reads and maintenance epoch are gone. While an activity window of 64 blocks is open, S0 reads the L2 beside the main BTB, S1 takes the block's slots from the four main and four L2 ways, and training moves the resolved L2 slots back into the main BTB. Victims come from older queued records or from reads of the set, and a fill is no longer held back for its victim. On the full runs of the two large-footprint traces the L2 now removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB, against its goal of a third (L2 BTB below, and `doc/results.rst`, L2 BTB).
 
 ## Features
 
@@ -170,19 +170,19 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run, the coverage and mutant figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README), and the proof figures from one `make formal` run of the same RTL. The layout figures come from a clean clone of commit 221e224, which holds the same RTL. The full runs of `make test-full` were not repeated on this RTL, so their row gives the earlier RTL's figures.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run, the coverage and mutant figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README), and the proof figures from one `make formal` run of the same RTL. The full-run figures come from one `make test-full` run in a clean clone of commit c1dd5ce, and the layout figures from a clean clone of commit 221e224. Both commits hold the same RTL. The cut-run figures of the L2 BTB table below are those of the earlier RTL, before the restart rule and the timing changes.
 
 The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment.
 
 | target (requirement) | measured | make target |
 |---|---|---|
-| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | earlier RTL: missed on recursion (1.042), met on the other four traces (nested_loops 1.002, outer_history 1.009, dispatch 1.034, random_branches 1.008). Not rerun on this RTL | `make test-full` |
+| conditional MPKI within 4% of the immediate-training model on every trace, judged on the full runs | missed on dispatch (1.046, 1.074 against 1.027 MPKI), met on the other four traces (nested_loops 1.002, outer_history 1.004, recursion 0.986, random_branches 0.988). Pooled over the seven full runs, the two large-footprint traces among them, the ratio is 1.015 | `make test-full` |
 | the same ratio on the cut runs of CI | nested_loops 1.011, outer_history 1.004, recursion 0.986, dispatch 1.047, random_branches 0.989 | `make test` |
-| bubbles per taken branch, suite average at most 0.6 | met: 0.529 over the five traces (0.430 over the seven traces with the two large-footprint ones). The bubble check found every block within the bound of its cause | `make test` |
-| tagged writes at most 0.3 per committed conditional branch | 0.225 over the seven traces (per trace 0.03 to 0.33) | `make test` |
+| bubbles per taken branch, suite average at most 0.6 | met: 0.529 over the five traces (0.430 over the seven traces with the two large-footprint ones, and 0.438 over the seven full runs). The bubble check found every block within the bound of its cause, in the full runs too (813,697 blocks, none skipped) | `make test`, `make test-full` |
+| tagged writes at most 0.3 per committed conditional branch | 0.225 over the seven traces (per trace 0.03 to 0.33), and 0.223 over the seven full runs (per trace 0.026 to 0.327) | `make test`, `make test-full` |
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
-| first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed after redirects in alternate cycles over a backlog of early writes in S0's bank: 209 of 5,499 restarts late by up to 9 cycles in top_alternate_redirects, 6 of 2,073 by up to 3 cycles in top_redirect_bursts_1 (known issues) | `make test` |
-| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but the three redirect-burst runs, which report their late restarts (known issues) | `make test` |
+| first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed after redirects in alternate cycles over a backlog of early writes in S0's bank: 209 of 5,499 restarts late by up to 9 cycles in top_alternate_redirects, 6 of 2,073 by up to 3 cycles in top_redirect_bursts_1 (known issues). The full burst runs restart late 2 of 16,289 times by up to 7 cycles (full_redirect_bursts_1) and 7 of 17,622 times by up to 6 cycles (full_redirect_bursts_2), both listed as known | `make test`, `make test-full` |
+| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but the three redirect-burst runs, which report their late restarts (known issues). The seven full trace runs give 0 mismatches, and the two full burst runs report only their late restarts | `make test`, `make test-full` |
 | line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,896 of 1,900) and 99.5% of branches (741 of 745), with all 83 cover points reached | `make coverage` |
 | mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. In the clean clone's run M10 found no line and M107 was proved at another copy of its text; both rows now name their own lines and were run again alone (M10 killed, M107 proved) | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
@@ -195,18 +195,18 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 
 | target | measured | make target |
 |---|---|---|
-| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.168 on trace_large_spread and 0.181 on trace_large_footprint, and 0.245 and 0.285 on the full runs, the best figures. The model with the L2 removes 0.241 and 0.264 (0.298 and 0.360 on the full runs). 40% of the mispredicts at the cut are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test`, `make test-full` |
-| MPKI ratio on the two L2 traces | trace_large_spread 1.035, trace_large_footprint 1.039 (1.026 and 1.034 on the full runs) | `make test`, `make test-full` |
-| L2 activity per 1,000 instructions on trace_large_spread | 124.2 triggers, 700.8 window loads by an L2 slot, 2,290.6 L2 reads, 3.6 reads given up to a victim, 447.1 blocks with L2 slots, 45.2 moves, 96.1 victims written, 47.7 lost, none dropped. Every trace's figures are in `doc/results.rst` (L2 BTB) | `make test`, `make suite-metrics` |
+| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.245 on trace_large_spread and 0.283 on trace_large_footprint on the full runs, where the model with the L2 removes 0.298 and 0.360. The cut runs of the earlier RTL gave 0.168 and 0.181 (0.241 and 0.264 in the model). At the cut, 40% of these mispredicts are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test-full`, `make test` |
+| MPKI ratio on the two L2 traces | trace_large_spread 1.026, trace_large_footprint 1.032 on the full runs (1.035 and 1.039 on the cut runs of the earlier RTL) | `make test-full`, `make test` |
+| L2 activity per 1,000 instructions on the full run of trace_large_spread | 106.7 triggers, 879.0 window loads by an L2 slot, 2,143.9 L2 reads, 3.8 reads given up to a victim, 558.1 blocks with L2 slots, 62.9 moves, 104.9 victims written, 50.5 lost, none dropped. `doc/results.rst` (L2 BTB) gives every trace's figures from the cut runs of the earlier RTL | `make test-full` |
 | every queued victim written within its bound | proved for the shipped queue with several victims taken in a cycle and the read-yield rule (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
 
 ## Known issues
 
 Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
 
-- The L2 BTB removes 16.8% and 18.1% of the mispredicts of branches unknown to the main BTB on trace_large_spread and trace_large_footprint (24.5% and 28.5% on the full runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
-- The MPKI ratio misses 4% on recursion (1.042).
-- Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1 (both known).
+- The L2 BTB removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB on the full runs of trace_large_spread and trace_large_footprint (16.8% and 18.1% on the cut runs of the earlier RTL) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
+- The MPKI ratio misses 4% on dispatch (1.046 on the full run, 1.047 on the cut run). The branch report of the full run puts 7 of the 12 mispredicts that only the unit makes in its allocation class, and the model makes 8 that the unit does not.
+- Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1, and by up to 7 and 6 cycles in the full runs full_redirect_bursts_1 and full_redirect_bursts_2 (all known).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
 - The routed netlist of the current RTL is not proved equal to the RTL. The routed `bkw_hist` differs at `spec_o` bit 26 although the synthesized one proves equal, the `bkw_update` proof ends without an answer on both netlists (865 reference registers that synthesis removed have no partner, among them `vic_entry_q`, the unit's only register without a reset), and the top proof stops on unit inputs left without a source. top_random_1 passes on the routed netlist.
