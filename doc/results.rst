@@ -1,7 +1,7 @@
 Results
 =======
 
-The trace-suite, bubble and veto tables below are the measured figures of release 1.0. Release 1.1 gave the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the RTL with the fixes that followed release 1.1, before the L2 BTB was reworked. The L2 section gives the cut runs of the reworked L2 before the restart rule of the update engine, and the full runs of the current RTL. The known issues are those of the current RTL, and the README (After release 1.1) gives its figures against the targets of the requirement. Unless another target is named, figures come from the logs of one ``make test`` run in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The ``make test-full`` figures of the current RTL come from one run in a clean clone of commit c1dd5ce, from the same kinds of lines and the branch report of each run's simulator log.
+The trace-suite, bubble and veto tables below are the measured figures of release 1.0. Release 1.1 gave the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the RTL with the fixes that followed release 1.1, before the L2 BTB was reworked. The L2 section gives the cut and full runs of the current RTL. The known issues are those of the current RTL, and the README (After release 1.1) gives its figures against the targets of the requirement. Unless another target is named, figures come from the logs of one ``make test`` run in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The ``make test`` figures of the L2 section come from one run in a clean clone of commit c1dd5ce, and the ``make test-full`` figures of the current RTL from one run in a clean clone of the same commit, from the same kinds of lines and the branch report of each run's simulator log.
 
 The trace suite is the five programs of ``dv/tests/cases``. nested_loops, dispatch and random_branches are cut at 60,000 instructions in ``make test``, and ``make test-full`` runs every program to its end. Suite figures pool the five traces.
 
@@ -239,7 +239,7 @@ Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as 
 L2 BTB
 ------
 
-The L2 BTB was reworked after release 1.1. It is now read beside the main BTB while its activity window is open, S1 picks the block's slots from the main and L2 ways together, and training moves resolved L2 slots back into the main BTB. The ``make test`` figures below come from one run of the reworked L2 before the restart rule of the update engine and the two timing changes that followed it (README, After release 1.1). The ``make test-full`` figures come from the run of the current RTL. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, and trace_large_footprint runs the same code in one piece. ``make test`` cuts both at 105,000 instructions.
+The L2 BTB was reworked after release 1.1. It is now read beside the main BTB while its activity window is open, S1 picks the block's slots from the main and L2 ways together, and training moves resolved L2 slots back into the main BTB. The figures below are those of the current RTL. trace_large_spread runs the large-footprint call graph with each of its six parts in a 32 MiB region of its own, and trace_large_footprint runs the same code in one piece. ``make test`` cuts both at 105,000 instructions.
 
 .. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test``)
    :header-rows: 1
@@ -250,17 +250,17 @@ The L2 BTB was reworked after release 1.1. It is now read beside the main BTB wh
      - model without the L2
      - share removed
    * - large_footprint
-     - 109.95
+     - 110.69
      - 98.79
      - 134.27
-     - 0.181
+     - 0.176
    * - large_spread
-     - 131.32
+     - 131.55
      - 119.89
      - 157.89
-     - 0.168
+     - 0.167
 
-.. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions, current RTL (``make test-full``)
+.. list-table:: Mispredicts of branches unknown to the main BTB, per 1,000 instructions (``make test-full``)
    :header-rows: 1
 
    * - trace
@@ -281,7 +281,7 @@ The L2 BTB was reworked after release 1.1. It is now read beside the main BTB wh
 
 The share removed is one minus the unit's figure over that of the model without the L2. The goal of one third is missed on both traces, in ``make test`` and in ``make test-full`` (0.245 on trace_large_spread and 0.283 on trace_large_footprint). The model with the L2 is the unit's best case, with immediate training and no victim lost, and it removes 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
 
-The model sorts every remaining mispredict of an unknown branch by cause (``METRIC unknown_cause_*``, ``make test``):
+The model sorts every remaining mispredict of an unknown branch by cause (``METRIC unknown_cause_model_*``, ``make test``):
 
 .. list-table:: Causes of the mispredicts of unknown branches in the model with the L2 (``make test``)
    :header-rows: 1
@@ -316,11 +316,11 @@ First executions and branches never taken before are 44% (large_spread) and 52% 
 Two attempts were made on the goal, each measured by ``make test``.
 
 1. Victim reads serve every queued record of the set, and the record in the rule stage goes first on the side port (prediction note, Victims). Lost victims on trace_large_spread fell from 5,071 to 4,864 and the share removed moved from 0.072 to 0.074.
-2. The L2 set map was changed from ``s ^ {t, 2'b00}``, which left about half of the L2's rows unused on trace_large_spread because its parts differ only in tag bits that landed on the same set bits, to ``s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}``. Twenty-four maps of this kind were compared first in the model alone, outside the repository, and none did better on both traces (a multiplicative hash, as an upper bound for any map, gave 0.234 and 0.252 at the cut). The share removed by the unit rose to 0.168 and 0.181, and by the model with the L2 to 0.241 and 0.264 (0.298 and 0.360 in ``make test-full``).
+2. The L2 set map was changed from ``s ^ {t, 2'b00}``, which left about half of the L2's rows unused on trace_large_spread because its parts differ only in tag bits that landed on the same set bits, to ``s ^ {t, 2'b00} ^ {t[1:0], 2'b00, t[7:2]}``. Twenty-four maps of this kind were compared first in the model alone, outside the repository, and none did better on both traces (a multiplicative hash, as an upper bound for any map, gave 0.234 and 0.252 at the cut). On the RTL of that time the share removed by the unit rose to 0.168 and 0.181, and by the model with the L2 to 0.241 and 0.264.
 
 The same model study found that only more capacity reaches one third: an L2 of 8,192 entries with each window's victims split over two sets by ``off[3]``, read as two rows per block, gave 0.363 and 0.352 at the cut. That doubles the L2's storage, beyond the plan's figure (review row L12), and puts twelve candidates in S1, so it was not built.
 
-The unit stays below its model because victims are lost (about a third of the replaced ways, 47.7 per 1,000 instructions on trace_large_spread) and because training moves a branch only after its entry commits. A fill is never held back for its victim, and a record whose write lands in the cycle after its rule stage has had one cycle for a read. Keeping each FTQ entry's way contents current with landed writes, as its way metadata already is, would give every victim at training, at the cost of about 160 bits per entry. It was not built.
+The unit stays below its model because victims are lost (about a third of the replaced ways, 46.9 per 1,000 instructions on trace_large_spread) and because training moves a branch only after its entry commits. A fill is never held back for its victim, and a record whose write lands in the cycle after its rule stage has had one cycle for a read. Keeping each FTQ entry's way contents current with landed writes, as its way metadata already is, would give every victim at training, at the cost of about 160 bits per entry. It was not built.
 
 .. list-table:: L2 events per 1,000 instructions (``make test``, ``make suite-metrics``)
    :header-rows: 1
@@ -358,7 +358,7 @@ The unit stays below its model because victims are lost (about a third of the re
    * - recursion
      - 1.32
      - 0.00
-     - 15.51
+     - 15.28
      - 0.00
      - 0.00
      - 0.00
@@ -366,44 +366,44 @@ The unit stays below its model because victims are lost (about a third of the re
      - 0.00
      - 0.00
    * - dispatch
-     - 1.65
-     - 27.74
-     - 232.98
-     - 2.13
-     - 15.07
+     - 1.63
+     - 27.42
+     - 231.33
+     - 1.80
+     - 15.20
      - 3.17
-     - 6.43
-     - 0.07
+     - 6.47
+     - 0.03
      - 0.00
    * - random_branches
-     - 0.85
-     - 217.25
-     - 1161.98
-     - 0.32
-     - 113.04
-     - 8.52
-     - 13.48
-     - 0.13
+     - 0.87
+     - 209.68
+     - 1135.76
+     - 0.45
+     - 112.41
+     - 8.58
+     - 13.53
+     - 0.08
      - 0.00
    * - large_footprint
-     - 108.47
-     - 399.44
-     - 1917.51
-     - 2.63
-     - 230.96
-     - 36.71
-     - 70.81
-     - 28.96
+     - 109.35
+     - 402.03
+     - 1918.46
+     - 2.38
+     - 236.00
+     - 36.18
+     - 70.62
+     - 29.24
      - 0.00
    * - large_spread
-     - 124.24
-     - 700.75
-     - 2290.64
-     - 3.57
-     - 447.11
-     - 45.23
-     - 96.08
-     - 47.72
+     - 124.53
+     - 689.85
+     - 2281.60
+     - 3.38
+     - 441.39
+     - 44.70
+     - 96.77
+     - 46.90
      - 0.00
 
 The three release traces that fit the main BTB read the L2 only after a trigger and take no L2 slot. random_branches triggers often, because a conditional branch that is mostly not taken is never filled and each taken instance is an unknown taken branch, so its L2 is read for most blocks without giving it anything to predict.
@@ -513,7 +513,7 @@ Each item is a missed target, a failing test or a weakness found by a test, a pr
 Missed targets and failing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.245 on trace_large_spread and 0.283 on trace_large_footprint in ``make test-full``, and removed 0.168 and 0.181 in ``make test`` of the reworked L2 before the restart rule. The model with the L2, the unit's best case, removes 0.298 and 0.360 in ``make test-full`` (0.241 and 0.264 at the cut). The measured cause is the L2's capacity: 40% of the mispredicts at the cut are first executions, and of the rest the largest share lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
+- The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.245 on trace_large_spread and 0.283 on trace_large_footprint in ``make test-full``, and 0.167 and 0.176 in ``make test``. The model with the L2, the unit's best case, removes 0.298 and 0.360 in ``make test-full`` (0.241 and 0.264 at the cut). The measured cause is the L2's capacity. At the cut, 53% and 64% of the mispredicts that the model with the L2 still makes are first executions, and most of the rest lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
 - The MPKI ratio misses the 4% target on dispatch, 1.046 in ``make test-full`` (1.074 against 1.027 MPKI) and 1.047 in ``make test``. The full run commits 9,244 conditional branches, of which the unit mispredicts 91 and the model 87. The branch report of ``make test-full`` finds 12 mispredicts that only the unit makes, at five branches, and 8 that only the model makes. It puts the unit's 12 under allocation (7), other (4) and training delay (1), and none under queued writes, the BTB way, the write rule or a sweep. ``allocation`` names the first difference found, not a proven cause (Accuracy, bubbles and write rate). Over the allocation seeds of the testbench the baseline itself spans 0.98 to 1.09 MPKI on dispatch, and the unit's 1.074 lies inside that span (``make test-full``). The other four traces meet the target, recursion among them (0.986 in both runs), which missed it on the earlier RTL with 1.042. In ``make test-full`` runs of an earlier RTL, stepping the allocation LFSR once per trained branch instead of once per attempt took dispatch from 1.034 to 0.989 and recursion from 1.042 to 1.000, but nested_loops from 1.005 to 1.041, and made the suite worse (38.35 against 38.24 MPKI), so it was not kept (direction note, Allocation choice).
 - The first block after a back-end redirect can still issue late when redirects come in alternate cycles while one early table has a backlog of writes in the bank that S0 reads (prediction note, Update engine). A restart cycle lands no write that meets S0's bank below its bound, so every pending write of that table ages, and a write can reach its bound in a later restart cycle, where it wins and S0 stalls for as long as the backlog reaches the bound. The smallest case is four writes formed in consecutive cycles with redirects two cycles apart, which makes the restart one cycle late. In ``make test``, top_alternate_redirects restarts late 209 times out of 5,499 restarts, by up to 9 cycles, mostly after runs of eight or more alternate redirects, and top_redirect_bursts_1 restarts late 6 times out of 2,073, by up to 3 cycles. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 restarts late 2 times out of 16,289, by up to 7 cycles, and full_redirect_bursts_2 7 times out of 17,622, by up to 6 cycles, each at the second to sixth redirect of a run in alternate cycles. All five runs are listed as known. Redirects in consecutive cycles no longer delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.

@@ -170,7 +170,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures come from one `make test` run, the coverage and mutant figures from `.ci/run` in a clean clone with CI's settings (commit 856fd8a, whose RTL is that of this README), and the proof figures from one `make formal` run of the same RTL. The full-run figures come from one `make test-full` run in a clean clone of commit c1dd5ce, and the layout figures from a clean clone of commit 221e224. Both commits hold the same RTL. The cut-run figures of the L2 BTB table below are those of the earlier RTL, before the restart rule and the timing changes.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit c1dd5ce. The coverage and mutant figures come from `.ci/run` in a clean clone with CI's settings (commit 856fd8a), the proof figures from one `make formal` run of the same RTL, and the layout figures from a clean clone of commit 221e224. The three commits hold the same RTL.
 
 The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment.
 
@@ -182,7 +182,7 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 | tagged writes at most 0.3 per committed conditional branch | 0.225 over the seven traces (per trace 0.03 to 0.33), and 0.223 over the seven full runs (per trace 0.026 to 0.327) | `make test`, `make test-full` |
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
 | first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed after redirects in alternate cycles over a backlog of early writes in S0's bank: 209 of 5,499 restarts late by up to 9 cycles in top_alternate_redirects, 6 of 2,073 by up to 3 cycles in top_redirect_bursts_1 (known issues). The full burst runs restart late 2 of 16,289 times by up to 7 cycles (full_redirect_bursts_1) and 7 of 17,622 times by up to 6 cycles (full_redirect_bursts_2), both listed as known | `make test`, `make test-full` |
-| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but the three redirect-burst runs, which report their late restarts (known issues). The seven full trace runs give 0 mismatches, and the two full burst runs report only their late restarts | `make test`, `make test-full` |
+| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_alternate_redirects and top_redirect_bursts_1, which report their late restarts (known issues). The seven full trace runs give 0 mismatches, and the two full burst runs report only their late restarts | `make test`, `make test-full` |
 | line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,896 of 1,900) and 99.5% of branches (741 of 745), with all 83 cover points reached | `make coverage` |
 | mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. In the clean clone's run M10 found no line and M107 was proved at another copy of its text; both rows now name their own lines and were run again alone (M10 killed, M107 proved) | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
@@ -195,16 +195,16 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 
 | target | measured | make target |
 |---|---|---|
-| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.245 on trace_large_spread and 0.283 on trace_large_footprint on the full runs, where the model with the L2 removes 0.298 and 0.360. The cut runs of the earlier RTL gave 0.168 and 0.181 (0.241 and 0.264 in the model). At the cut, 40% of these mispredicts are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test-full`, `make test` |
-| MPKI ratio on the two L2 traces | trace_large_spread 1.026, trace_large_footprint 1.032 on the full runs (1.035 and 1.039 on the cut runs of the earlier RTL) | `make test-full`, `make test` |
-| L2 activity per 1,000 instructions on the full run of trace_large_spread | 106.7 triggers, 879.0 window loads by an L2 slot, 2,143.9 L2 reads, 3.8 reads given up to a victim, 558.1 blocks with L2 slots, 62.9 moves, 104.9 victims written, 50.5 lost, none dropped. `doc/results.rst` (L2 BTB) gives every trace's figures from the cut runs of the earlier RTL | `make test-full` |
+| the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.245 on trace_large_spread and 0.283 on trace_large_footprint on the full runs, where the model with the L2 removes 0.298 and 0.360. The cut runs give 0.167 and 0.176 (0.241 and 0.264 in the model). At the cut, 53% and 64% of the mispredicts that the model with the L2 still makes are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test-full`, `make test` |
+| MPKI ratio on the two L2 traces | trace_large_spread 1.026, trace_large_footprint 1.032 on the full runs (1.032 and 1.036 on the cut runs) | `make test-full`, `make test` |
+| L2 activity per 1,000 instructions on the full run of trace_large_spread | 106.7 triggers, 879.0 window loads by an L2 slot, 2,143.9 L2 reads, 3.8 reads given up to a victim, 558.1 blocks with L2 slots, 62.9 moves, 104.9 victims written, 50.5 lost, none dropped. `doc/results.rst` (L2 BTB) gives every trace's figures from the cut runs | `make test-full` |
 | every queued victim written within its bound | proved for the shipped queue with several victims taken in a cycle and the read-yield rule (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
 
 ## Known issues
 
 Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
 
-- The L2 BTB removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB on the full runs of trace_large_spread and trace_large_footprint (16.8% and 18.1% on the cut runs of the earlier RTL) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
+- The L2 BTB removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB on the full runs of trace_large_spread and trace_large_footprint (16.7% and 17.6% on the cut runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
 - The MPKI ratio misses 4% on dispatch (1.046 on the full run, 1.047 on the cut run). The branch report of the full run puts 7 of the 12 mispredicts that only the unit makes in its allocation class, and the model makes 8 that the unit does not.
 - Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1, and by up to 7 and 6 cycles in the full runs full_redirect_bursts_1 and full_redirect_bursts_2 (all known).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
