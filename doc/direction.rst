@@ -186,6 +186,6 @@ On dispatch the unit made 44 mispredicts that the model did not, 33 of them on o
 
 The suite MPKI fell by 4.9% and the tagged write rate stayed at 0.26 per conditional branch. Three traces did not change at all, because no BTB set of theirs ever fills. The offset rule has a cost on dispatch: two of the four returns in that window now share a victim way and evict each other on every pass, so its return MPKI rose from 1.68 to 4.33 (the model's from 2.95 to 6.90), more than the 1.04 MPKI of conditional branches it saved there. Over the suite the mispredicts of every kind still fell, because random_branches saved 5.8 MPKI.
 
-For TAGE we tried the same idea. The second candidate was taken when the parity of the first candidate's row index was 1, which depends only on the block address and the entry's checkpoint history. With the BTB rule above, ``make test-full`` on that design (commit 94418e0) gave a suite MPKI of 38.43, but outer_history rose from 69.91 to 72.11 (3.1%) and recursion from 9.96 to 10.34 (3.8%), and recursion's ratio reached 1.048. The baseline's spread did not shrink either. Over the eight LFSR seeds of the testbench (``+alloc_variants``) it spans 9.39 to 10.26 MPKI on recursion and 70.19 to 73.17 on outer_history, and over eight row-index masks of the parity rule 9.43 to 10.81 and 70.00 to 73.36. The choice among candidates moves a trace by several percent whichever way it is made, and the rule we tried happened to be the worst mask on outer_history. The LFSR is therefore kept, and the TAGE allocation choice still differs between the unit and the model. It is the largest class of the mispredicts that only the unit makes on the full traces (``allocation`` in the branch report), and the model makes about as many of its own.
+For TAGE we tried the same idea. The second candidate was taken when the parity of the first candidate's row index was 1, which depends only on the block address and the entry's checkpoint history. With the BTB rule above, ``make test-full`` on that design (commit 94418e0) gave a suite MPKI of 38.43, but outer_history rose from 69.91 to 72.11 (3.1%) and recursion from 9.96 to 10.34 (3.8%), and recursion's ratio reached 1.048. The baseline's spread did not shrink either. Over the eight LFSR seeds of the testbench (``+alloc_variants``) it spans 9.39 to 10.26 MPKI on recursion and 70.19 to 73.17 on outer_history, and over eight row-index masks of the parity rule 9.43 to 10.81 and 70.00 to 73.36. The choice among candidates moves a trace by several percent whichever way it is made, and the rule we tried happened to be the worst mask on outer_history. The LFSR is therefore kept, and the TAGE allocation choice still differs between the unit and the model. The branch reports of the full runs (``make test-full``) put the largest class of the mispredicts that only the unit makes under ``allocation`` on nested_loops (793 of 1,440), outer_history (328 of 750), random_branches (581 of 1,411) and dispatch (7 of 12), and on the first three the model makes about as many of its own. On recursion training delay leads allocation by 30 to 28 of 109. On the two large-footprint traces ``other`` leads (831 of 2,296 on trace_large_footprint and 868 of 2,642 on trace_large_spread), ahead of training delay and the BTB way, and allocation gives 229 and 209.
 
 We also tried keeping the LFSR but stepping it once per trained conditional branch instead of once per attempt. Both sides train the same committed branches in the same order, so the two then draw the same bit for the same branch instance whatever their attempts were. On the final pipeline, ``make test-full`` gave these ratios (LFSR per attempt, then per trained branch): nested_loops 1.005 and 1.041, outer_history 0.985 and 0.996, recursion 1.042 and 1.000, dispatch 1.034 and 0.989, random_branches 0.969 and 0.983. The suite MPKI went from 38.24 to 38.35, so the change made the suite slightly worse and moved the miss from recursion to nested_loops, whose model run fell to the low end of its own LFSR spread. We kept stepping per attempt.
