@@ -39,12 +39,14 @@ EQUIV_LIBS = $(SYNTH_CELL_LIBS) $$(sed 's|.*|$(SYNTH_LIB_DIR)/&.lib|' $(abspath 
 # Placement disconnects unit inputs that the unit does not read, and leaves
 # them on nets that nothing in the top drives. The checker refuses these,
 # because the inputs of a box are compared. Each such bit is tied in the top
-# (ties.txt) to the unit output, top input or constant that the synthesized
-# netlist connects to it. A pin that the unit does not read cannot change the
-# design, so the tie keeps every behaviour of the netlist and lets the box
-# see the same value as in the reference. The unit's own proof shows that its
-# compared outputs do not depend on the pin. A bit that the unit reads, or a
-# net that anything else reads, fails the proof as a layout fault.
+# (ties.txt) to the unit output, top input or constant that drives it in the
+# synthesized netlist, directly or through buffers and inverters. The tie is
+# inverted where that path holds an odd number of inverters, and any other
+# cell on the path fails the proof. A pin that the unit does not read cannot
+# change the design, so the tie keeps every behaviour of the netlist and lets
+# the box see the same value as in the reference. The unit's own proof shows
+# that its compared outputs do not depend on the pin. A bit that the unit
+# reads, or a net that anything else reads, fails the proof as a layout fault.
 define equiv_prove
 rm -rf $(3); mkdir -p $(3)/in; \
 cd $(3) || exit 1; \

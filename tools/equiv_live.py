@@ -394,28 +394,44 @@ def top_sources(modules, top):
                            for way, bit, net in port_nets(modules[cell], pins, instance, cell)
                            if way == "output" and net is not None)
         else:
-            sources.update((net, ("cell", f"{cell} {instance}"))
+            sources.update((net, ("cell", f"{cell} {instance}", pins))
                            for pin, nets in pins.items() if pin in OUTPUT_PINS for net in nets)
     return sources
 
 
 def synthesized_source(modules, places, sources, instance, cell, bit):
     """Unit output bit, top input bit or constant that drives an input bit of an instance in the
-    synthesized top, through assigns."""
+    synthesized top through assigns, buffers and inverters, with the cells passed and whether
+    their inverters are odd in number."""
     if places.get(instance, (None,))[0] != cell:
         return None, f"the synthesized top has no {cell} {instance}"
     nets = {port_bit: net for _way, port_bit, net in port_nets(modules[cell], places[instance][1], instance, cell)}
     net = nets.get(bit)
+    chain = []
+    inverted = False
     seen = set()
     while net is not None and net not in seen:
         seen.add(net)
         if net.startswith("1'b"):
-            return (("constant", net), None) if net != "1'bx" else (None, "x in the synthesized top")
+            if net == "1'bx":
+                return None, "x in the synthesized top"
+            return (("constant", net), chain, inverted), None
         source = sources.get(net)
         if source is None:
             return None, f"net {net} of the synthesized top has no source"
+        if source[0] == "cell":
+            name, pins = source[1], source[2]
+            cell_name = name.split(" ", 1)[0]
+            inverting = bool(INVERTER.match(cell_name))
+            single = set(pins) == {"A", "Y"} and len(pins["A"]) == 1 and len(pins["Y"]) == 1
+            if not single or not (inverting or BUFFER.match(cell_name)):
+                return None, f"cell {name} of the synthesized top"
+            chain.append(name)
+            inverted ^= inverting
+            net = pins["A"][0]
+            continue
         if source[0] != "assign":
-            return (source, None) if source[0] != "cell" else (None, f"cell {source[1]} of the synthesized top")
+            return (source, chain, inverted), None
         net = source[1]
     return None, "no single source in the synthesized top"
 
@@ -488,13 +504,14 @@ def repair_top(args):
     lines = []
     for net in sorted(nets):
         for _kind, instance, cell, bit in readers[net]:
-            source, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
-            if source is None:
+            found, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
+            if found is None:
                 failures.append(f"{instance} ({cell}) input {bit} on undriven net {net} has no unit "
                                 f"output, top input or constant as source: {problem}")
                 continue
+            source, chain, inverted = found
             if source[0] == "constant":
-                value, name = source[1], source[1]
+                value = name = f"1'b{int(source[1][-1]) ^ inverted}"
             elif source[0] == "input":
                 value, name = (source[1] if source[1] in inputs else None), source[1]
             else:
@@ -503,10 +520,13 @@ def repair_top(args):
                 failures.append(f"{instance} ({cell}) input {bit} on undriven net {net}: its synthesized "
                                 f"source {name} is not connected in {args.netlist}")
                 continue
+            if inverted and source[0] != "constant":
+                value = f"~{verilog_name(value)}"
             if ties.setdefault(net, value) != value:
                 failures.append(f"undriven net {net} would be tied to both {ties[net]} and {value}")
                 continue
-            lines.append(f"{instance}.{bit} <- {name} ({net} = {value})")
+            lines.append(f"{instance}.{bit} <- {name} ({net} = {value}) through "
+                         f"{', '.join(chain) if chain else 'no cell'}, parity {'odd' if inverted else 'even'}")
     if failures:
         print("\n".join(f"equiv_live: {failure}" for failure in failures))
         return 1
@@ -520,7 +540,8 @@ def repair_top(args):
         if start is not None else None
     if end is None:
         sys.exit(f"equiv_live: {args.top} is not in {args.part}")
-    part[end:end] = [f"  assign {verilog_name(net)} = {verilog_name(value)};\n" for net, value in ties.items()]
+    part[end:end] = [f"  assign {verilog_name(net)} = {value if value.startswith('~') else verilog_name(value)};\n"
+                     for net, value in ties.items()]
     with open(args.part + ".tied", "w") as handle:
         handle.writelines(part)
     os.replace(args.part + ".tied", args.part)
