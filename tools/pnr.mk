@@ -8,8 +8,11 @@ PNR_CONFIG ?= syn/config.mk
 
 # The virtual clock of the ports is set to follow our tree from the floorplan
 # on. The flow variable PNR_ALIGN_VIRTUAL_CLOCKS=1 left clk_io ideal after the
-# tree in the stock flow, so a hook of our own sets it.
-PNR_FLOW_SETTINGS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl)
+# tree in the stock flow, so a hook of our own sets it. The hooks of global
+# placement keep the netlist's inverters during that stage alone.
+PNR_FLOW_SETTINGS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
+  PRE_GLOBAL_PLACE_TCL=$(abspath tools/pnr_global_place.tcl) \
+  POST_GLOBAL_PLACE_TCL=$(abspath tools/pnr_global_place_end.tcl)
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
