@@ -146,3 +146,69 @@ $(1)-%: $$($(2)_EQUIV_DIR)/%/result.txt
 $$($(2)_EQUIV_DIR)/%/result.txt: equiv-always synth-check-platform
 	@$$(call equiv_prove,$$($(2)_NETLIST),$$*,$$($(2)_EQUIV_DIR)/$$*,$$($(2)_EQUIV_HINTS),$$($(2)_EQUIV_WALL))
 endef
+
+# LAYOUT STEP ALONE
+# pnr-synth-equiv-UNIT proves the routed unit against the synthesized one of
+# the same build, netlist against netlist. The layout renames no register, so
+# the registers are paired one to one and the claim is strict. Both sides are
+# wrapped as in the unit proofs, without the output bits that nothing in the
+# routed top reads, because the layout leaves some of them without a source.
+# The top is not proved this way, and a name outside SYNTH_UNITS fails.
+PNR_SYNTH_EQUIV_DIR = $(PNR_DIR)/equiv-synth
+PNR_SYNTH_EQUIV_WALL ?= 1800
+
+# equiv_layout: routed netlist, synthesized netlist, unit, folder, wall
+# budget in seconds. result.txt is written as by equiv_prove.
+define equiv_layout
+rm -rf $(4); mkdir -p $(4)/in; \
+cd $(4) || exit 1; \
+start=$$(date +%s); status=; \
+libs="$(EQUIV_LIBS)"; \
+if [ -z "$(filter $(3),$(SYNTH_UNITS))" ]; then echo "equiv: $(3) is not a unit of SYNTH_UNITS"; status=not-a-unit; fi; \
+for netlist in $(abspath $(1)) $(abspath $(2)); do \
+  if [ -z "$$status" ] && [ ! -f $$netlist ]; then echo "equiv: $$netlist is missing"; status=no-netlist; fi; \
+done; \
+if [ -z "$$status" ] && [ ! -f $(abspath $(SYNTH_DIR))/macros.txt ]; then echo "equiv: no macro list in $(SYNTH_DIR)"; status=no-macros; fi; \
+if [ -z "$$status" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py part $(abspath $(2)) $(3) \
+    --out in/synth.v --cells synth_cells.txt > part.log 2>&1; then cat part.log; status=no-module; fi; \
+if [ -z "$$status" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py part $(abspath $(1)) $(3) \
+    --out in/net.v --cells cells.txt >> part.log 2>&1; then cat part.log; status=no-module; fi; \
+top=$(3); \
+if [ -z "$$status" ]; then \
+  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py unit $(abspath $(1)) $(3) $(SYNTH_TOP) \
+      --reference in/synth.v --reference-wrapper in/live_synth.v --netlist-wrapper in/live_net.v \
+      --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
+  else \
+    cat live.log; \
+    if [ -f in/live_net.v ]; then top=$(3)_live; fi; \
+    if [ -s dropped.txt ]; then echo "equiv: $(3) is proved without its $$(wc -l < dropped.txt) output bits that nothing outside the unit reads (dropped.txt)"; fi; \
+  fi; \
+fi; \
+if [ -z "$$status" ]; then \
+  { echo "input_paths:"; \
+    if [ "$$top" = "$(3)" ]; then \
+      echo "  - ['in/synth.v']"; \
+      echo "  - ['in/net.v']"; \
+    else \
+      echo "  - ['in/synth.v', 'in/live_synth.v']"; \
+      echo "  - ['in/net.v', 'in/live_net.v']"; \
+    fi; \
+    echo "verilog_design1_top: $$top"; \
+    echo "verilog_design2_top: $$top"; \
+    echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+    echo "registers: paired"; \
+    echo "clock: [$$(for clock in $(EQUIV_CLOCKS); do printf "'%s', " $$clock; done | sed 's/, $$//')]"; \
+    echo "threads: $(EQUIV_THREADS)"; \
+    echo "budget_wall_s: $(5)"; \
+    echo "log_file: equiv.log"; } > job.yaml; \
+  status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
+fi; \
+seconds=$$(( $$(date +%s) - start )); \
+memory=$$(grep -oE '"peak_rss_mb": *[0-9]+' equiv.log.report.json 2>/dev/null | grep -oE '[0-9]+$$'); \
+echo "$(3) $$(cat cells.txt 2>/dev/null || echo -) $$status $$seconds $${memory:--}" > result.txt; \
+echo "equiv: $(3) ended with status $$status after $$seconds s, in $(4)"
+endef
+
+pnr-synth-equiv-%: equiv-always synth-check-platform
+	@$(call equiv_layout,$(PNR_NETLIST),$(SYNTH_NETLIST),$*,$(PNR_SYNTH_EQUIV_DIR)/$*,$(PNR_SYNTH_EQUIV_WALL))
+	@$(call equiv_summary,$(PNR_SYNTH_EQUIV_DIR),$*,$(PNR_SYNTH_EQUIV_DIR)/$*/summary.txt)
