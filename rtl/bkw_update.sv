@@ -292,10 +292,25 @@ module bkw_update
   age_t    btb_age;
   age_t    bim_age;
 
-  assign btb_oldest = btb_q[btb_slot];
-  assign bim_oldest = bim_q[bim_slot];
-  assign btb_age    = age_q[btb_slot];
-  assign bim_age    = age_q[bim_slot];
+  // Every read by a slot number is a decoded mux over the 17 slots, so a number past the queue
+  // reads zeros. An index there gives x in simulation and any value in the netlist, and the
+  // equivalence proof of this unit found no answer with such reads.
+  always_comb begin
+    btb_oldest = '0;
+    bim_oldest = '0;
+    btb_age    = '0;
+    bim_age    = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (btb_slot == slot_t'(k)) begin
+        btb_oldest = btb_q[k];
+        btb_age    = age_q[k];
+      end
+      if (bim_slot == slot_t'(k)) begin
+        bim_oldest = bim_q[k];
+        bim_age    = age_q[k];
+      end
+    end
+  end
 
   // EARLY BANK STEERING
   // An early write is forced RestartMargin cycles before its bound. While S0 holds the first
@@ -385,7 +400,14 @@ module bkw_update
   end
 
   assign {serve_found, serve_slot} = oldest_pending(vic_need);
-  assign serve_queue_set = btb_q[serve_slot].set;
+  always_comb begin
+    serve_queue_set = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (serve_slot == slot_t'(k)) begin
+        serve_queue_set = btb_q[k].set;
+      end
+    end
+  end
   assign serve_rule = btb_keep && ((btb_rule_wr.replace & ~btb_rule_vic.known) != '0);
   assign serve_set = serve_rule ? btb_rule_wr.set : serve_queue_set;
 
@@ -423,12 +445,29 @@ module bkw_update
   // Offer to the L2
   // A capture in the landing cycle counts, so the landing slot's row is bypassed.
   way_mask_t                 landing_known;
+  way_mask_t                 landing_held;  // victims known before the landing cycle
+  bkw_btb_entry_t [Ways-1:0] landing_held_row;
+  logic                      landing_side;
   bkw_btb_entry_t [Ways-1:0] landing_row;
   logic                      offer_open;
 
+  always_comb begin
+    landing_known    = '0;
+    landing_held     = '0;
+    landing_held_row = '0;
+    landing_side     = 1'b0;
+    for (int k = 0; k < Slots; k++) begin
+      if (btb_slot == slot_t'(k)) begin
+        landing_known    = vic_known_q[k] | capture_ways[k];
+        landing_held     = vic_known_q[k];
+        landing_held_row = vic_entry_q[k];
+        landing_side     = side_hit[k];
+      end
+    end
+  end
+
   assign offer_open = btb_issue && victim_open;
-  assign landing_known = vic_known_q[btb_slot] | capture_ways[btb_slot];
-  assign landing_row = side_hit[btb_slot] ? side_row_i.entry : s1_row_i.entry;
+  assign landing_row = landing_side ? side_row_i.entry : s1_row_i.entry;
 
   always_comb begin
     logic [BtbWayW-1:0] way;
@@ -438,7 +477,7 @@ module bkw_update
     vic_lost_o = '0;
     for (int w = 0; w < Ways; w++) begin
       way = BtbWayW'(w);
-      landing_entry = vic_known_q[btb_slot][w] ? vic_entry_q[btb_slot][w] : landing_row[w];
+      landing_entry = landing_held[w] ? landing_held_row[w] : landing_row[w];
       l2_vic_o.entry[w].tag = landing_entry.tag;
       l2_vic_o.entry[w].priv = landing_entry.priv;
       l2_vic_o.entry[w].asid_hash = landing_entry.asid_hash;
@@ -499,10 +538,19 @@ module bkw_update
       age_t next_age;
       others = tage_pending_q[t];
       others[tage_head_slot_q[t]] = 1'b0;
-      head_age = age_q[tage_head_slot_q[t]];
       {tage_next_found[t], tage_next_slot[t]} = oldest_pending(others);
-      next_record = tage_q[tage_next_slot[t]][t];
-      next_age = age_q[tage_next_slot[t]];
+      head_age = '0;
+      next_record = '0;
+      next_age = '0;
+      for (int k = 0; k < Slots; k++) begin
+        if (tage_head_slot_q[t] == slot_t'(k)) begin
+          head_age = age_q[k];
+        end
+        if (tage_next_slot[t] == slot_t'(k)) begin
+          next_record = tage_q[k][t];
+          next_age = age_q[k];
+        end
+      end
 
       kept_slot = tage_head_slot_q[t];
       tage_head_valid_d[t] = tage_head_valid_q[t];
