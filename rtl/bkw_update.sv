@@ -292,9 +292,9 @@ module bkw_update
   age_t    btb_age;
   age_t    bim_age;
 
-  // Every read by a slot number is a decoded mux over the 17 slots, so a number past the queue
-  // reads zeros. An index there gives x in simulation and any value in the netlist, and the
-  // equivalence proof of this unit found no answer with such reads.
+  // Reads by slot number are decoded muxes over the 17 slots, so a number past the queue reads
+  // zeros. An indexed read there would give x, which synthesis resolves freely and the netlist
+  // then cannot be proved against the RTL.
   always_comb begin
     btb_oldest = '0;
     bim_oldest = '0;
