@@ -36,17 +36,20 @@ EQUIV_LIBS = $(SYNTH_CELL_LIBS) $$(sed 's|.*|$(SYNTH_LIB_DIR)/&.lib|' $(abspath 
 # reference gets a wrapper of its own with the RTL's ports only. The top
 # proof refuses a boxed unit with new ports, since its box would not match.
 #
-# Placement disconnects unit inputs that the unit does not read, and leaves
-# them on nets that nothing in the top drives. The checker refuses these,
-# because the inputs of a box are compared. Each such bit is tied in the top
-# (ties.txt) to the unit output, top input or constant that drives it in the
-# synthesized netlist, directly or through buffers and inverters. The tie is
-# inverted where that path holds an odd number of inverters, and any other
-# cell on the path fails the proof. A pin that the unit does not read cannot
-# change the design, so the tie keeps every behaviour of the netlist and lets
-# the box see the same value as in the reference. The unit's own proof shows
-# that its compared outputs do not depend on the pin. A bit that the unit
-# reads, or a net that anything else reads, fails the proof as a layout fault.
+# Layout disconnects unit inputs that the unit does not read, or rebuilds the
+# buffers and inverters in front of them, so such a pin can sit on a net
+# without a source or carry the complement of its synthesized signal. The
+# checker compares every input of a box, so each input bit that the routed
+# unit does not read is tied in the top (ties.txt) to the unit output, top
+# input or constant that drives it in the synthesized netlist through buffers
+# and inverters. The tie is inverted where that path holds an odd number of
+# inverters. An undriven net takes the tie itself, and a pin on a driven net
+# is moved to a net of its own, so the net's other readers keep their source.
+# The design keeps its function, because nothing reads the pin, and the
+# unit's own proof keeps that input free. A driven pin behind any other cell
+# stays on its net and is compared. Any other cell behind an undriven pin, an
+# undriven bit that anything reads, and a bit that only the synthesized unit
+# reads fail the proof as layout faults.
 define equiv_prove
 rm -rf $(3); mkdir -p $(3)/in; \
 cd $(3) || exit 1; \
@@ -77,8 +80,10 @@ if [ -z "$$status" ] && [ -n "$$boxes" ] && ! $(or $(PYTHON),python3) $(CURDIR)/
 if [ -z "$$status" ] && [ "$(2)" = "$(SYNTH_TOP)" ]; then \
   if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py repair-top $(abspath $(1)) $(2) $$boxes \
       --part in/net.v --synthesized $(abspath $(SYNTH_DIR))/$(SYNTH_TOP).v --ties ties.txt > ties.log 2>&1; \
-  then cat ties.log; status=undriven-pins; \
-  else echo "equiv: $(2) ties $$(wc -l < ties.txt) unread box inputs to their synthesized sources (ties.txt)"; fi; \
+  then cat ties.log; status=unread-pins; \
+  else echo "equiv: $(2) ties unread box inputs to their synthesized sources (ties.txt)," \
+    "$$(grep -c ' (undriven net ' ties.txt) on undriven nets and $$(grep -c ' (driven net ' ties.txt) detached" \
+    "from driven nets, and keeps $$(grep -c 'kept compared' ties.log) behind other logic compared (ties.log)"; fi; \
 fi; \
 if [ -z "$$status" ]; then \
   golden_x=free; \

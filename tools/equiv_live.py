@@ -422,6 +422,11 @@ def synthesized_source(modules, places, sources, instance, cell, bit):
         if source[0] == "cell":
             name, pins = source[1], source[2]
             cell_name = name.split(" ", 1)[0]
+            constant = next((value for prefix, (pin, value) in TIES.items()
+                             if cell_name.startswith(prefix) and pins.get(pin) == [net]), None)
+            if constant is not None:
+                chain.append(name)
+                return (("constant", constant), chain, inverted), None
             inverting = bool(INVERTER.match(cell_name))
             single = set(pins) == {"A", "Y"} and len(pins["A"]) == 1 and len(pins["Y"]) == 1
             if not single or not (inverting or BUFFER.match(cell_name)):
@@ -436,30 +441,73 @@ def synthesized_source(modules, places, sources, instance, cell, bit):
     return None, "no single source in the synthesized top"
 
 
+def verilog_bit(bit, widths):
+    match = re.match(r"^(\\\S+)\[(\d+)\]$", bit)
+    if match and match.group(1) in widths:
+        return f"{match.group(1)} [{match.group(2)}]"
+    return verilog_name(bit)
+
+
+def detach_pins(lines, widths, detached):
+    """Rewrite the instance statements of lines so that each bit of detached, keyed by instance,
+    port and bit position, takes its own net."""
+    done = 0
+    index = 0
+    while index < len(lines):
+        match = INSTANCE.match(lines[index])
+        if not match or match.group(2) not in detached:
+            index += 1
+            continue
+        last = index
+        while not lines[last].rstrip().endswith(";"):
+            last += 1
+        instance = match.group(2)
+        ports = detached[instance]
+
+        def connect(pin_match):
+            nonlocal done
+            pin = pin_match.group(1)
+            if pin not in ports:
+                return pin_match.group(0)
+            nets = expand(pin_match.group(2), widths)
+            for position, net in ports[pin].items():
+                nets[position] = net
+                done += 1
+            return f".{verilog_name(pin)}({{{', '.join(verilog_bit(net, widths) for net in nets)}}})"
+
+        statement = "".join(lines[index:last + 1])
+        head = match.end()
+        lines[index:last + 1] = [statement[:head] + PIN.sub(connect, statement[head:])]
+        index += 1
+    return done
+
+
 def repair_top(args):
-    modules = read_netlist(args.netlist, top=args.top, whole=set())
+    units = set(args.units)
+    modules = read_netlist(args.netlist, top=args.top, whole=units)
     if args.top not in modules:
         sys.exit(f"equiv_live: {args.top} is not in {args.netlist}")
     top = modules[args.top]
     sources = top_sources(modules, top)
-    units = set(args.units)
 
-    # Undriven box inputs
-    undriven = []
+    # Unread box inputs
+    # A net without a source is tied where it lies. A driven net keeps its other readers, so the
+    # unread pin is moved to a net of its own.
+    unread = []
     for cell, instance, pins in top.instances:
         if cell in units:
-            undriven += [(instance, cell, bit, net)
-                         for way, bit, net in port_nets(modules[cell], pins, instance, cell)
-                         if way == "input" and net is not None and not net.startswith("1'b")
-                         and net not in sources]
+            unread += [(instance, cell, bit, net, "undriven" if net not in sources else "driven")
+                       for way, bit, net in port_nets(modules[cell], pins, instance, cell)
+                       if way == "input" and net is not None and not net.startswith("1'b")
+                       and (net not in sources or bit not in modules[cell].read)]
     open(args.ties, "w").close()
-    if not undriven:
-        print(f"equiv_live: every input bit of the boxed units of {args.top} has a source")
+    if not unread:
+        print(f"equiv_live: every input bit of the boxed units of {args.top} is read and has a source")
         return 0
 
     # Readers of the undriven nets
     # Every reader must be a unit input bit that the unit does not read.
-    nets = {net for _instance, _cell, _bit, net in undriven}
+    nets = {net for _instance, _cell, _bit, net, kind in unread if kind == "undriven"}
     readers = {net: [] for net in nets}
     for way, name, left, right in top.ports:
         if way != "input":
@@ -476,14 +524,17 @@ def repair_top(args):
             for net in pin_nets:
                 if pin not in OUTPUT_PINS and net in readers:
                     readers[net].append(("cell", f"{cell} {instance} pin {pin}"))
-    cells = {reader[2] for net in nets for reader in readers[net] if reader[0] == "unit"}
-    inside = read_netlist(args.netlist, top=args.top, whole=cells)
+    whole = {reader[2] for net in nets for reader in readers[net] if reader[0] == "unit"} - units
+    if whole:
+        inside = read_netlist(args.netlist, top=args.top, whole=whole)
+        for cell in whole:
+            modules[cell].read = inside[cell].read
     failures = []
     for net in sorted(nets):
         for reader in readers[net]:
             if reader[0] != "unit":
                 failures.append(f"undriven net {net} is read by {reader[0]} {reader[1]}")
-            elif reader[3] in inside[reader[2]].read:
+            elif reader[3] in modules[reader[2]].read:
                 failures.append(f"{reader[1]} ({reader[2]}) reads input {reader[3]}, "
                                 f"which sits on net {net} that has no source")
     if failures:
@@ -491,7 +542,10 @@ def repair_top(args):
         return 1
 
     # Synthesized sources
-    synthesized = read_netlist(args.synthesized, top=args.top, whole=set())
+    if os.path.samefile(args.synthesized, args.netlist):
+        synthesized = modules
+    else:
+        synthesized = read_netlist(args.synthesized, top=args.top, whole=units | whole)
     if args.top not in synthesized:
         sys.exit(f"equiv_live: {args.top} is not in {args.synthesized}")
     synthesized_sources = top_sources(synthesized, synthesized[args.top])
@@ -500,38 +554,61 @@ def repair_top(args):
                for cell, instance, pins in top.instances if cell in modules
                for way, bit, net in port_nets(modules[cell], pins, instance, cell) if way == "output"}
     inputs = {bit for way, name, left, right in top.ports if way != "output" for bit in bits(name, left, right)}
+    ports = {cell: {bit: (name, position) for way, name, left, right in modules[cell].ports
+                    for position, bit in enumerate(bits(name, left, right))} for cell in units if cell in modules}
     ties = {}
+    detached = {}
     lines = []
-    for net in sorted(nets):
-        for _kind, instance, cell, bit in readers[net]:
-            found, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
-            if found is None:
-                failures.append(f"{instance} ({cell}) input {bit} on undriven net {net} has no unit "
-                                f"output, top input or constant as source: {problem}")
-                continue
-            source, chain, inverted = found
-            if source[0] == "constant":
-                value = name = f"1'b{int(source[1][-1]) ^ inverted}"
-            elif source[0] == "input":
-                value, name = (source[1] if source[1] in inputs else None), source[1]
-            else:
-                value, name = outputs.get((source[1], source[2])), f"{source[1]}.{source[2]}"
-            if value is None:
-                failures.append(f"{instance} ({cell}) input {bit} on undriven net {net}: its synthesized "
-                                f"source {name} is not connected in {args.netlist}")
-                continue
-            if inverted and source[0] != "constant":
-                value = f"~{verilog_name(value)}"
+    kept = []
+    pending = [(instance, cell, bit, net, "undriven") for net in sorted(nets)
+               for _reader, instance, cell, bit in readers[net]]
+    pending += [pin for pin in unread if pin[4] == "driven"]
+    for instance, cell, bit, net, kind in pending:
+        if cell in synthesized and bit in synthesized[cell].read and bit not in modules[cell].read:
+            failures.append(f"{instance} ({cell}) reads input {bit} in {args.synthesized} "
+                            f"but not in {args.netlist}, so the layout changed the unit")
+            continue
+        found, problem = synthesized_source(synthesized, places, synthesized_sources, instance, cell, bit)
+        if found is None and kind == "driven":
+            kept.append(f"{instance}.{bit} on {net}: {problem}")
+            continue
+        if found is None:
+            failures.append(f"{instance} ({cell}) input {bit} on undriven net {net} has no unit "
+                            f"output, top input or constant as source: {problem}")
+            continue
+        source, chain, inverted = found
+        if source[0] == "constant":
+            value = name = f"1'b{int(source[1][-1]) ^ inverted}"
+        elif source[0] == "input":
+            value, name = (source[1] if source[1] in inputs else None), source[1]
+        else:
+            value, name = outputs.get((source[1], source[2])), f"{source[1]}.{source[2]}"
+        if value is None and kind == "driven":
+            kept.append(f"{instance}.{bit} on {net}: its synthesized source {name} is not connected")
+            continue
+        if value is None:
+            failures.append(f"{instance} ({cell}) input {bit} on undriven net {net}: its synthesized "
+                            f"source {name} is not connected in {args.netlist}")
+            continue
+        if inverted and source[0] != "constant":
+            value = f"~{verilog_name(value)}"
+        through = f"through {', '.join(chain) if chain else 'no cell'}, parity {'odd' if inverted else 'even'}"
+        if kind == "undriven":
             if ties.setdefault(net, value) != value:
                 failures.append(f"undriven net {net} would be tied to both {ties[net]} and {value}")
                 continue
-            lines.append(f"{instance}.{bit} <- {name} ({net} = {value}) through "
-                         f"{', '.join(chain) if chain else 'no cell'}, parity {'odd' if inverted else 'even'}")
+            lines.append(f"{instance}.{bit} <- {name} (undriven net {net} = {value}) {through}")
+            continue
+        own = f"equiv_tie_{len(lines)}"
+        port, position = ports[cell][bit]
+        detached.setdefault(instance, {}).setdefault(port, {})[position] = own
+        ties[own] = value
+        lines.append(f"{instance}.{bit} <- {name} (driven net {net} detached, {own} = {value}) {through}")
     if failures:
         print("\n".join(f"equiv_live: {failure}" for failure in failures))
         return 1
 
-    # Ties before the top's endmodule
+    # Ties in the top
     with open(args.part) as handle:
         part = handle.readlines()
     start = next((i for i, line in enumerate(part)
@@ -540,15 +617,28 @@ def repair_top(args):
         if start is not None else None
     if end is None:
         sys.exit(f"equiv_live: {args.top} is not in {args.part}")
-    part[end:end] = [f"  assign {verilog_name(net)} = {value if value.startswith('~') else verilog_name(value)};\n"
-                     for net, value in ties.items()]
+    body = part[start:end]
+    header = next(i for i, line in enumerate(body) if line.rstrip().endswith(";")) + 1
+    wanted = sum(len(port) for pins in detached.values() for port in pins.values())
+    done = detach_pins(body, top.widths, detached)
+    if done != wanted:
+        sys.exit(f"equiv_live: {done} of {wanted} detached pins were found in {args.part}")
+    body[header:header] = [f"  wire {own};\n" for pins in detached.values()
+                           for port in pins.values() for own in port.values()]
+    body += [f"  assign {verilog_name(net)} = {value if value.startswith('~') else verilog_name(value)};\n"
+             for net, value in ties.items()]
+    part[start:end] = body
     with open(args.part + ".tied", "w") as handle:
         handle.writelines(part)
     os.replace(args.part + ".tied", args.part)
     with open(args.ties, "w") as handle:
         handle.write("".join(f"{line}\n" for line in lines))
-    print(f"equiv_live: {len(lines)} unread input bits of boxed units on {len(ties)} undriven nets "
-          f"are tied to their synthesized sources")
+    for line in kept:
+        print(f"equiv_live: kept compared, {line}")
+    undriven = sum(" (undriven net " in line for line in lines)
+    print(f"equiv_live: {undriven} unread input bits of boxed units on undriven nets and "
+          f"{len(lines) - undriven} on driven nets are tied to their synthesized sources, "
+          f"and {len(kept)} unread bits on driven nets stay compared")
     return 0
 
 
