@@ -309,7 +309,7 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
 Faults of the released block
 ----------------------------
 
-Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows.
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, and two by the equivalence proofs of the routed netlist.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +350,13 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - medium
      - The row is back at its line. The fault makes every micro-BTB entry compressed, so a four-byte call gives S0 a short return address and S1 a bubble to repair it, which the bubble check counts
      - ``top_random_1`` kills M31 (``make mutants``)
+   * - F7
+     - Global placement's timing repair dropped the inverter behind input ``s1_upd_i[2]`` of ``bkw_hist`` and put one inverter on each side of the port instead. The design kept its function, but the port carried the complement of its signal, so the routed unit alone wrote the S1 step's IMLI vector bit of entry 8 into entry 9 and its proof against the RTL failed at ``spec_o`` bit 26
+     - medium
+     - The layout keeps the netlist's inverters during global placement (tools notes, Layout)
+     - ``make pnr-equiv-bkw_hist`` on the new layout, where the previous flow failed
+   * - F8
+     - Eight reads of the update queue by a 5-bit slot number could pass its 17 slots, which gives x in simulation and any value in the netlist. The proof of ``bkw_update`` against its RTL ended without an answer on the synthesized and the routed netlists
+     - medium
+     - Every read by slot number is a decoded mux that gives zeros past the queue. Every slot number in use lies below 17, so the ports behave as before
+     - ``make synth-equiv-bkw_update``, ``make pnr-equiv-bkw_update``, ``unit-update``, mutant rows M49, M97 and M124

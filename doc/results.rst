@@ -230,7 +230,7 @@ Micro-BTB hits that the veto stopped, by what S2 wrote for the block, and hits t
 Synthesis and layout
 --------------------
 
-The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 35.6 min on 6 cores). Cells and macros take 144,145 um2, 65.3% of the core.
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 32.1 min on 6 cores). Cells and macros take 146,218 um2, 66.2% of the core.
 
 Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as a module with the ports of its text, and the layout keeps these modules and their ports, so that the routed netlist can be proved equal to the RTL one unit at a time, with the top proved over the units as black boxes (``make pnr-equiv``). A proof of the whole routed design of an earlier RTL ended twice without an answer, so it is not attempted.
 
@@ -406,7 +406,7 @@ The unit stays below its model because victims are lost (about a third of the re
      - 46.90
      - 0.00
 
-The three release traces that fit the main BTB read the L2 only after a trigger and take no L2 slot. random_branches triggers often, because a conditional branch that is mostly not taken is never filled and each taken instance is an unknown taken branch, so its L2 is read for most blocks without giving it anything to predict.
+The three release traces that fit the main BTB read the L2 only after a trigger and take no L2 slot. random_branches triggers as rarely as nested_loops, but once its window is open its L2 slots keep loading it (210 loads per 1,000 instructions, with 112 blocks taking an L2 slot), so the window stays open and the L2 is read for most blocks.
 
 Faults of the released block
 ----------------------------
@@ -517,9 +517,9 @@ Missed targets and failing tests
 - The MPKI ratio misses the 4% target on dispatch, 1.046 in ``make test-full`` (1.074 against 1.027 MPKI) and 1.047 in ``make test``. The full run commits 9,244 conditional branches, of which the unit mispredicts 91 and the model 87. The branch report of ``make test-full`` finds 12 mispredicts that only the unit makes, at five branches, and 8 that only the model makes. It puts the unit's 12 under allocation (7), other (4) and training delay (1), and none under queued writes, the BTB way, the write rule or a sweep. ``allocation`` names the first difference found, not a proven cause (Accuracy, bubbles and write rate). Over the allocation seeds of the testbench the baseline itself spans 0.98 to 1.09 MPKI on dispatch, and the unit's 1.074 lies inside that span (``make test-full``). The other four traces meet the target, recursion among them (0.986 in both runs), which missed it on the earlier RTL with 1.042. In ``make test-full`` runs of an earlier RTL, stepping the allocation LFSR once per trained branch instead of once per attempt took dispatch from 1.034 to 0.989 and recursion from 1.042 to 1.000, but nested_loops from 1.005 to 1.041, and made the suite worse (38.35 against 38.24 MPKI), so it was not kept (direction note, Allocation choice).
 - The first block after a back-end redirect can still issue late when redirects come in alternate cycles while one early table has a backlog of writes in the bank that S0 reads (prediction note, Update engine). A restart cycle lands no write that meets S0's bank below its bound, so every pending write of that table ages, and a write can reach its bound in a later restart cycle, where it wins and S0 stalls for as long as the backlog reaches the bound. The smallest case is four writes formed in consecutive cycles with redirects two cycles apart, which makes the restart one cycle late. In ``make test``, top_alternate_redirects restarts late 209 times out of 5,499 restarts, by up to 9 cycles, mostly after runs of eight or more alternate redirects, and top_redirect_bursts_1 restarts late 6 times out of 2,073, by up to 3 cycles. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 restarts late 2 times out of 16,289, by up to 7 cycles, and full_redirect_bursts_2 7 times out of 17,622, by up to 6 cycles, each at the second to sixth redirect of a run in alternate cycles. All five runs are listed as known. Redirects in consecutive cycles no longer delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
-- ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed. The routed ``bkw_hist`` differs from its RTL at ``spec_o`` bit 26, while the synthesized ``bkw_hist`` proves equal, so a layout step changed the unit, and the cause is not found. The ``bkw_update`` proof ends without an answer on the synthesized and the routed netlists. The reference holds 865 registers that synthesis removed as unread or constant (``vic_entry_q`` bits of the short ways, fields of the forwarding stage, tag bits above a table's width), and ``vic_entry_q`` is the unit's only register without a reset. A proof with the reset named had no answer after 37 minutes. The top proof stops on unit inputs that the layout left without a source (``u_hist.s1_upd_i``, ``u_imli.entry_i``), which its ties do not cover. The layout, top_random_1 on the routed netlist and the power-up test pass (README, After release 1.1).
+- ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed, while ``make synth-equiv`` passes all 16 on the synthesized netlist of the same run. A repair step of the layout rebuilt logic on both sides of the ports between ``bkw_tage`` and ``bkw_pred_pipe``. The routed ``bkw_pred_pipe`` forms ``ftq_wr_o`` bit 715 with ``tage_meta_i`` bit 8 where its RTL and the synthesized netlist take bit 57, and the routed ``bkw_tage`` drives ``meta_o`` bit 57 from rebuilt cells (named ``remap*`` by the repair). The ``bkw_pred_pipe`` proof differs in the first cycle, the ``bkw_tage`` proof after 554 cycles, and the top proof, which keeps ``bkw_pred_pipe`` whole, at ``u_ftq.wr_i`` bit 715. Whether the two changes cancel in the whole design is not proved. top_random_1 and the power-up test pass on the routed netlist, and four more top-level runs on it were started but are not part of these figures. The layout flow keeps the netlist's inverters in global placement (design review, F7), and ``bkw_hist`` and ``bkw_update`` (F8), which failed on the earlier layout, pass on this one.
 - Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).
-- The routed netlist is proved unit by unit, not as a whole. A unit's proof leaves out its output bits that nothing outside the unit reads, and the top proof ties unit inputs that the layout disconnected, because their units do not read them, to their synthesized sources, after checking that no unit reads them (``tools/equiv.mk``). Both rest on the top proof, which sees the units as black boxes. top_random_1 and the power-up test also pass on the routed netlist (``make gate-test``, ``make gate-reset``). A whole-design proof of an earlier flat layout ended twice without an answer.
+- The routed netlist is proved unit by unit, not as a whole. A unit's proof leaves out its output bits that nothing outside the unit reads, and the top proof ties every unit input bit that its unit does not read to its synthesized source, through buffers and inverters (``tools/equiv.mk``). 113 such bits of ``u_ras.upd_i`` whose synthesized source is other logic stay compared. Both rest on the top proof, which sees the units as black boxes, and on the unit proofs, which keep those inputs free. A whole-design proof of an earlier flat layout ended twice without an answer.
 
 Accuracy, bubbles and write rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,12 +577,11 @@ Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
-- The reworked L2 and the eight-candidate slot choice meet 2.5 ns by synthesis's layout estimate with 3.2 ps to spare, on the path from the BTB's RAM read register through the slot choice into the history (``make synth``). The choice was restructured once to meet it (both BTB banks compared before the bank select, pair orders of the raw offsets), which gave 25.0 ps, and the later rule that voids the L2 slots at parking moved the estimate back to 3.2 ps. Layout, netlist proofs and gate-level runs were not run on this RTL.
-- The elaboration check reports eight reads of the training queue's 17 slots, or of per-slot flags, with a 5-bit index (``bkw_update``, ``make elab``). The indices come from the searches for the oldest pending record and for the record that the side port serves, and never pass slot 16.
-- Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 5,856 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 739,574 cells after synthesis (``make synth``).
+- The design meets 2.5 ns by synthesis's layout estimate with 18.1 ps to spare, on the path from the FTQ's repair-port register into S1's block register (``make synth``), and the layout meets it with 36.4 ps at WC (``make pnr-check``). The estimate moved by tens of picoseconds with changes that touch no logic on its worst path.
+- Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 6,307 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 750,834 cells after synthesis (``make synth``).
 - Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.
-- The layout margins are thin, hold at BC with 8.4 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
+- The layout margins are thin, hold at BC with 11.9 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
 - ``make pnr`` runs no LVS and no DRC other than the router's own, and the supply connections of the macros were not checked beyond the checks of the layout flow. The antenna repair after global routing found no violation (``make pnr-layout`` route log).
 - The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets, so a fault inside the netlist is seen only once it reaches an output. The macro watch is bound into every macro model, so it counts the macros of both designs and the reduced-mode enable counts of a gate-level run are doubled. The gate-level simulation has no delays, so the clock tree of the routed netlist runs without skew.
 

@@ -141,7 +141,7 @@ make gate-test    # top_random_1 on the synthesized (or, with GATE_NETLIST, the 
 make gate-reset   # power-up of the synthesized (or, with GATE_NETLIST, the routed) netlist from unknown state (not run in CI)
 ```
 
-`.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make test-full`, `make synth` and the layout and gate-level targets are run by hand, and `make test-full` takes about ten minutes on five jobs. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
+`.ci/run` installs the packages it needs and runs lint, elab, test, coverage, mutants and formal, with one job per core. `make test-full`, `make synth` and the layout and gate-level targets are run by hand, and `make test-full` takes about five minutes on two jobs. The commands of the simulator, the synthesis tool and the layout and equivalence tools are kept in `tools/`, and `tools/README.rst` says which tool runs each step.
 
 Spike is not packaged for this platform, so the traces come from qemu-user, the nearest instruction-set simulator that is. Its execution log is turned into a branch trace by `dv/scripts/make_trace.py`.
 
@@ -170,9 +170,9 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the two timing changes below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit c1dd5ce. The coverage and mutant figures come from `.ci/run` in a clean clone with CI's settings (commit 856fd8a), the proof figures from one `make formal` run of the same RTL, and the layout figures from a clean clone of commit 221e224. The three commits hold the same RTL.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit 6ca50c5. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit b1d36b5 with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in another clean clone of b1d36b5. The two commits hold the same RTL.
 
-The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment.
+The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement, which had moved one across a port of the history unit (F7).
 
 | target (requirement) | measured | make target |
 |---|---|---|
@@ -183,13 +183,13 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
 | first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed after redirects in alternate cycles over a backlog of early writes in S0's bank: 209 of 5,499 restarts late by up to 9 cycles in top_alternate_redirects, 6 of 2,073 by up to 3 cycles in top_redirect_bursts_1 (known issues). The full burst runs restart late 2 of 16,289 times by up to 7 cycles (full_redirect_bursts_1) and 7 of 17,622 times by up to 6 cycles (full_redirect_bursts_2), both listed as known | `make test`, `make test-full` |
 | predictions and table writes agree with the reference model | 0 mismatches in every top-level run but top_alternate_redirects and top_redirect_bursts_1, which report their late restarts (known issues). The seven full trace runs give 0 mismatches, and the two full burst runs report only their late restarts | `make test`, `make test-full` |
-| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,896 of 1,900) and 99.5% of branches (741 of 745), with all 83 cover points reached | `make coverage` |
-| mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows. In the clean clone's run M10 found no line and M107 was proved at another copy of its text; both rows now name their own lines and were run again alone (M10 killed, M107 proved) | `make mutants` |
+| line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,912 of 1,916) and 99.5% of branches (753 of 757), with all 83 cover points reached | `make coverage` |
+| mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
-| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 50.8 ps to spare, 761,236 cells, 138,446 um2. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
-| layout at both corners, no negative slack | met: every net routed (862,747 nets), 0 router DRC violations, no new unit port. WC setup +35.8 ps and hold +24.5 ps, BC setup +444.9 ps and hold +20.3 ps. Die 480 x 480 um, 148,207 um2 of cells and macros (67.1% of the core), 862,701 cells without fillers and taps, 88 macros, 40.0 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
-| routed netlist equal to the RTL | missed: 13 of 16 proofs pass. The routed `bkw_hist` differs from its RTL at `spec_o` bit 26, while the synthesized `bkw_hist` proves equal (`make synth-equiv-bkw_hist`), so the layout changed the unit and the cause is not found. The `bkw_update` proof ends without an answer after 409 s, as it does on the synthesized netlist. The top proof stops on unit inputs that the layout left without a source (`u_hist.s1_upd_i`, `u_imli.entry_i`), which its ties do not cover (known issues) | `make pnr-equiv` |
-| routed netlist passes a top-level test, and leaves reset from unknown state with every control output known | met on the routed netlist: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks). Not run on the synthesized netlist | `make gate-test`, `make gate-reset` with `GATE_NETLIST` |
+| 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 18.1 ps to spare, 750,834 cells, 137,110 um2. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
+| layout at both corners, no negative slack | met: every net routed (842,170 nets), 0 router DRC violations, no new unit port. WC setup +36.4 ps and hold +18.7 ps, BC setup +426.6 ps and hold +11.9 ps. Die 480 x 480 um, 146,218 um2 of cells and macros (66.2% of the core), 842,125 cells without fillers and taps, 88 macros, 32.1 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
+| routed netlist equal to the RTL | missed: 13 of 16 proofs of the routed netlist pass, and all 16 of the synthesized one. A repair step of the layout rebuilt logic on both sides of the ports between `bkw_tage` and `bkw_pred_pipe`. In the routed netlist `bkw_pred_pipe` forms `ftq_wr_o` bit 715 from `tage_meta_i` bit 8 where the RTL takes bit 57, and `bkw_tage` drives `meta_o` bit 57 from rebuilt cells, so both unit proofs and the top proof fail (`bkw_tage` after 554 cycles). Whether the whole design keeps its function is not proved (known issues). `bkw_hist` and `bkw_update`, which failed on the earlier layout, now pass | `make pnr-equiv`, `make synth-equiv` |
+| routed and synthesized netlists pass a top-level test, and leave reset from unknown state with every control output known | met on both netlists: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks) | `make gate-test`, `make gate-reset`, each also with `GATE_NETLIST` set to the routed netlist |
 
 ### L2 BTB
 
@@ -209,6 +209,6 @@ Each is described, with its cause and figures, in `doc/results.rst` (Known issue
 - Redirects in alternate cycles over a backlog of BTB or bimodal writes in S0's bank can bring a write to its bound in a restart cycle, and the restart is then late, by up to 9 cycles in top_alternate_redirects and 3 in top_redirect_bursts_1, and by up to 7 and 6 cycles in the full runs full_redirect_bursts_1 and full_redirect_bursts_2 (all known).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
-- The routed netlist of the current RTL is not proved equal to the RTL. The routed `bkw_hist` differs at `spec_o` bit 26 although the synthesized one proves equal, the `bkw_update` proof ends without an answer on both netlists (865 reference registers that synthesis removed have no partner, among them `vic_entry_q`, the unit's only register without a reset), and the top proof stops on unit inputs left without a source. top_random_1 passes on the routed netlist.
+- The routed netlist of the current RTL is not proved equal to the RTL. A repair step of the layout rebuilt logic across the ports between `bkw_tage` and `bkw_pred_pipe` (TAGE metadata bit 57 of the FTQ write is taken from bit 8), so the proofs of both units and of the top fail. The synthesized netlist proves equal in all 16 proofs, and top_random_1 passes on both netlists.
 - Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
 - Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
