@@ -170,7 +170,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit 6ca50c5. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit b1d36b5 with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in another clean clone of b1d36b5. The two commits hold the same RTL.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit f069265. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit b0f038f with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in another clean clone of b0f038f. The two commits hold the same RTL.
 
 The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement, which had moved one across a port of the history unit (F7).
 
