@@ -19,6 +19,30 @@ EQUIV_CONTROL_RULE_OFF ?= $(SYNTH_TOP)
 # Cell and macro libraries, the macros as listed by synthesis
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $$(sed 's|.*|$(SYNTH_LIB_DIR)/&.lib|' $(abspath $(SYNTH_DIR))/macros.txt)
 
+# equiv_wrap: netlist, unit, name of the reference in in/. Wraps both sides
+# without the unit's unread output bits and names the wrapper as top.
+define equiv_wrap
+if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py unit $(abspath $(1)) $(2) $(SYNTH_TOP) \
+    --reference in/$(3).v --reference-wrapper in/live_$(3).v --netlist-wrapper in/live_net.v \
+    --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
+else \
+  cat live.log; \
+  if [ -f in/live_net.v ]; then top=$(2)_live; fi; \
+  if [ -s dropped.txt ]; then echo "equiv: $(2) is proved without its $$(wc -l < dropped.txt) output bits that nothing outside the unit reads (dropped.txt)"; fi; \
+fi
+endef
+
+# equiv_list: words, as a list of the job file
+equiv_list = [$$(for item in $(1); do printf "'%s', " $$item; done | sed 's/, $$//')]
+
+# equiv_record: module, folder. Writes result.txt from status and start.
+define equiv_record
+seconds=$$(( $$(date +%s) - start )); \
+memory=$$(grep -oE '"peak_rss_mb": *[0-9]+' equiv.log.report.json 2>/dev/null | grep -oE '[0-9]+$$'); \
+echo "$(1) $$(cat cells.txt 2>/dev/null || echo -) $$status $$seconds $${memory:--}" > result.txt; \
+echo "equiv: $(1) ended with status $$status after $$seconds s, in $(2)"
+endef
+
 # equiv_prove: netlist, module, folder, hints folder (may be empty), wall
 # budget in seconds. The checker refuses inputs in its own folder and paths
 # through links, so the inputs are copied one folder below, and the part step
@@ -65,16 +89,7 @@ if [ -z "$$status" ] && ! $(SYN) ref --top $(2) $$(for lib in $$libs; do echo --
     $$(for box in $$boxes; do echo --blackbox $$box; done) -o in/ref.v --findings ref.findings \
     -F $(CURDIR)/$(SYNTH_FILELIST) > ref.log 2>&1; then cat ref.log; status=no-reference; fi; \
 top=$(2); \
-if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then \
-  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py unit $(abspath $(1)) $(2) $(SYNTH_TOP) \
-      --reference in/ref.v --reference-wrapper in/live_ref.v --netlist-wrapper in/live_net.v \
-      --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
-  else \
-    cat live.log; \
-    if [ -f in/live_net.v ]; then top=$(2)_live; fi; \
-    if [ -s dropped.txt ]; then echo "equiv: $(2) is proved without its $$(wc -l < dropped.txt) output bits that nothing outside the unit reads (dropped.txt)"; fi; \
-  fi; \
-fi; \
+if [ -z "$$status" ] && [ "$(2)" != "$(SYNTH_TOP)" ]; then $(call equiv_wrap,$(1),$(2),ref); fi; \
 if [ -z "$$status" ] && [ -n "$$boxes" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py boxes \
     $(abspath $(1)) $$boxes --reference in/ref.v.boxes > boxes.log 2>&1; then cat boxes.log; status=new-ports; fi; \
 if [ -z "$$status" ] && [ "$(2)" = "$(SYNTH_TOP)" ]; then \
@@ -99,11 +114,11 @@ if [ -z "$$status" ]; then \
     fi; \
     echo "verilog_design1_top: $$top"; \
     echo "verilog_design2_top: $$top"; \
-    echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+    echo "liberty_files: $(call equiv_list,$$libs)"; \
     echo "mode: replace"; \
     echo "golden_x: $$golden_x"; \
     echo "coarse_cells: true"; \
-    echo "clock: [$$(for clock in $(EQUIV_CLOCKS); do printf "'%s', " $$clock; done | sed 's/, $$//')]"; \
+    echo "clock: $(call equiv_list,$(EQUIV_CLOCKS))"; \
     $(if $(filter $(2),$(EQUIV_CONTROL_RULE_OFF)),echo "control_rule: off";) \
     echo "threads: $(EQUIV_THREADS)"; \
     $(if $(4),echo "hints: ['in/stages']";) \
@@ -111,10 +126,7 @@ if [ -z "$$status" ]; then \
     echo "log_file: equiv.log"; } > job.yaml; \
   status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
 fi; \
-seconds=$$(( $$(date +%s) - start )); \
-memory=$$(grep -oE '"peak_rss_mb": *[0-9]+' equiv.log.report.json 2>/dev/null | grep -oE '[0-9]+$$'); \
-echo "$(2) $$(cat cells.txt 2>/dev/null || echo -) $$status $$seconds $${memory:--}" > result.txt; \
-echo "equiv: $(2) ended with status $$status after $$seconds s, in $(3)"
+$(call equiv_record,$(2),$(3))
 endef
 
 # equiv_summary: folder, modules, summary file. Lists each proof and fails
@@ -179,16 +191,7 @@ if [ -z "$$status" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py 
 if [ -z "$$status" ] && ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py part $(abspath $(1)) $(3) \
     --out in/net.v --cells cells.txt >> part.log 2>&1; then cat part.log; status=no-module; fi; \
 top=$(3); \
-if [ -z "$$status" ]; then \
-  if ! $(or $(PYTHON),python3) $(CURDIR)/tools/equiv_live.py unit $(abspath $(1)) $(3) $(SYNTH_TOP) \
-      --reference in/synth.v --reference-wrapper in/live_synth.v --netlist-wrapper in/live_net.v \
-      --dropped dropped.txt > live.log 2>&1; then cat live.log; status=no-wrapper; \
-  else \
-    cat live.log; \
-    if [ -f in/live_net.v ]; then top=$(3)_live; fi; \
-    if [ -s dropped.txt ]; then echo "equiv: $(3) is proved without its $$(wc -l < dropped.txt) output bits that nothing outside the unit reads (dropped.txt)"; fi; \
-  fi; \
-fi; \
+if [ -z "$$status" ]; then $(call equiv_wrap,$(1),$(3),synth); fi; \
 if [ -z "$$status" ]; then \
   { echo "input_paths:"; \
     if [ "$$top" = "$(3)" ]; then \
@@ -200,18 +203,15 @@ if [ -z "$$status" ]; then \
     fi; \
     echo "verilog_design1_top: $$top"; \
     echo "verilog_design2_top: $$top"; \
-    echo "liberty_files: [$$(for lib in $$libs; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+    echo "liberty_files: $(call equiv_list,$$libs)"; \
     echo "registers: paired"; \
-    echo "clock: [$$(for clock in $(EQUIV_CLOCKS); do printf "'%s', " $$clock; done | sed 's/, $$//')]"; \
+    echo "clock: $(call equiv_list,$(EQUIV_CLOCKS))"; \
     echo "threads: $(EQUIV_THREADS)"; \
     echo "budget_wall_s: $(5)"; \
     echo "log_file: equiv.log"; } > job.yaml; \
   status=0; $(EQV) --config job.yaml > equiv.out 2>&1 || status=$$?; \
 fi; \
-seconds=$$(( $$(date +%s) - start )); \
-memory=$$(grep -oE '"peak_rss_mb": *[0-9]+' equiv.log.report.json 2>/dev/null | grep -oE '[0-9]+$$'); \
-echo "$(3) $$(cat cells.txt 2>/dev/null || echo -) $$status $$seconds $${memory:--}" > result.txt; \
-echo "equiv: $(3) ended with status $$status after $$seconds s, in $(4)"
+$(call equiv_record,$(3),$(4))
 endef
 
 pnr-synth-equiv-%: equiv-always synth-check-platform
