@@ -320,7 +320,9 @@ The first block after a back-end redirect must issue in the next cycle. We steer
 
 S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
 
-Each table lands one write per cycle, and in a restart cycle a younger write that meets S0's bank does not land while every pending write of the table ages. Redirects in alternate cycles can therefore still bring a write to its bound in a restart cycle, where it wins and the restart is late. The smallest case is four writes of one early table in S0's bank, formed in consecutive cycles while S0 keeps reading that bank, with redirects in cycles t, t+2 and t+4, where the oldest write is six cycles old in cycle t. The redirects land the first three writes, the fourth is eight cycles old in the restart cycle t+5, and the block issues one cycle late. Each further write of the table, formed in the cycle after the one before, keeps S0 stalled one more cycle. This is a known miss.
+Each table lands one write per cycle, and a restart cycle lands no write of a table that meets S0's bank below its bound, while every pending write of the table ages. A redirect cycle lands one write. While training forms a record of one early table in S0's bank in every cycle and S0 keeps reading that bank, the backlog therefore falls one cycle further behind at each restart, whatever the spacing of the redirects. Its writes land six cycles after they are formed before the first restart, seven after it and eight after the second. The third restart within one unbroken backlog meets a write at its bound, which wins, and the restart is late. Every later restart within the same backlog is late as well. Redirects in consecutive cycles count as one restart here, because the restart cycle comes only after the last of them. The backlog gains one cycle back in each cycle in which training forms no record of that table in S0's bank.
+
+A late restart waits one cycle for each record of the backlog at its bound, that is, for each cycle in an unbroken run of records formed from seven cycles before the redirect on. The engine sets no shorter limit. The run ends when training has nothing left to accept, and after a redirect training accepts only the entries up to and including the redirected one, at most the 48 of the FTQ. A restart can therefore be late by up to 55 cycles, 7 for the records formed before the redirect and 48 for those formed from the redirect on. The smallest case has redirects in cycles t, t+g and t+2g (g of two or more) and 2g records formed in consecutive cycles from t-6 on, and the third restart is one cycle late. Each further record in the run delays it one more cycle. This is a known miss (results note, Known issues).
 
 Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 
