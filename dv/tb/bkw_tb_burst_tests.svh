@@ -667,7 +667,7 @@
     localparam int MaxBacklog = 40;  // leaves the FTQ room for the wrong path
     localparam int MaxLead = 6;  // cycles from the release of the commits to the first redirect
     localparam int MinSpaced = 50;
-    localparam int LateLimit = 55;  // longest restart delay, prediction note, Update engine
+    localparam int LateLimit = 54;  // longest restart delay, prediction note, Update engine
 
     bkw_backend      back_end;
     vaddr_t          loop_top;
