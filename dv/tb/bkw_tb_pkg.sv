@@ -6936,6 +6936,7 @@ package bkw_tb_pkg;
   `include "bkw_tb_trap_tests.svh"
   `include "bkw_tb_restart_tests.svh"
   `include "bkw_tb_burst_tests.svh"
+  `include "bkw_tb_restart_bound_tests.svh"
 
   function automatic bkw_test create_test(string name);
     bkw_test test;
@@ -7000,6 +7001,7 @@ package bkw_tb_pkg;
         if (test == null) test = create_trap_test(name);
         if (test == null) test = create_restart_test(name);
         if (test == null) test = create_burst_test(name);
+        if (test == null) test = create_restart_bound_test(name);
       end
     endcase
     return test;
