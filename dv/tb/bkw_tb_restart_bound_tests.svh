@@ -91,6 +91,7 @@
     longint over_bound = 0;
     longint stall_cycles = 0;
     longint unlanded = 0;
+    longint unflagged = 0;  // stall cycles without stall_early
     longint bound_episodes = 0;  // the backlog is at its bound at the third restart
     longint mismatches = 0;  // delay differs from the run of records
     longint unmatched_writes = 0;
@@ -489,12 +490,19 @@
       if (at_bound) bound_episodes++;
       if (at_bound && delay != run) mismatches++;
       stall_cycles += longint'(item.stalls);
+      unflagged += longint'(item.stalls - item.stalls_early);
       unlanded += longint'(item.unlanded);
       if (item.trained_after > most_trained) most_trained = item.trained_after;
       check(item.fired >= 0, $sformatf("no restart within %0d cycles of the redirect at %0d",
                                        GiveUp, item.redirect[2]));
       check(delay <= Bound, $sformatf("the restart after the redirect at %0d is %0d cycles late",
                                       item.redirect[2], delay));
+      check(item.on_time == 2, $sformatf(
+            "only %0d of the restarts after the wrong-path redirects at %0d and %0d came in time",
+            item.on_time, item.redirect[0], item.redirect[1]));
+      check(item.stalls_early == item.stalls, $sformatf(
+            "stall_early is low in %0d of the %0d stall cycles after the redirect at %0d",
+            item.stalls - item.stalls_early, item.stalls, item.redirect[2]));
       check(item.unlanded == 0, $sformatf(
             "%0d stall cycles of the restart after the redirect at %0d land no early write in its bank",
             item.unlanded, item.redirect[2]));
@@ -559,6 +567,7 @@
       $display("METRIC restart_longest_over_bound %0d", over_bound);
       $display("METRIC restart_longest_stall_cycles %0d", stall_cycles);
       $display("METRIC restart_longest_stalls_without_write %0d", unlanded);
+      $display("METRIC restart_longest_stalls_without_flag %0d", unflagged);
       $display("METRIC restart_longest_at_bound %0d", bound_episodes);
       $display("METRIC restart_longest_run_mismatches %0d", mismatches);
       $display("METRIC restart_longest_unmatched_btb_writes %0d", unmatched_writes);
