@@ -51,7 +51,7 @@
     localparam int MinBefore = 8;
     localparam int DripGap = 12;
     localparam int PlanLimit = 30;
-    localparam int Bound = 55;
+    localparam int Bound = 54;
     localparam int WantLate = 20;
     localparam int GiveUp = 80;
     localparam int MinEpisodes = 20;
