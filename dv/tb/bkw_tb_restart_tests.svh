@@ -513,7 +513,7 @@
     localparam int Lead = 6;  // cycles of acceptances before the first redirect
     localparam int LeadLimit = 12;
     localparam int History = 600;
-    localparam int LateLimit = 55;
+    localparam int LateLimit = 54;
     localparam int MinGroups = 300;
     localparam int MinLate = 20;
 
@@ -553,12 +553,8 @@
       foreach (late_by_place[k]) late_by_place[k] = 0;
     endfunction
 
-    // The test measures the late restart after spaced redirects itself, so the design's
-    // assertion on a stall in the restart cycle is switched off for this run. Note that
-    // Verilator ignores the scope and switches off every assertion.
     virtual function void configure(bkw_backend backend, bkw_fetch_model fetch);
       super.configure(backend, fetch);
-      $assertoff(0, tb_bpu.dut.a_restart_no_stall);
       backend.latency_max = 32;
       backend.commit_delay_min = 0;
       backend.commit_delay_max = 0;
