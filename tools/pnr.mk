@@ -9,10 +9,13 @@ PNR_CONFIG ?= syn/config.mk
 # The virtual clock of the ports is set to follow our tree from the floorplan
 # on. The flow variable PNR_ALIGN_VIRTUAL_CLOCKS=1 left clk_io ideal after the
 # tree in the stock flow, so a hook of our own sets it. The hooks of global
-# placement keep the netlist's inverters during that stage alone.
+# placement keep the netlist's inverters during that stage alone, and the hook
+# of clock tree synthesis, which replaces the design's own, keeps its repair
+# from rebuilding logic.
 PNR_FLOW_SETTINGS = POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
   PRE_GLOBAL_PLACE_TCL=$(abspath tools/pnr_global_place.tcl) \
-  POST_GLOBAL_PLACE_TCL=$(abspath tools/pnr_global_place_end.tcl)
+  POST_GLOBAL_PLACE_TCL=$(abspath tools/pnr_global_place_end.tcl) \
+  PRE_CTS_TCL=$(abspath tools/pnr_cts.tcl)
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
