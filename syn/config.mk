@@ -53,6 +53,7 @@ export PLACE_DENSITY = 0.60
 
 # HOOKS
 # Recovery and removal checks wait for the reset tree, which placement builds.
+# make pnr passes a clock-tree hook of its own (tools/), which runs pre_cts.tcl.
 export PRE_FLOORPLAN_TCL = $(BKW_HOME)/syn/pre_floorplan.tcl
 export PRE_CTS_TCL = $(BKW_HOME)/syn/pre_cts.tcl
 export POST_FINAL_REPORT_TCL = $(BKW_HOME)/syn/final_corners.tcl
