@@ -309,7 +309,7 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
 Faults of the released block
 ----------------------------
 
-Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, and two by the equivalence proofs of the routed netlist.
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, three by the equivalence proofs of the routed netlist, and one by random runs with spaced redirects.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +338,7 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
    * - F4
      - Redirects at 13860, 13861 (two mispredicts, the older wins) and 13862, with four BTB records of S0's set formed just before. The restart cycle held every early write below its bound, so the writes reached their forcing age together, and once the restart flag had dropped each one took S0's bank while S0 still held the first block. S0 stalled in 13863 to 13866 and fired the block four cycles late
      - medium
-     - A redirect cycle lands the oldest write of each early table whatever its age, because S0's block of that cycle is discarded. The hold lasts until S0 fires, and in it a write takes S0's bank only at its bound. Redirects in alternate cycles over a backlog of one table's writes in S0's bank can still make a restart late (known issue)
+     - A redirect cycle lands the oldest write of each early table whatever its age, because S0's block of that cycle is discarded. The hold lasts until S0 fires, and in it a write takes S0's bank only at its bound. The third restart within one unbroken backlog of early writes in S0's bank can still be late (F10, known issue)
      - ``top_restart_burst`` (fails before the fix, 60 late restarts), ``top_triple_redirect``, ``top_redirect_bursts_2``, ``top_redirect_bursts_1`` and ``top_alternate_redirects`` (known, they measure the remaining case), ``unit-update``, the update engine's proofs, the assertions ``a_restart_no_stall``, ``a_restart_hold``, ``a_restart_btb_bank``, ``a_restart_bim_bank`` and ``a_redirect_lands``
    * - F5
      - The notes said that reduced mode powers the tagged, corrector and indirect memories down and that the power controller may then remove their power. The RAM wrapper reads its power-down input in simulation only, the ASAP7 macros have no such pin, and the layout has one supply and no isolation, so a controller that did so would float the macro outputs into the read multiplexers
@@ -360,3 +360,13 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - medium
      - Every read by slot number is a decoded mux that gives zeros past the queue. Every slot number in use lies below 17, so the ports behave as before
      - ``make synth-equiv-bkw_update``, ``make pnr-equiv-bkw_update``, ``unit-update``, mutant rows M49, M97 and M124
+   * - F9
+     - A timing repair after global placement rebuilt logic on both sides of the ports between ``bkw_tage`` and ``bkw_pred_pipe`` with no report of a new port. The routed ``bkw_pred_pipe`` formed ``ftq_wr_o`` bit 715 from ``tage_meta_i`` bit 8 where its RTL takes bit 57, and the routed ``bkw_tage`` drove ``meta_o`` bit 57 from rebuilt cells, so both unit proofs and the top proof failed. The top proof with ``bkw_tage`` kept whole passed on that layout
+     - medium
+     - The repair of clock tree synthesis rebuilds no logic, and the repair after global routing still does (tools notes, Layout). Two other layouts were stopped after the repair of global routing, where they missed setup at WC: keeping every gate from global placement on by 200 ps, and rebuilding no logic after global placement by 90 ps
+     - ``make pnr-equiv`` on the new layout, all 16 proofs
+   * - F10
+     - The notes listed late restarts after redirects in alternate cycles only. Groups of three redirects three to seven cycles apart, with training writing S0's BTB set in every cycle, make the third restart late, up to 27 cycles in ``top_spaced_redirects``
+     - medium
+     - No fix of the design. The prediction note (Update engine) states the pattern, the third restart within one unbroken backlog whatever the spacing, and the largest delay, 54 cycles, and the known issues give the measured figures
+     - ``top_spaced_redirects``, ``top_spaced_bursts_1``, ``top_spaced_bursts_2`` and ``top_restart_longest`` (known, each checks that every late restart follows the stated rule)
