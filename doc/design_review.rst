@@ -309,7 +309,7 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
 Faults of the released block
 ----------------------------
 
-Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, three by the equivalence proofs of the routed netlist, and one by random runs with spaced redirects.
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, three by the equivalence proofs of the routed netlist, and one by runs with redirects several cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -366,7 +366,7 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - The repair of clock tree synthesis rebuilds no logic, and the repair after global routing still does (tools notes, Layout). Two other layouts were stopped after the repair of global routing, where they missed setup at WC: keeping every gate from global placement on by 200 ps, and rebuilding no logic after global placement by 90 ps
      - ``make pnr-equiv`` on the new layout, all 16 proofs
    * - F10
-     - The notes listed late restarts after redirects in alternate cycles only. Groups of three redirects three to seven cycles apart, with training writing S0's BTB set in every cycle, make the third restart late, up to 27 cycles in ``top_spaced_redirects``
+     - Groups of three redirects 3 to 7 cycles apart, with training writing S0's BTB set in nearly every cycle, can make the third restart late, in 117 of 1,037 groups and by up to 27 cycles in ``top_spaced_redirects`` (``make test``). The notes had listed late restarts after redirects in alternate cycles only
      - medium
      - No fix of the design. The prediction note (Update engine) states the pattern, the third restart within one unbroken backlog whatever the spacing, and the largest delay, 54 cycles, and the known issues give the measured figures
-     - ``top_spaced_redirects``, ``top_spaced_bursts_1``, ``top_spaced_bursts_2`` and ``top_restart_longest`` (known, each checks that every late restart follows the stated rule)
+     - ``top_spaced_redirects`` and ``top_restart_longest`` (known) check every late restart against the rule, and ``top_spaced_bursts_1`` and ``top_spaced_bursts_2`` (known) check its place in the burst and the limit of 54 cycles

@@ -320,9 +320,9 @@ The first block after a back-end redirect must issue in the next cycle. We steer
 
 S1 holds no block in the cycle after a back-end redirect, so the late tables need no such rule. A forced late write can still hold the first block in S1 one cycle later, which delays its FTQ write but not its issue.
 
-Each table lands one write per cycle. A redirect cycle lands the oldest early write of each table whatever its age, and a restart cycle lands no early write that meets S0's bank below its bound, while every pending write ages. While training forms an early record for S0's bank in every cycle and S0 keeps reading that bank, the backlog therefore falls one cycle further behind at each restart, whatever the spacing of the redirects. Its writes land six cycles after they are formed before the first restart, seven after it and eight after the second. The third restart within one unbroken backlog meets a write at its bound, which wins, and the restart is late. Every later restart within the same backlog is late as well. Redirects in consecutive cycles count as one restart, because the restart cycle comes only after the last of them. While S0 holds the restart block, the early writes of both tables in its bank wait for their bound, so the BTB and bimodal records form one backlog here, and the late cycles of one table age the other's pending writes. Every restart cycle costs the backlog a cycle, the cycle in which a late restart fires included. The backlog gains a cycle back only when training formed no early record for that bank in some cycle and a later cycle lands a write.
+While training forms an early record for S0's bank in every cycle and S0 keeps reading that bank, the backlog of that bank falls one cycle further behind at each restart, whatever the spacing of the redirects, because a restart cycle lands none of its writes below their bound while all of them age. Its writes land six cycles after they are formed before the first restart, seven after it and eight after the second. The third restart within one unbroken backlog then meets a write at its bound, which wins, and the restart is late. Later restarts within the same backlog meet such a write as well. Redirects in consecutive cycles count as one restart, because the restart cycle comes only after the last of them. While S0 holds the restart block, the early writes of both tables in its bank wait for their bound, so the BTB and bimodal records form one backlog here, and the late cycles of one table age the other's pending writes. The cycle in which a late restart fires costs the backlog a cycle too. The backlog gains a cycle back only when training formed no early record for that bank in some cycle and a later cycle lands a write.
 
-A late restart waits one cycle for each cycle of an unbroken run of early records for the restart bank, formed from seven cycles before the redirect on. The wait ends in the first cycle in which the oldest write of neither early table is a write at its bound for the restart bank, for example when a write of the other bank comes first, and the engine sets no shorter limit. After a redirect, training accepts only the entries up to and including the redirected one. That entry was written at least one cycle before the redirect and shared the FTQ's 48 entries with every entry accepted since, so at most 47 entries are accepted from the redirect on. A restart can therefore be late by up to 54 cycles, 7 for the records formed before the redirect and 47 for those formed from it on, and by up to 53 when the redirected entry had been offered at the fetch port before its resolve. The smallest case has redirects in cycles t, t+g1 and t+g1+g2, each gap two or more, and g1+g2 records formed in consecutive cycles from t-6 on. The third restart is then one cycle late, and each further record of the run delays it one more cycle. This is a known miss (results note, Known issues).
+A late restart waits one cycle for each cycle of an unbroken run of early records for the restart bank, formed from seven cycles before the redirect on. The wait ends in the first cycle in which the oldest write of neither early table is a write at its bound for the restart bank, for example when a write of the other bank comes first, and the engine sets no shorter limit. After a redirect, training accepts only the entries up to and including the redirected one. That entry was written at least one cycle before the redirect and shared the FTQ's 48 entries with every entry accepted since, so at most 47 entries are accepted from the redirect on. A restart can therefore be late by up to 54 cycles, 7 for the records formed before the redirect and 47 for those formed from it on, and by up to 53 when the redirected entry had been offered at the fetch port before its resolve. The smallest case has redirects in cycles t, t+g1 and t+g1+g2, each gap two or more, and g1+g2 records formed in consecutive cycles from t-6 on. The third restart is then one cycle late. This is a known miss (results note, Known issues).
 
 Training takes two stages. In the cycle of acceptance the forwarding stage finds, for every row that the entry trains, the newest queued record that writes it. In the next cycle the rule stage applies the rules and places the record at the head of the queue. The record of the previous entry is not in the queue yet when the forwarding stage looks, so the stage compares only its row indices, and the rule stage takes its values once it has entered. The training state moves in the rule stage, and S2 sees the use-alternate counter with the entry in the rule stage already applied, so the stages change no result.
 

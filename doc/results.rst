@@ -515,7 +515,7 @@ Missed targets and failing tests
 
 - The L2 BTB misses its goal of removing a third of the mispredicts of branches unknown to the main BTB. After two attempts (L2 BTB above) the unit removes 0.245 on trace_large_spread and 0.283 on trace_large_footprint in ``make test-full``, and 0.167 and 0.176 in ``make test``. The model with the L2, the unit's best case, removes 0.298 and 0.360 in ``make test-full`` (0.241 and 0.264 at the cut). The measured cause is the L2's capacity. At the cut, 53% and 64% of the mispredicts that the model with the L2 still makes are first executions, and most of the rest lost their L2 way to another victim, of another window or of their own. The unit loses further victims, because fills are never held back for their reads.
 - The MPKI ratio misses the 4% target on dispatch, 1.046 in ``make test-full`` (1.074 against 1.027 MPKI) and 1.047 in ``make test``. The full run commits 9,244 conditional branches, of which the unit mispredicts 91 and the model 87. The branch report of ``make test-full`` finds 12 mispredicts that only the unit makes, at five branches, and 8 that only the model makes. It puts the unit's 12 under allocation (7), other (4) and training delay (1), and none under queued writes, the BTB way, the write rule or a sweep. ``allocation`` names the first difference found, not a proven cause (Accuracy, bubbles and write rate). Over the allocation seeds of the testbench the baseline itself spans 0.98 to 1.09 MPKI on dispatch, and the unit's 1.074 lies inside that span (``make test-full``). The other four traces meet the target, recursion among them (0.986 in both runs), which missed it on the earlier RTL with 1.042. In ``make test-full`` runs of an earlier RTL, stepping the allocation LFSR once per trained branch instead of once per attempt took dispatch from 1.034 to 0.989 and recursion from 1.042 to 1.000, but nested_loops from 1.005 to 1.041, and made the suite worse (38.35 against 38.24 MPKI), so it was not kept (direction note, Allocation choice).
-- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, whatever the spacing of the redirects (prediction note, Update engine). A restart cycle lands no early write that meets S0's bank below its bound, so every restart puts the backlog one cycle further behind, and from the third restart on a write at its bound wins the restart cycle. S0 then stalls one cycle for each record of the backlog at its bound, up to 54 cycles, because after the redirect training can accept at most 47 more entries. The smallest case is redirects in cycles t, t+g1 and t+g1+g2 with g1+g2 records formed in consecutive cycles from t-6, which makes the third restart one cycle late. In ``make test``, top_alternate_redirects (redirects two cycles apart) restarts late 209 times out of 5,499, by up to 9 cycles, and top_redirect_bursts_1 6 times out of 2,073, by up to 3. top_spaced_redirects, groups of three redirects three to seven cycles apart in a loop that writes S0's BTB set in every cycle, restarts late at the third redirect of 117 of its 1,037 groups, by up to 27 cycles, and its checks find every stall cycle spent on a BTB write formed eight cycles before and every late restart after two restarts within its backlog. top_spaced_bursts_1 and _2, random bursts with redirects 3 to 12 cycles apart, restart late 42 times out of 1,651 and 11 out of 1,513, by up to 29 and 21 cycles. top_restart_longest releases a full FTQ into training before three redirects two cycles apart and reaches 49 cycles, with 42 entries trained from the redirect on. The ports leave too few entries to reach the limit there, because the redirected block must have been fetched before S0 stopped on the first forced write. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 and _2 restart late 2 times out of 16,289 and 7 out of 17,622, by up to 7 and 6 cycles, and full_spaced_bursts_1 and _2 126 times out of 8,393 and 258 out of 12,037, by up to 26 and 27 cycles. Every late restart of the burst runs came at the third or a later redirect of its burst. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose knobs draw other stimulus. All of these runs are listed as known. Redirects in consecutive cycles do not delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
+- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, whatever the spacing of the redirects (prediction note, Update engine). A restart cycle lands no early write that meets S0's bank below its bound, so every restart puts the backlog one cycle further behind, and from the third restart on a write at its bound wins the restart cycle. S0 then stalls one cycle for each record of the backlog at its bound, up to 54 cycles, 7 for the records formed before the redirect and at most 47 after it. In ``make test``, top_alternate_redirects (redirects two cycles apart) restarts late 209 times out of 5,499, by up to 9 cycles, and top_redirect_bursts_1 6 times out of 2,073, by up to 3. top_spaced_redirects, groups of three redirects three to seven cycles apart in a loop that writes S0's BTB set in nearly every cycle, restarts late at the third redirect of 117 of its 1,037 groups, by up to 27 cycles, and its checks find every stall cycle spent on an early write of the restart bank formed eight cycles before, and every late restart after two restarts within its backlog. top_spaced_bursts_1 and _2, random bursts with redirects 3 to 12 cycles apart, restart late 42 times out of 1,651 and 11 out of 1,513, by up to 29 and 21 cycles. top_restart_longest releases a full FTQ into training before three redirects two cycles apart and reaches 49 cycles, with 42 entries trained from the redirect on. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 and _2 restart late 2 times out of 16,289 and 7 out of 17,622, by up to 7 and 6 cycles, and full_spaced_bursts_1 and _2 126 times out of 8,393 and 258 out of 12,037, by up to 26 and 27 cycles. Every late restart of the burst runs came at the third or a later redirect of its burst. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose random draws give other bursts. All of these runs are listed as known. Redirects in consecutive cycles do not delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
 - ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed, while ``make synth-equiv`` passes all 16 on the synthesized netlist of the same run. A repair step of the layout rebuilt logic on both sides of the ports between ``bkw_tage`` and ``bkw_pred_pipe``. The routed ``bkw_pred_pipe`` forms ``ftq_wr_o`` bit 715 with ``tage_meta_i`` bit 8 where its RTL and the synthesized netlist take bit 57, and the routed ``bkw_tage`` drives ``meta_o`` bit 57 from rebuilt cells. The ``bkw_pred_pipe`` proof differs in the first cycle, the ``bkw_tage`` proof after 554 cycles, and the top proof, which keeps ``bkw_pred_pipe`` whole, at ``u_ftq.wr_i`` bit 715. Whether the two changes cancel in the whole design is not proved. On the routed netlist top_random_1, top_random_2, top_random_3 and top_stress pass with the netlist's outputs equal to the RTL's in every cycle, and the power-up test passes (``make gate-test`` with ``GATE_TESTS``, ``make gate-reset``). A run of trace_nested_loops there failed to start, because its trace was not built in that build folder. The layout flow keeps the netlist's inverters in global placement (design review, F7), and ``bkw_hist`` and ``bkw_update`` (F8), which failed on the earlier layout, pass on this one.
 - Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).

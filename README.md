@@ -172,7 +172,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit f069265. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit b0f038f with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in another clean clone of b0f038f. The two commits hold the same RTL.
 
-The update engine now lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires. Redirects in consecutive cycles no longer delay a restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement, which had moved one across a port of the history unit (F7).
+The update engine lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires, so that a run of redirects in consecutive cycles counts as one restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement and lets only the repair after global routing rebuild logic, so that every unit keeps the signals of its ports (F7, F9).
 
 | target (requirement) | measured | make target |
 |---|---|---|
@@ -181,8 +181,8 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 | bubbles per taken branch, suite average at most 0.6 | met: 0.529 over the five traces (0.430 over the seven traces with the two large-footprint ones, and 0.438 over the seven full runs). The bubble check found every block within the bound of its cause, in the full runs too (813,697 blocks, none skipped) | `make test`, `make test-full` |
 | tagged writes at most 0.3 per committed conditional branch | 0.225 over the seven traces (per trace 0.03 to 0.33), and 0.223 over the seven full runs (per trace 0.026 to 0.327) | `make test`, `make test-full` |
 | tagged reads only for blocks with a conditional branch, L2 slots included | 0 tagged reads for other blocks | `make test` |
-| first prediction after a mispredict in the next cycle | met after redirects in consecutive cycles (top_triple_redirect, 1,544 bursts, and top_restart_burst, 573 bursts, none late). Missed from the third restart within one unbroken backlog of early writes in S0's bank, whatever the spacing of the redirects, by one cycle for each record of the backlog at its bound, up to 54 cycles by the update engine's rule (known issues). Late restarts: 209 of 5,499 by up to 9 cycles in top_alternate_redirects (redirects two cycles apart), 6 of 2,073 by up to 3 in top_redirect_bursts_1, 117 of 3,118 by up to 27 in top_spaced_redirects (three to seven apart), 42 of 1,651 and 11 of 1,513 by up to 29 and 21 in top_spaced_bursts_1 and _2 (3 to 12 apart), and 128 of 129 by up to 49 in top_restart_longest, which aims at the limit. The full burst runs restart late 2 of 16,289 and 7 of 17,622 times by up to 7 and 6 cycles (full_redirect_bursts_1 and _2), and 126 of 8,393 and 258 of 12,037 times by up to 26 and 27 cycles (full_spaced_bursts_1 and _2). Every late restart of these runs came at the third or a later redirect of its burst | `make test`, `make test-full` |
-| predictions and table writes agree with the reference model | 0 mismatches in every top-level run but the six that report their late restarts as mismatches, top_alternate_redirects, top_redirect_bursts_1, top_spaced_redirects, top_spaced_bursts_1 and _2 and top_restart_longest (known issues). The seven full trace runs give 0 mismatches, and the four full burst runs report only their late restarts | `make test`, `make test-full` |
+| first prediction after a mispredict in the next cycle | a run of redirects in consecutive cycles counts as one restart, and top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts) restart every block in the next cycle. Missed from the third restart within one unbroken backlog of early writes in S0's bank, whatever the spacing of the redirects, by one cycle for each record of the backlog at its bound, up to 54 cycles by the update engine's rule (known issues). Late restarts: 209 of 5,499 by up to 9 cycles in top_alternate_redirects (redirects two cycles apart), 6 of 2,073 by up to 3 in top_redirect_bursts_1, 117 of 3,118 by up to 27 in top_spaced_redirects (3 to 7 apart), 42 of 1,651 and 11 of 1,513 by up to 29 and 21 in top_spaced_bursts_1 and _2 (3 to 12 apart), and 128 of the 129 third restarts by up to 49 in top_restart_longest, which aims at the limit. The full burst runs restart late 2 of 16,289 and 7 of 17,622 times by up to 7 and 6 cycles (full_redirect_bursts_1 and _2), and 126 of 8,393 and 258 of 12,037 times by up to 26 and 27 cycles (full_spaced_bursts_1 and _2). Every late restart of these runs came at the third or a later redirect of its burst | `make test`, `make test-full` |
+| predictions and table writes agree with the reference model | 0 mismatches in every top-level run that runs the model but the six that report their late restarts as mismatches, top_alternate_redirects, top_redirect_bursts_1, top_spaced_redirects, top_spaced_bursts_1 and _2 and top_restart_longest (known issues). The seven full trace runs give 0 mismatches, and the four full burst runs report only their late restarts | `make test`, `make test-full` |
 | line and branch coverage at least 90%, and every cover point reached | 99.8% of lines (1,912 of 1,916) and 99.5% of branches (753 of 757), with all 83 cover points reached | `make coverage` |
 | mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
@@ -202,11 +202,11 @@ The update engine now lands the oldest BTB and bimodal write in every back-end r
 
 ## Known issues
 
-Each is described, with its cause and figures, in `doc/results.rst` (Known issues).
+Each is described, with its cause and figures, in the results note (Known issues).
 
 - The L2 BTB removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB on the full runs of trace_large_spread and trace_large_footprint (16.7% and 17.6% on the cut runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
 - The MPKI ratio misses 4% on dispatch (1.046 on the full run, 1.047 on the cut run). The branch report of the full run puts 7 of the 12 mispredicts that only the unit makes in its allocation class, and the model makes 8 that the unit does not.
-- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, whatever the spacing of the redirects, by one cycle for each record of the backlog at its bound, up to 54 cycles (prediction note, Update engine). The known tests top_alternate_redirects, top_redirect_bursts_1, top_spaced_redirects, top_spaced_bursts_1 and _2 and top_restart_longest restart late by up to 9, 3, 27, 29, 21 and 49 cycles, and the full runs full_redirect_bursts_1 and _2 and full_spaced_bursts_1 and _2 by up to 7, 6, 26 and 27.
+- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, by up to 54 cycles (prediction note, Update engine). Seven known tests of `make test` and four full runs of `make test-full` measure it (After release 1.1).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
 - The routed netlist of the current RTL is not proved equal to the RTL. A repair step of the layout rebuilt logic across the ports between `bkw_tage` and `bkw_pred_pipe` (TAGE metadata bit 57 of the FTQ write is taken from bit 8), so the proofs of both units and of the top fail. The synthesized netlist proves equal in all 16 proofs, and top_random_1 passes on both netlists.
