@@ -1,7 +1,7 @@
 Results
 =======
 
-The trace-suite, bubble and veto tables below are the measured figures of release 1.0. Release 1.1 gave the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the RTL with the fixes that followed release 1.1, before the L2 BTB was reworked. The L2 section gives the cut and full runs of the current RTL. The known issues are those of the current RTL, and the README (After release 1.1) gives its figures against the targets of the requirement. Unless another target is named, figures come from the logs of one ``make test`` run in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The ``make test`` figures of the L2 section come from one run in a clean clone of commit f069265, and the ``make test-full`` figures of the current RTL from one run in a clean clone of the same commit, from the same kinds of lines and the branch report of each run's simulator log.
+The trace-suite, bubble and veto tables below are the measured figures of release 1.0. Release 1.1 gave the same suite figures except on dispatch, where the MPKI ratio rose to 1.069 with the L2 (README, Results). The section Faults of the released block gives the figures of the RTL with the fixes that followed release 1.1, before the L2 BTB was reworked. The L2 section gives the cut and full runs of the current RTL. The known issues are those of the current RTL, and the README (After release 1.1) gives its figures against the targets of the requirement. Unless another target is named, figures come from the logs of one ``make test`` run in a clean clone with CI's settings: the ``METRIC`` lines of the top-level tests of ``dv/tests/top.list``, the reference model's summary and the suite figures that ``dv/scripts/suite_metrics.py`` prints at its end. The ``make test`` figures of the L2 section and of the known issues come from one run in a clean clone of commit 6e1cc6f, and the ``make test-full`` figures of the current RTL from one run in a clean clone of the same commit, from the same kinds of lines and the branch report of each run's simulator log.
 
 The trace suite is the five programs of ``dv/tests/cases``. nested_loops, dispatch and random_branches are cut at 60,000 instructions in ``make test``, and ``make test-full`` runs every program to its end. Suite figures pool the five traces.
 
