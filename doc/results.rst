@@ -230,7 +230,7 @@ Micro-BTB hits that the veto stopped, by what S2 wrote for the block, and hits t
 Synthesis and layout
 --------------------
 
-The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 32.1 min on 6 cores). Cells and macros take 146,218 um2, 66.2% of the core.
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 32.1 min on 6 cores). Cells and macros take 146,551 um2, 66.4% of the core.
 
 Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as a module with the ports of its text, and the layout keeps these modules and their ports, so that the routed netlist can be proved equal to the RTL one unit at a time, with the top proved over the units as black boxes (``make pnr-equiv``). A proof of the whole routed design of an earlier RTL ended twice without an answer, so it is not attempted.
 
@@ -517,7 +517,6 @@ Missed targets and failing tests
 - The MPKI ratio misses the 4% target on dispatch, 1.046 in ``make test-full`` (1.074 against 1.027 MPKI) and 1.047 in ``make test``. The full run commits 9,244 conditional branches, of which the unit mispredicts 91 and the model 87. The branch report of ``make test-full`` finds 12 mispredicts that only the unit makes, at five branches, and 8 that only the model makes. It puts the unit's 12 under allocation (7), other (4) and training delay (1), and none under queued writes, the BTB way, the write rule or a sweep. ``allocation`` names the first difference found, not a proven cause (Accuracy, bubbles and write rate). Over the allocation seeds of the testbench the baseline itself spans 0.98 to 1.09 MPKI on dispatch, and the unit's 1.074 lies inside that span (``make test-full``). The other four traces meet the target, recursion among them (0.986 in both runs), which missed it on the earlier RTL with 1.042. In ``make test-full`` runs of an earlier RTL, stepping the allocation LFSR once per trained branch instead of once per attempt took dispatch from 1.034 to 0.989 and recursion from 1.042 to 1.000, but nested_loops from 1.005 to 1.041, and made the suite worse (38.35 against 38.24 MPKI), so it was not kept (direction note, Allocation choice).
 - The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, whatever the spacing of the redirects (prediction note, Update engine). A restart cycle lands no early write that meets S0's bank below its bound, so every restart puts the backlog one cycle further behind, and from the third restart on a write at its bound wins the restart cycle. S0 then stalls one cycle for each record of the backlog at its bound, up to 54 cycles, 7 for the records formed before the redirect and at most 47 after it. In ``make test``, top_alternate_redirects (redirects two cycles apart) restarts late 209 times out of 5,499, by up to 9 cycles, and top_redirect_bursts_1 6 times out of 2,073, by up to 3. top_spaced_redirects, groups of three redirects three to seven cycles apart in a loop that writes S0's BTB set in nearly every cycle, restarts late at the third redirect of 117 of its 1,037 groups, by up to 27 cycles, and its checks find every stall cycle spent on an early write of the restart bank formed eight cycles before, and every late restart after two restarts within its backlog. top_spaced_bursts_1 and _2, random bursts with redirects 3 to 12 cycles apart, restart late 42 times out of 1,651 and 11 out of 1,513, by up to 29 and 21 cycles. top_restart_longest releases a full FTQ into training before three redirects two cycles apart and reaches 49 cycles, with 42 entries trained from the redirect on. In ``make test-full``, whose burst runs last 150,000 cycles, full_redirect_bursts_1 and _2 restart late 2 times out of 16,289 and 7 out of 17,622, by up to 7 and 6 cycles, and full_spaced_bursts_1 and _2 126 times out of 8,393 and 258 out of 12,037, by up to 26 and 27 cycles. Every late restart of the burst runs came at the third or a later redirect of its burst. top_redirect_bursts_2 restarts every block in time in ``make test`` but restarts one late in the Verilator build of ``make coverage``, whose random draws give other bursts. All of these runs are listed as known. Redirects in consecutive cycles do not delay a restart: top_triple_redirect (1,544 bursts) and top_restart_burst (573 bursts, 502 with writes of the restart's set queued) restart every block in the next cycle.
 - top_full_window, the directed test built from dispatch's costliest branch, fails and is listed as known. Its branch shares a window with four returns, so each pass over them evicts it, and when it is next taken twice in a row the second occurrence is predicted before the fill of the first has landed. The branch report puts these mispredicts under training delay and queued writes. Neither the TAGE nor the BTB choice can remove them, because the unit trains only at commit.
-- ``make pnr-equiv`` fails on the current RTL with 13 of 16 proofs passed, while ``make synth-equiv`` passes all 16 on the synthesized netlist of the same run. A repair step of the layout rebuilt logic on both sides of the ports between ``bkw_tage`` and ``bkw_pred_pipe``. The routed ``bkw_pred_pipe`` forms ``ftq_wr_o`` bit 715 with ``tage_meta_i`` bit 8 where its RTL and the synthesized netlist take bit 57, and the routed ``bkw_tage`` drives ``meta_o`` bit 57 from rebuilt cells. The ``bkw_pred_pipe`` proof differs in the first cycle, the ``bkw_tage`` proof after 554 cycles, and the top proof, which keeps ``bkw_pred_pipe`` whole, at ``u_ftq.wr_i`` bit 715. Whether the two changes cancel in the whole design is not proved. On the routed netlist top_random_1, top_random_2, top_random_3 and top_stress pass with the netlist's outputs equal to the RTL's in every cycle, and the power-up test passes (``make gate-test`` with ``GATE_TESTS``, ``make gate-reset``). A run of trace_nested_loops there failed to start, because its trace was not built in that build folder. The layout flow keeps the netlist's inverters in global placement (design review, F7), and ``bkw_hist`` and ``bkw_update`` (F8), which failed on the earlier layout, pass on this one.
 - Reduced mode powers no memory down, so the requirement's shutdown of the tagged, corrector and indirect SRAMs is not met. ``bkw_sram_1rw`` reads its power-down input only in its simulation model, so the power-down outputs of ``bkw_pm`` drive no cell of the netlist. The macros that the wrapper places (``fakeram_512x8`` for the tagged tables, ``fakeram_256x64`` for the L2) have no power-down pin, the layout uses the platform's power grid with every VDD pin on one net in one domain, and the PDK has no power switch cell, so the block has no switched supply and no isolation. The corrector and indirect tables are flops whose clocks are gated. In the netlist, reduced mode therefore parks the groups (no enable reaches a parked macro, their clocks are gated and their writes are dropped) and nothing else. In silicon the contents survive, although the unit treats them as lost and sweeps them at wake, and the groups keep their leakage. A power controller has no rail of these groups to switch off, and macros without supply would float their outputs into the read multiplexers, so the supply must stay on (interface note, Reduced mode).
 - The routed netlist is proved unit by unit, not as a whole. A unit's proof leaves out its output bits that nothing outside the unit reads, and the top proof ties every unit input bit that its unit does not read to its synthesized source, through buffers and inverters (``tools/equiv.mk``). 113 such bits of ``u_ras.upd_i`` whose synthesized source is other logic stay compared. Both rest on the top proof, which sees the units as black boxes, and on the unit proofs, which keep those inputs free. A whole-design proof of an earlier flat layout ended twice without an answer.
 
@@ -577,11 +576,11 @@ Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Timing meets 2.5 ns by synthesis's layout estimate with only 5.3 ps to spare in release 1.1 and 5.8 ps with the sweep mark (``make synth``), on the path from the FTQ's repair-port register into S1's block register, and the path from the BTB's read register into the history ring follows at 32.6 ps. The RTL before the victim wait rule gave 12.2 ps, so the estimate moves by more than the margin between runs. The layout meets setup at WC with 18.5 ps, on a port path (``make pnr-check``).
-- The design meets 2.5 ns by synthesis's layout estimate with 18.1 ps to spare, on the path from the FTQ's repair-port register into S1's block register (``make synth``), and the layout meets it with 36.4 ps at WC (``make pnr-check``). The estimate moved by tens of picoseconds with changes that touch no logic on its worst path.
+- The design meets 2.5 ns by synthesis's layout estimate with 18.1 ps to spare, on the path from the FTQ's repair-port register into S1's block register (``make synth``), and the layout meets it with 37.0 ps at WC (``make pnr-check``). The estimate moved by tens of picoseconds with changes that touch no logic on its worst path.
 - Synthesis and layout keep the units as modules so that the routed netlist can be proved unit by unit. Synthesis then optimizes no logic across unit ports, and the layout keeps the drivers of 6,307 unit port nets that nothing reads (``syn/pre_floorplan.tcl``, floorplan log of ``make pnr-layout``). The hierarchical netlist has 750,834 cells after synthesis (``make synth``).
-- Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none.
+- Repairs copy no gates (``syn/config.mk``), because a copy beside a unit port gave units new ports in an earlier layout, which the unit proofs refuse. ``make pnr-check`` fails on any stage log that reports a new port of a kept unit, and the last layout reported none. The repair of clock tree synthesis rebuilds no logic, because a rebuild there crossed the ports between ``bkw_tage`` and ``bkw_pred_pipe`` without such a report (design review, F9). Only ``make pnr-equiv`` can see a rebuild across a port.
 - The unit proofs compare each unit at its default parameters, which are those the top gives it, so a change of the top's parameters needs new proofs. The top proof runs with the rule on clock and reset pulses off, because the reset synchronizer's flops have no partner in the reference, so glitches on clock and reset are not checked there. Five proofs of the routed netlist (``bkw_bpu``, ``bkw_ind``, ``bkw_pred_pipe``, ``bkw_sc``, ``bkw_tage``) take an unknown value of the RTL as any value, as the reference's findings ask.
-- The layout margins are thin, hold at BC with 11.9 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
+- The layout margins are thin, hold at BC with 19.4 ps and at WC with 22.3 ps (``make pnr-check``). A first layout of the release netlist repaired hold to zero and ended with -3.1 ps at BC after detailed routing, so hold is now repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which cost setup at WC 7.9 ps (26.4 ps before). The flat layout of an earlier RTL moved by about 10 ps between runs of the same netlist.
 - ``make pnr`` runs no LVS and no DRC other than the router's own, and the supply connections of the macros were not checked beyond the checks of the layout flow. The antenna repair after global routing found no violation (``make pnr-layout`` route log).
 - The gate-level test compares the netlist's outputs with the RTL's in every cycle, while the monitor and the reference model read the RTL's internal nets, so a fault inside the netlist is seen only once it reaches an output. The macro watch is bound into every macro model, so it counts the macros of both designs and the reduced-mode enable counts of a gate-level run are doubled. The gate-level simulation has no delays, so the clock tree of the routed netlist runs without skew.
 

@@ -170,7 +170,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit f069265. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit b0f038f with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in another clean clone of b0f038f. The two commits hold the same RTL.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit 6e1cc6f. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit a7d982e with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in a clean clone of commit a940673. The three commits hold the same RTL, and a940673 holds the layout flow of this release.
 
 The update engine lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires, so that a run of redirects in consecutive cycles counts as one restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement and lets only the repair after global routing rebuild logic, so that every unit keeps the signals of its ports (F7, F9).
 
@@ -187,9 +187,9 @@ The update engine lands the oldest BTB and bimodal write in every back-end redir
 | mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 18.1 ps to spare, 750,834 cells, 137,110 um2. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
-| layout at both corners, no negative slack | met: every net routed (842,170 nets), 0 router DRC violations, no new unit port. WC setup +36.4 ps and hold +18.7 ps, BC setup +426.6 ps and hold +11.9 ps. Die 480 x 480 um, 146,218 um2 of cells and macros (66.2% of the core), 842,125 cells without fillers and taps, 88 macros, 32.1 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
-| routed netlist equal to the RTL | missed: 13 of 16 proofs of the routed netlist pass, and all 16 of the synthesized one. A repair step of the layout rebuilt logic on both sides of the ports between `bkw_tage` and `bkw_pred_pipe`. In the routed netlist `bkw_pred_pipe` forms `ftq_wr_o` bit 715 from `tage_meta_i` bit 8 where the RTL takes bit 57, and `bkw_tage` drives `meta_o` bit 57 from rebuilt cells, so both unit proofs and the top proof fail (`bkw_tage` after 554 cycles). Whether the whole design keeps its function is not proved (known issues). `bkw_hist` and `bkw_update`, which failed on the earlier layout, now pass | `make pnr-equiv`, `make synth-equiv` |
-| routed and synthesized netlists pass a top-level test, and leave reset from unknown state with every control output known | met on both netlists: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks) | `make gate-test`, `make gate-reset`, each also with `GATE_NETLIST` set to the routed netlist |
+| layout at both corners, no negative slack | met: every net routed (846,994 nets), 0 router DRC violations, no new unit port. WC setup +37.0 ps and hold +22.3 ps, BC setup +407.2 ps and hold +19.4 ps. Die 480 x 480 um, 146,551 um2 of cells and macros (66.4% of the core), 846,949 cells without fillers and taps, 88 macros, 32.1 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
+| routed netlist equal to the RTL | met: all 16 proofs of the routed netlist pass, and all 16 of the synthesized one, the 15 units against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). The top proof ties the 6,981 unit input bits that their units do not read to their synthesized sources (316 on nets without a source and 6,665 detached from driven nets) and keeps 113 behind other logic compared | `make pnr-equiv`, `make synth-equiv` |
+| routed and synthesized netlists pass a top-level test, and leave reset from unknown state with every control output known | met on both netlists: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks). On the routed netlist top_random_2, top_random_3 and top_stress pass as well | `make gate-test`, `make gate-reset`, each also with `GATE_NETLIST` set to the routed netlist, and `GATE_TESTS` for the three further runs |
 
 ### L2 BTB
 
@@ -209,6 +209,5 @@ Each is described, with its cause and figures, in the results note (Known issues
 - The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, by up to 54 cycles (prediction note, Update engine). Seven known tests of `make test` and four full runs of `make test-full` measure it (After release 1.1).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
-- The routed netlist of the current RTL is not proved equal to the RTL. A repair step of the layout rebuilt logic across the ports between `bkw_tage` and `bkw_pred_pipe` (TAGE metadata bit 57 of the FTQ write is taken from bit 8), so the proofs of both units and of the top fail. The synthesized netlist proves equal in all 16 proofs, and top_random_1 passes on both netlists.
 - Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
 - Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
