@@ -206,8 +206,8 @@ Each is described, with its cause and figures, in the results note (Known issues
 
 - The L2 BTB removes 24.5% and 28.3% of the mispredicts of branches unknown to the main BTB on the full runs of trace_large_spread and trace_large_footprint (16.7% and 17.6% on the cut runs) against the goal of a third. Its capacity limits it, and the unit loses about a third of its victims because fills are never held back for their reads.
 - The MPKI ratio misses 4% on dispatch (1.046 on the full run, 1.047 on the cut run). The branch report of the full run puts 7 of the 12 mispredicts that only the unit makes in its allocation class, and the model makes 8 that the unit does not.
-- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, by up to 54 cycles (prediction note, Update engine). Seven known tests of `make test` and four full runs of `make test-full` measure it (After release 1.1).
+- The first block after a back-end redirect issues late from the third restart within one unbroken backlog of early-table writes in S0's bank, whatever the spacing of the redirects, by one cycle for each record of the backlog at its bound and up to 54 cycles (prediction note, Update engine). Seven known tests of `make test` and four full runs of `make test-full` measure it (After release 1.1).
 - top_full_window, the directed test built from dispatch's costliest branch, fails on training delay after each eviction from its full BTB set.
 - No rule removes a BTB way that predicts a branch at a plain instruction. With the folded tag, windows alias only across aligned 8 MiB regions or across contexts of equal privilege and ASID hash, and no trace of the suite shows an aliased redirect.
 - Reduced mode powers no memory down. The block has no switched supply and no isolation, the PDK has no power switch cell, and the ASAP7 macros have no power-down pin, so the RAM wrapper's power-down input reaches no cell of the netlist. Reduced mode saves the clock and access power of the parked groups but not their leakage, and the power controller must keep the block powered.
-- Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (`doc/results.rst`, Verification limits).
+- Three of the new L2 tests missed their matching fault on a copy of the design and were strengthened, but not run on those copies again, and the scoreboard does not flag a victim that is lost although a read reached it (results note, Verification limits).
