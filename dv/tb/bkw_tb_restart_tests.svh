@@ -270,20 +270,29 @@
       return 1;
     endfunction
 
+    // Formation cycle of a landed BTB write, or -1 where no acceptance matches it. The matched
+    // acceptance and every older one leave the list.
+    function int match_btb_write(bkw_btb_wr_t write);
+      int found = -1;
+      int formed;
+      foreach (accepts[k])
+      if (could_write(accepts[k], write)) begin
+        found = k;
+        break;
+      end
+      if (found < 0) begin
+        unmatched_writes++;
+        return -1;
+      end
+      formed = accepts[found].cycle;
+      repeat (found + 1) void'(accepts.pop_front());
+      return formed;
+    endfunction
+
     function void follow_records(bkw_sample_t seen);
       if (seen.btb_wr.valid) begin
-        int found = -1;
-        foreach (accepts[k])
-        if (could_write(accepts[k], seen.btb_wr)) begin
-          found = k;
-          break;
-        end
-        if (found < 0) begin
-          unmatched_writes++;
-        end else begin
-          records.push_back('{formed: accepts[found].cycle, landed: cycle, set: seen.btb_wr.set});
-          repeat (found + 1) void'(accepts.pop_front());
-        end
+        int formed = match_btb_write(seen.btb_wr);
+        if (formed >= 0) records.push_back('{formed: formed, landed: cycle, set: seen.btb_wr.set});
       end
       while (accepts.size() != 0 && accepts[0].cycle < cycle - 8) void'(accepts.pop_front());
       while (records.size() > 64) void'(records.pop_front());
@@ -621,19 +630,8 @@
         void'(bim_accepts.pop_front());
 
       if (seen.btb_wr.valid) begin
-        int found = -1;
-        foreach (accepts[k])
-        if (could_write(accepts[k], seen.btb_wr)) begin
-          found = k;
-          break;
-        end
-        if (found < 0) begin
-          unmatched_writes++;
-        end else begin
-          btb_formed_now = accepts[found].cycle;
-          btb_formed[btb_formed_now] = seen.btb_wr.set[0];
-          repeat (found + 1) void'(accepts.pop_front());
-        end
+        btb_formed_now = match_btb_write(seen.btb_wr);
+        if (btb_formed_now >= 0) btb_formed[btb_formed_now] = seen.btb_wr.set[0];
       end
 
       if (seen.bim_wr.valid) begin
