@@ -512,7 +512,7 @@ module bkw_l2btb
     for (int i = 0; i < VicDepth; i++) begin
       vic_idx_t slot;
       slot = ref_head_q + VicIdxW'(i);
-      if ((i < ref_count_q) && (ref_age_q[slot] >= ref_limit_q[slot]) &&
+      if (!closed && (i < ref_count_q) && (ref_age_q[slot] >= ref_limit_q[slot]) &&
           !(i == 0 && wr_o.valid)) begin
         ref_late = 1'b1;
       end
