@@ -603,6 +603,36 @@ module tb_l2btb;
     check(n_closed_vic > before_closed, "victims offered while parked are discarded");
   endtask
 
+  // DIRECTED: CLOSED AT A VICTIM'S BOUND
+  // S0 reads the head victim's bank until its write is forced, and the group closes in that
+  // cycle. The victim is then cleared, not written, and no bound is missed.
+  task automatic directed_closed_bound(bit park);
+    int before_wr = n_wr;
+    int head_bank;
+    window_t r = base[2];
+
+    offer_row(pool_window(), 4'b0001);
+    tick();
+    head_bank = l2_set_of(vic_queue[0].set, vic_queue[0].entry.tag) % NumBanks;
+    while (l2_set_of(set_of(r), tag_of(r)) % NumBanks != head_bank) r = r + 1;
+    trig = 1'b1;
+    for (int c = 0; c < RmwCycles - 1; c++) begin
+      fire(r, 0);
+      tick();
+    end
+    check(rmw_state == RMW_WRITE && refused == RefusedLimit && vic_deadline[0] == cycle,
+          "victim write forced at its bound");
+
+    fire(r, 0);
+    if (park) begin
+      sweep.off[GRP_L2] = 1'b1;
+      idle(4);
+      sweep = '0;
+    end
+    l2_sweep(1'b0, '0);
+    check(n_wr == before_wr && vic_queue.size() == 0, "a closing group clears the victim");
+  endtask
+
   // RANDOM
   task automatic random_traffic();
     for (int c = 0; c < RandomCycles; c++) begin
@@ -661,6 +691,8 @@ module tb_l2btb;
     directed_response();
     directed_sweeps();
     random_traffic();
+    directed_closed_bound(1'b1);
+    directed_closed_bound(1'b0);
 
     $display("reads %0d (early reads without one %0d), responses %0d, yields %0d, loads %0d",
              n_rd, n_rd_closed, n_resp, n_yield, n_load);
