@@ -304,9 +304,9 @@ module tb_update;
 
   // One cycle of the model, checked against the outputs before the edge
   function automatic void model_step();
-    bit btb_swept = sweep.active[GRP_BTB];
-    bit bim_swept = sweep.active[GRP_BIM];
-    bit tage_swept = sweep.active[GRP_TAGE];
+    bit btb_swept = group_closed(sweep, GRP_BTB);
+    bit bim_swept = group_closed(sweep, GRP_BIM);
+    bit tage_swept = group_closed(sweep, GRP_TAGE);
     int tage_index[NumTage];
     bit [NumTage-1:0] tage_issue = '0;
     bit [NumTage-1:0] tage_forced = '0;
