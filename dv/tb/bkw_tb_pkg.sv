@@ -6932,6 +6932,7 @@ package bkw_tb_pkg;
   `include "bkw_tb_l2_tests.svh"
   `include "bkw_tb_l2_closure_tests.svh"
   `include "bkw_tb_l2_move_tests.svh"
+  `include "bkw_tb_l2_park_tests.svh"
   `include "bkw_tb_sweep_tests.svh"
   `include "bkw_tb_trap_tests.svh"
   `include "bkw_tb_restart_tests.svh"
@@ -6997,6 +6998,7 @@ package bkw_tb_pkg;
       "bim_sweep_first_cycle": test = bkw_test_bim_sweep_first::new(name);
       default: begin
         test = create_l2_test(name);
+        if (test == null) test = create_l2_park_test(name);
         if (test == null) test = create_sweep_test(name);
         if (test == null) test = create_trap_test(name);
         if (test == null) test = create_restart_test(name);
