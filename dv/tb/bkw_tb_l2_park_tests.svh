@@ -175,7 +175,6 @@
       $display("METRIC l2_park_trials %0d parks %0d written_early %0d wakes %0d", trials, parks,
                written_early, env.pwr.wakes);
       $display("METRIC l2_park_written_at_bound %0d", written_at_bound);
-      if (hits == 0) $error("no park landed in the bound cycle of a queued victim");
       check(hits > 0, "no park landed in the bound cycle of a queued victim");
       check(parks == trials, $sformatf("%0d power requests and %0d parks", trials, parks));
     endfunction
