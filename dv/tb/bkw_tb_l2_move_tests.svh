@@ -479,6 +479,14 @@
         collide_entry.delete(block.start_pc);
         collide_changed.delete(block.start_pc);
       end
+
+      // A park or sweep of the L2 takes the L2 slots from a block that S1 still holds, so the
+      // colliding reads are forgotten once this cycle's write has been judged
+      if (group_closed(seen.sweep, GRP_L2)) begin
+        collide_reads.delete();
+        collide_entry.delete();
+        collide_changed.delete();
+      end
     endfunction
 
     virtual function void final_checks(bkw_backend backend, bkw_scoreboard scoreboard);
