@@ -309,7 +309,7 @@ The first L2 BTB removed about 1% of the mispredicts it was built for, because i
 Faults of the released block
 ----------------------------
 
-Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, three by the equivalence proofs of the routed netlist, and one by runs with redirects several cycles apart.
+Three faults of release 1.1 were found after its landing, by a trace that aliased, a directed test that failed at one simulator seed and a look at what the testbench imports. They were fixed before the L2 BTB rework. Three more were found after the rework, by a long random run, a reading of the netlist against the notes and a check of the retired mutant rows, three by the equivalence proofs of the routed netlist, one by runs with redirects several cycles apart, and one by runs that enter reduced mode often while victims are queued.
 
 .. list-table::
    :header-rows: 1
@@ -370,3 +370,8 @@ Three faults of release 1.1 were found after its landing, by a trace that aliase
      - medium
      - No fix of the design. The prediction note (Update engine) states the pattern, the third restart within one unbroken backlog whatever the spacing, and the largest delay, 54 cycles, and the known issues give the measured figures
      - ``top_spaced_redirects`` and ``top_restart_longest`` (known) check every late restart against the rule, and ``top_spaced_bursts_1`` and ``top_spaced_bursts_2`` (known) check its place in the burst and the limit of 54 cycles
+   * - F11
+     - A victim is taken into an empty queue in cycle n-4, S0's blocks read its L2 bank in n-3 and n-2 and again in n+1 and n+2, and ``pwr_req_i`` rises in n. Reduced mode parks the L2 in n+3, the victim's bound cycle, so the victim is cleared unwritten, as the prediction note says. The bound check ``a_vic_bound`` counted that closed cycle as a missed bound and failed the run
+     - low
+     - No change of the design. The check's reference queue no longer counts a cycle in which the L2 group is closed, the cycle that clears both queues. The update engine's unit model treats a parked table as closed, as a swept one
+     - ``top_l2_park_victim_bound`` (fails before the fix, 37 parks in a head victim's bound cycle), ``unit-l2btb`` (a park and a sweep in the bound cycle of a forced write), ``top_l2_close_victim_bound``

@@ -230,7 +230,7 @@ Micro-BTB hits that the veto stopped, by what S2 wrote for the block, and hits t
 Synthesis and layout
 --------------------
 
-The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 32.1 min on 6 cores). Cells and macros take 146,551 um2, 66.4% of the core.
+The layout is the stock OpenROAD-flow-scripts flow for ASAP7, run on the synthesized netlist with the settings of ``syn/config.mk`` and the constraints of ``syn/bkw_bpu.sdc``, and timed at the WC and BC corners. The whole design, the L2's 16 macros included, is laid out on the die of 480 by 480 um of release 1.0, which needed no growth, and no unit is laid out alone, because the whole flow finishes in under an hour (``make pnr-layout``, 31.6 min on 6 cores). Cells and macros take 146,551 um2, 66.4% of the core.
 
 Synthesis keeps each unit of the top (``SYNTH_UNITS`` in ``tools/synth.mk``) as a module with the ports of its text, and the layout keeps these modules and their ports, so that the routed netlist can be proved equal to the RTL one unit at a time, with the top proved over the units as black boxes (``make pnr-equiv``). A proof of the whole routed design of an earlier RTL ended twice without an answer, so it is not attempted.
 
@@ -571,6 +571,11 @@ Verification limits
 - The scoreboard checks that every offered victim equals the entry that the way held, but it counts a lost victim as an error only when one of the six newest queued records would have given it, so a victim lost although a read reached it goes unnoticed. The unit test of the update engine checks the captures from reads exactly. The scoreboard's victim queue allows one place more than the note, and its bound check accepts both readings of whether the victim being written still counts, because the note does not say whether the entry in the read-modify-write is still queued.
 - The scoreboard does not check ``l2_load`` for a block squashed in its read cycle, nor ``meta.btb.l2_read`` for a block written while the BTB group is swept.
 - top_l2_victim_held reaches the full victim queue with one drop, so a small change of timing can leave it below its own check.
+- The reference model judges the L2 victim bound and the landing bound of the BTB, bimodal and tagged writes in the cycle after the bound, and skips a cycle in which the group is closed. A write that misses its bound is therefore not reported by the model when its group closes in the next cycle. The design's assertions ``a_vic_bound`` and ``a_bound_btb``, ``a_bound_bim`` and ``a_bound_tage`` judge the bound cycle itself. The L2 unit testbench reports a missed victim bound one cycle late in the same way, and there such a miss is seen only by its comparison of every write and its check of forced steps.
+- The L2 watch of the top-level tests judges the latency of each written victim but reports no victim that is never written, which is left to the reference model. Of the tests that use the watch, only top_l2_park_victim_bound checks every queued victim in its bound cycle.
+- The reference model takes the closed cycles of each group from the design's sweep net, not from ``pwr_req_i``. Only top_l2_park_victim_bound checks that the L2 parks three cycles after the request rises.
+- The update engine's unit testbench sweeps its table groups but never parks one, so the engine's handling of a park is checked by the top-level tests alone.
+- In the Verilator build of ``make coverage`` a failed design assertion prints its message but neither ends the run nor changes its exit status, so the coverage step counts such a run as passed. The assertions fail a run in ``make test``.
 
 Implementation and layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~

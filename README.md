@@ -170,7 +170,7 @@ Figures come from the logs of one `make test` run of the release 1.1 RTL, in a c
 
 ### After release 1.1
 
-Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit 6e1cc6f. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit a7d982e with CI's settings, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in a clean clone of commit a940673. The three commits hold the same RTL, and a940673 holds the layout flow of this release.
+Measured on the current RTL: the three fixes of the released block, the reworked L2 BTB, the restart rule of the update engine and the changes of structure below. The test figures, those of the L2 BTB table below included, come from one `make test` run and the full-run figures from one `make test-full` run, both in a clean clone of commit 6e1cc6f. The coverage, mutant and formal figures come from `.ci/run` in a clean clone of commit ba3c230 with CI's settings, whose `make test` gave the same suite and trace figures, and the synthesis, layout, equivalence and gate-level figures from `make pnr`, `make synth-equiv`, `make pnr-equiv`, `make gate-test` and `make gate-reset` in a clean clone of commit 5cf253a. The RTL of 6e1cc6f differs from that of the two later commits only in a bound check that synthesis does not read, and `make synth` gives the same netlist, byte for byte, for both.
 
 The update engine lands the oldest BTB and bimodal write in every back-end redirect cycle, and holds early writes below their bound from the redirect until S0 fires, so that a run of redirects in consecutive cycles counts as one restart. Two changes of structure, with the same behaviour in every cycle, give synthesis margin: the history forms the step of an S1 redirect beside the other update and picks between them last, and the FTQ compares a resolved target with the window of every entry in parallel for the IMLI increment. The update engine reads its queue by slot number through decoded multiplexers, which give zeros past the 17 slots where an indexed read gave an unknown value, so that its netlist can be proved equal to the RTL (design review, F8). The layout keeps the netlist's inverters during global placement and lets only the repair after global routing rebuild logic, so that every unit keeps the signals of its ports (F7, F9).
 
@@ -187,7 +187,7 @@ The update engine lands the oldest BTB and bimodal write in every back-end redir
 | mutants killed or proved equivalent | 71 killed, 11 proved equivalent and 2 waived (M30, M117) of 84 rows | `make mutants` |
 | formal checks at small sizes | 13 of 13 jobs pass | `make formal` |
 | 400 MHz at the ASAP7 slow corner | met by synthesis's layout estimate with 18.1 ps to spare, 750,834 cells, 137,110 um2. The worst path runs from the FTQ's repair-port register into S1's block register | `make synth` |
-| layout at both corners, no negative slack | met: every net routed (846,994 nets), 0 router DRC violations, no new unit port. WC setup +37.0 ps and hold +22.3 ps, BC setup +407.2 ps and hold +19.4 ps. Die 480 x 480 um, 146,551 um2 of cells and macros (66.4% of the core), 846,949 cells without fillers and taps, 88 macros, 32.1 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
+| layout at both corners, no negative slack | met: every net routed (846,994 nets), 0 router DRC violations, no new unit port. WC setup +37.0 ps and hold +22.3 ps, BC setup +407.2 ps and hold +19.4 ps. Die 480 x 480 um, 146,551 um2 of cells and macros (66.4% of the core), 846,949 cells without fillers and taps, 88 macros, 31.6 min for the layout on 6 cores | `make synth`, `make pnr-layout`, `make pnr-check` |
 | routed netlist equal to the RTL | met: all 16 proofs of the routed netlist pass, and all 16 of the synthesized one, the 15 units against their RTL and the top against the RTL with the units as black boxes (`bkw_pred_pipe` and `bkw_pm` whole). The top proof ties the 6,981 unit input bits that their units do not read to their synthesized sources (316 on nets without a source and 6,665 detached from driven nets) and keeps 113 behind other logic compared | `make pnr-equiv`, `make synth-equiv` |
 | routed and synthesized netlists pass a top-level test, and leave reset from unknown state with every control output known | met on both netlists: top_random_1 passes with the netlist driving the testbench and its outputs equal to the RTL's in every cycle (472,076 checks), and fetch valid, maintenance ready and done and power acknowledge are known in every cycle of reset and the 1,500 after it (3,010 checks). On the routed netlist top_random_2, top_random_3 and top_stress pass as well | `make gate-test`, `make gate-reset`, each also with `GATE_NETLIST` set to the routed netlist, and `GATE_TESTS` for the three further runs |
 
@@ -198,7 +198,7 @@ The update engine lands the oldest BTB and bimodal write in every back-end redir
 | the L2 removes at least a third of the mispredicts of branches unknown to the main BTB on both large-footprint traces, against the model without the L2 | missed after two attempts: 0.245 on trace_large_spread and 0.283 on trace_large_footprint on the full runs, where the model with the L2 removes 0.298 and 0.360. The cut runs give 0.167 and 0.176 (0.241 and 0.264 in the model). At the cut, 53% and 64% of the mispredicts that the model with the L2 still makes are first executions, and most of the rest lost their L2 way to another victim (known issues) | `make test-full`, `make test` |
 | MPKI ratio on the two L2 traces | trace_large_spread 1.026, trace_large_footprint 1.032 on the full runs (1.032 and 1.036 on the cut runs) | `make test-full`, `make test` |
 | L2 activity per 1,000 instructions on the full run of trace_large_spread | 106.7 triggers, 879.0 window loads by an L2 slot, 2,143.9 L2 reads, 3.8 reads given up to a victim, 558.1 blocks with L2 slots, 62.9 moves, 104.9 victims written, 50.5 lost, none dropped. `doc/results.rst` (L2 BTB) gives every trace's figures from the cut runs | `make test-full` |
-| every queued victim written within its bound | proved for the shipped queue with several victims taken in a cycle and the read-yield rule (l2btb_bound), and checked in every simulation by an assertion | `make formal`, `make test` |
+| every queued victim written within its bound | proved for the shipped queue with several victims taken in a cycle and the read-yield rule (l2btb_bound), and checked in every simulation by an assertion, which counts no cycle in which the L2 group is closed. top_l2_park_victim_bound parks the L2 in the bound cycle of 37 unwritten head victims, and each is cleared, not written | `make formal`, `make test` |
 
 ## Known issues
 
