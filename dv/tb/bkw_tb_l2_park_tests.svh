@@ -1,10 +1,4 @@
   // L2 PARK TESTS
-  // Last cycle in which a queued victim may be written
-  function automatic int victim_deadline(l2_queued_t item);
-    if (item.ahead == 0) return item.cycle + 7;
-    return item.cycle + L2VictimStep * item.ahead + (item.empty_start ? 7 : 6);
-  endfunction
-
   // PARK AT A VICTIM'S BOUND
   // Three copies, each an entry window and a run of windows that jump to the next one, the
   // last one jumping to the next copy's entry. The entry windows share one BTB set and hold a
@@ -116,7 +110,7 @@
       request_before = seen.pwr_req;
       ack_before = seen.pwr_ack;
 
-      if (seen.l2_wr.valid && queued_before && victim_deadline(head_before) == now)
+      if (seen.l2_wr.valid && queued_before && l2_victim_deadline(head_before) == now)
         written_at_bound++;
 
       // First parked cycle
@@ -125,7 +119,7 @@
         check(now == request_seen + ParkDelay, $sformatf(
               "L2 parked in cycle %0d, %0d cycles after the request rose", now, now - request_seen));
         check(!seen.l2_wr.valid, "L2 victim written in the first parked cycle");
-        if (queued_before && victim_deadline(head_before) == now) begin
+        if (queued_before && l2_victim_deadline(head_before) == now) begin
           hits++;
           if (head_before.ahead == 0) hits_empty++;
           quiet = 1;
@@ -144,7 +138,7 @@
 
       // Every victim still queued at the end of an open cycle is written by its bound
       foreach (watch.queue[k])
-      check(victim_deadline(watch.queue[k]) != now, $sformatf(
+      check(l2_victim_deadline(watch.queue[k]) != now, $sformatf(
             "victim of set %0d offset %0d taken in cycle %0d with %0d ahead not written by cycle %0d",
             watch.queue[k].set, watch.queue[k].entry.off, watch.queue[k].cycle,
             watch.queue[k].ahead, now));
@@ -160,7 +154,7 @@
 
       // Request in the next cycle when the head reaches its bound in the first parked cycle
       if (now < next_try || now >= cycles || !unit_idle(seen) || watch.queue.size() == 0) return;
-      if (victim_deadline(watch.queue[0]) != now + 1 + ParkDelay) return;
+      if (l2_victim_deadline(watch.queue[0]) != now + 1 + ParkDelay) return;
       if (!bank_busy(watch.queue[0].set)) return;
       env.pwr.hold_low = 5;
       env.pwr.hold_high = 150;

@@ -15,6 +15,12 @@
     bit            empty_start;  // the queue held no victim at the start of its cycle
   } l2_queued_t;
 
+  // Last cycle in which a queued victim may be written
+  function automatic int l2_victim_deadline(l2_queued_t item);
+    if (item.ahead == 0) return item.cycle + 7;
+    return item.cycle + L2VictimStep * item.ahead + (item.empty_start ? 7 : 6);
+  endfunction
+
   typedef struct {
     int            cycle;
     vaddr_t        pc;
@@ -590,7 +596,7 @@
             "L2 write of set %0d offset %0d, expected the oldest victim, set %0d offset %0d",
             wr.set, wr.entry.off, head.set, head.entry.off));
       latency = cycle - head.cycle;
-      bound = head.ahead == 0 ? 7 : L2VictimStep * head.ahead + (head.empty_start ? 7 : 6);
+      bound = l2_victim_deadline(head) - head.cycle;
       if (latency > max_latency) max_latency = latency;
       check(latency <= bound, $sformatf(
             "victim written %0d cycles after its offer with %0d ahead, bound %0d", latency,
